@@ -1,0 +1,55 @@
+# Utena-MEE build
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+include tools/flow.mk
+
+RTL_F := rtl/ume.f
+MODELS_F := rtl/models.f
+RTL_SRCS := $(shell cat $(RTL_F))
+UNIT_TOPS := $(filter-out ume_clock_gate,$(shell sed -n 's/^module \(ume_[a-z0-9_]*\).*/\1/p' $(filter-out rtl/ume_pkg.sv,$(RTL_SRCS))))
+CASE_GENS := $(wildcard dv/gen/*.py)
+
+.PHONY: all lint test elab cases model synth pnr clean
+
+all: lint test elab
+
+# Regenerate expected values from the reference crypto
+cases:
+	@for gen in $(CASE_GENS); do echo "cases: $$gen"; $(PYTHON) $$gen || exit 1; done
+
+# Verilator -Wall and slang on every module as top
+lint:
+	@mkdir -p $(BUILD)/lint
+	@fail=0; for top in $(UNIT_TOPS); do \
+	  echo "lint: $$top"; \
+	  verilator --lint-only -Wall --timing -Wno-fatal --top-module $$top rtl/lint/waivers.vlt \
+	    -f $(RTL_F) -f $(MODELS_F) > $(BUILD)/lint/$$top.verilator.log 2>&1; \
+	  if grep -q '%\(Warning\|Error\)' $(BUILD)/lint/$$top.verilator.log; then \
+	    cat $(BUILD)/lint/$$top.verilator.log; fail=1; fi; \
+	  slang --quiet --top $$top -f $(RTL_F) -f $(MODELS_F) > $(BUILD)/lint/$$top.slang.log 2>&1 \
+	    || { cat $(BUILD)/lint/$$top.slang.log; fail=1; }; \
+	done; exit $$fail
+
+# Synthesis reader: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	@fail=0; for top in $(UNIT_TOPS); do \
+	  echo "elab: $$top"; \
+	  $(ELAB) --top $$top $(ELAB_FLAGS) --ours rtl/models/fakeram7_256x256.sv \
+	    --ours rtl/models/fakeram7_64x256.sv --ours rtl/models/fakeregfile_64x64.sv \
+	    $(RTL_SRCS) > $(BUILD)/elab/$$top.log 2>&1 || { cat $(BUILD)/elab/$$top.log; fail=1; }; \
+	done; exit $$fail
+
+# Unit and top-level tests in the simulator
+test: cases
+	@SIM="$(SIM) $(SIM_FLAGS)" BUILD=$(BUILD)/test JOBS=$(JOBS) dv/run_tests.sh $(TEST_FILTER)
+
+model:
+	@$(MAKE) -C dv/model
+
+clean:
+	rm -rf $(BUILD)

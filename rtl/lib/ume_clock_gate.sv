@@ -1,0 +1,30 @@
+// Clock gate wrapper
+
+module ume_clock_gate (
+    input  logic i_clk,
+    input  logic i_en,
+    input  logic i_test_en,
+    output logic o_gclk
+);
+
+`ifdef UME_ASAP7_CELLS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (i_clk),
+      .ENA (i_en),
+      .SE  (i_test_en),
+      .GCLK(o_gclk)
+  );
+`else
+  logic en_latched;
+
+  // Hold the enable while the clock is high
+  always_latch begin
+    if (!i_clk) begin
+      en_latched = i_en || i_test_en;
+    end
+  end
+
+  assign o_gclk = i_clk && en_latched;
+`endif
+
+endmodule

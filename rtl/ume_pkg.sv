@@ -174,7 +174,8 @@ package ume_pkg;
     REFUSE_NO_KEY,
     REFUSE_KEY_MISMATCH,
     REFUSE_INIT,
-    REFUSE_META
+    REFUSE_META,
+    REFUSE_UNSUPPORTED
   } refuse_e;
 
   // AXI response codes

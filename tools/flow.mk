@@ -9,3 +9,4 @@ ELAB_FLAGS := --rules chip --no-latches --blackbox ume_clock_gate
 SYNTH := gatesyn
 ROUTE := laypnr
 EQUIV := eqcheck
+SIM_ELAB := poppy elab --timescale 1ns/1ps

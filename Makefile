@@ -13,7 +13,7 @@ RTL_SRCS := $(shell cat $(RTL_F))
 UNIT_TOPS := $(filter-out ume_clock_gate,$(shell sed -n 's/^module \(ume_[a-z0-9_]*\).*/\1/p' $(filter-out rtl/ume_pkg.sv,$(RTL_SRCS))))
 CASE_GENS := $(wildcard dv/gen/*.py)
 
-.PHONY: all lint test elab cases model synth pnr clean
+.PHONY: all lint test elab cases model mutants synth pnr clean
 
 all: lint test elab
 
@@ -47,6 +47,10 @@ elab:
 # Unit and top-level tests in the simulator
 test: cases
 	@SIM="$(SIM) $(SIM_FLAGS)" BUILD=$(BUILD)/test JOBS=$(JOBS) dv/run_tests.sh $(TEST_FILTER)
+
+# Deliberate one-line faults applied to copies of the RTL
+mutants:
+	@SIM="$(SIM) $(SIM_FLAGS)" SIM_ELAB="$(SIM_ELAB)" BUILD=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
 
 model:
 	@$(MAKE) -C dv/model

@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# Apply each row of mutants.tsv to a copy of the tree and run its test there.
+# These are deliberate test bugs; the product RTL is never changed.
+# A mutant is killed when its test fails; one that does not build is reported
+# for removal from the table, and a survivor fails the run unless waivers.txt
+# names it with a reason.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD:-$root/build/mutants}
+table=$root/dv/mutants/mutants.tsv
+waivers=$root/dv/mutants/waivers.txt
+mkdir -p "$build"
+
+killed=0
+survived=0
+waived=0
+broken=0
+while IFS=$'\t' read -r id unit file line kind old new test; do
+  [ "$id" = id ] && continue
+  [ -n "$id" ] || continue
+  copy=$build/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$copy/"
+
+  # Swap exactly the recorded text on the recorded line
+  if ! OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+index = int(os.environ["LINE"]) - 1
+old, new = os.environ["OLD"], os.environ["NEW"]
+if index >= len(lines) or lines[index].split("//")[0].strip() != old:
+    sys.exit(1)
+indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  then
+    echo "GONE $id $file:$line no longer holds its text; remove the row"
+    broken=$((broken + 1))
+    continue
+  fi
+
+  read -r _ top flist seeds < <(grep -h "^$test " $(find "$copy/dv" -name tests.txt))
+  seed=${seeds%% *}
+  if ! (cd "$copy" && $SIM_ELAB -f "$flist" --top "$top" > "$copy/elab.log" 2>&1); then
+    echo "NOBUILD $id $file:$line does not build; remove the row"
+    broken=$((broken + 1))
+    continue
+  fi
+  if (cd "$copy" && timeout "${MUTANT_TIMEOUT:-900}" $SIM -f "$flist" --top "$top" --seed "$seed" \
+        > "$copy/test.log" 2>&1) && grep -q '^TEST PASSED' "$copy/test.log"; then
+    if [ -f "$waivers" ] && grep -q "^$id[[:space:]]" "$waivers"; then
+      echo "WAIVED $id $unit $file:$line: $(grep "^$id[[:space:]]" "$waivers" | cut -f2-)"
+      waived=$((waived + 1))
+    else
+      echo "SURVIVED $id $unit $file:$line '$old' -> '$new' under $test"
+      survived=$((survived + 1))
+    fi
+  elif [ $? -eq 124 ]; then
+    echo "TIMEOUT $id $file:$line ran past the wall-clock limit, which is no kill"
+    survived=$((survived + 1))
+  else
+    echo "KILLED $id $unit $file:$line by $test"
+    killed=$((killed + 1))
+  fi
+done < "$table"
+
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken to remove"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

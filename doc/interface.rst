@@ -1,0 +1,1850 @@
+Utena-MEE interface specification
+=================================
+
+Design
+------
+
+Utena-MEE is an inline memory encryption and integrity engine. It is placed
+between the system cache and one memory-controller port. You configure a
+protected window of up to 16 GiB of physical memory. Every 64-byte line inside
+the window is stored in DRAM as AES-128-GCM ciphertext, and its 64-bit tag is
+stored in a MAC line. Each 4 KiB page of the window has a counter block whose
+major and minor counters seed the cipher, and the counter blocks are covered by
+an 8-ary integrity tree. Levels 1 to 5 of the tree are stored in DRAM, while
+levels 6, 7 and the root are held on chip. A protected read returns data only
+after the line's tag and its counter block's chain up to the on-chip levels
+have been verified.
+
+Lines outside the window pass through in plaintext. The metadata region, which
+holds the counter blocks, MAC lines and tree nodes, cannot be reached from
+upstream.
+
+One clock, ``i_clk``, drives the engine, both AXI ports, APB, the key port and
+the Q-channel at 384 MHz. Every input is sampled and every output changes on
+its rising edge. There are two synchronous active-low resets on that clock.
+The cold reset ``i_rst_n`` clears everything. The warm reset ``i_warm_rst_n``
+clears everything except the retained state listed under `Retained state`_.
+
+In this document an address is a 40-bit byte address, a line is 64 bytes
+aligned to 64, and a page is 4 KiB aligned to 4 KiB. Constants such as
+``DN_RETRIES``, ``META_SPAN`` or ``CAUSE_DATA_TAG`` come from
+``rtl/ume_pkg.sv``, and register names are the ``REG_`` constants there
+without their prefix.
+
+Ports
+-----
+
+Clock, resets and test
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock for the whole block, 384 MHz.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Cold reset, synchronous, active low. Clears all state including the
+       retained state.
+   * - ``i_warm_rst_n``
+     - in
+     - 1
+     - Warm reset, synchronous, active low. Clears all state except the
+       retained state.
+   * - ``i_test_en``
+     - in
+     - 1
+     - Scan test enable. Forces every internal clock gate open. Tie low in
+       functional use.
+
+Upstream AXI4 slave
+~~~~~~~~~~~~~~~~~~~
+
+The slave port is AXI4 with 256-bit data, 40-bit addresses and 6-bit IDs.
+AxUSER carries the key ID of the request. Signals that AXI4 defines but that
+are not listed here (AxREGION, xUSER other than AxUSER, RUSER, BUSER) are not
+present.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_s_awvalid``, ``o_s_awready``
+     - in, out
+     - 1
+     - Write address handshake.
+   * - ``i_s_awid``
+     - in
+     - 6
+     - Write ID.
+   * - ``i_s_awaddr``
+     - in
+     - 40
+     - Start address of the burst.
+   * - ``i_s_awlen``
+     - in
+     - 8
+     - Beats minus one.
+   * - ``i_s_awsize``
+     - in
+     - 3
+     - Bytes per beat, 1 to 32.
+   * - ``i_s_awburst``
+     - in
+     - 2
+     - INCR and WRAP are served. FIXED is refused.
+   * - ``i_s_awlock``
+     - in
+     - 1
+     - Exclusive flag. Exclusive writes are performed as normal writes.
+   * - ``i_s_awcache``, ``i_s_awprot``, ``i_s_awqos``
+     - in
+     - 4, 3, 4
+     - Accepted and ignored.
+   * - ``i_s_awuser``
+     - in
+     - 6
+     - Key ID of the write. Ignored outside the window.
+   * - ``i_s_wvalid``, ``o_s_wready``
+     - in, out
+     - 1
+     - Write data handshake. ``o_s_wready`` is only asserted for bursts
+       whose AW has been accepted.
+   * - ``i_s_wdata``
+     - in
+     - 256
+     - Write data. Byte k of the beat is on bits [8k+7:8k].
+   * - ``i_s_wstrb``
+     - in
+     - 32
+     - Byte strobes.
+   * - ``i_s_wlast``
+     - in
+     - 1
+     - Last beat of the burst.
+   * - ``o_s_bvalid``, ``i_s_bready``
+     - out, in
+     - 1
+     - Write response handshake.
+   * - ``o_s_bid``
+     - out
+     - 6
+     - ID of the burst answered.
+   * - ``o_s_bresp``
+     - out
+     - 2
+     - OKAY or SLVERR. EXOKAY and DECERR are never returned on B.
+   * - ``i_s_arvalid``, ``o_s_arready``
+     - in, out
+     - 1
+     - Read address handshake.
+   * - ``i_s_arid``, ``i_s_araddr``, ``i_s_arlen``, ``i_s_arsize``,
+       ``i_s_arburst``, ``i_s_arlock``
+     - in
+     - 6, 40, 8, 3, 2, 1
+     - As for the write address channel.
+   * - ``i_s_arcache``, ``i_s_arprot``, ``i_s_arqos``
+     - in
+     - 4, 3, 4
+     - Accepted and ignored.
+   * - ``i_s_aruser``
+     - in
+     - 6
+     - Key ID of the read. Ignored outside the window.
+   * - ``o_s_rvalid``, ``i_s_rready``
+     - out, in
+     - 1
+     - Read data handshake.
+   * - ``o_s_rid``
+     - out
+     - 6
+     - ID of the burst answered.
+   * - ``o_s_rdata``
+     - out
+     - 256
+     - Read data, byte k on bits [8k+7:8k]. Zero on every beat whose
+       response is not OKAY.
+   * - ``o_s_rresp``
+     - out
+     - 2
+     - OKAY, SLVERR or DECERR, per beat. EXOKAY is never returned.
+   * - ``o_s_rlast``
+     - out
+     - 1
+     - Last beat of the burst.
+
+Downstream AXI4 master
+~~~~~~~~~~~~~~~~~~~~~~
+
+The master port carries every DRAM access of the engine, for data and
+metadata alike. Every transaction moves exactly one line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_m_awvalid``, ``i_m_awready``
+     - out, in
+     - 1
+     - Write address handshake.
+   * - ``o_m_awid``
+     - out
+     - 8
+     - Write ID, distinct from every other write outstanding.
+   * - ``o_m_awaddr``
+     - out
+     - 40
+     - Line address, bits [5:0] zero.
+   * - ``o_m_awlen``, ``o_m_awsize``, ``o_m_awburst``
+     - out
+     - 8, 3, 2
+     - Always 1 (two beats), 5 (32 bytes) and INCR.
+   * - ``o_m_awcache``, ``o_m_awprot``
+     - out
+     - 4, 3
+     - Always 4'b0011 (normal, non-cacheable, bufferable) and 3'b000.
+   * - ``o_m_wvalid``, ``i_m_wready``
+     - out, in
+     - 1
+     - Write data handshake. W beats follow the order of their AWs.
+   * - ``o_m_wdata``, ``o_m_wstrb``, ``o_m_wlast``
+     - out
+     - 256, 32, 1
+     - Beat 0 carries bytes 0 to 31 of the line, beat 1 bytes 32 to 63 and
+       ``o_m_wlast``.
+   * - ``i_m_bvalid``, ``o_m_bready``
+     - in, out
+     - 1
+     - Write response. ``o_m_bready`` is high outside reset.
+   * - ``i_m_bid``, ``i_m_bresp``
+     - in
+     - 8, 2
+     - ID and response. SLVERR and DECERR count as errors.
+   * - ``o_m_arvalid``, ``i_m_arready``
+     - out, in
+     - 1
+     - Read address handshake.
+   * - ``o_m_arid``
+     - out
+     - 8
+     - Read ID, distinct from every other read outstanding.
+   * - ``o_m_araddr``
+     - out
+     - 40
+     - Line address, bits [5:0] zero.
+   * - ``o_m_arlen``, ``o_m_arsize``, ``o_m_arburst``, ``o_m_arcache``,
+       ``o_m_arprot``
+     - out
+     - 8, 3, 2, 4, 3
+     - Same constants as on the write address channel.
+   * - ``i_m_rvalid``, ``o_m_rready``
+     - in, out
+     - 1
+     - Read data. ``o_m_rready`` is high outside reset.
+   * - ``i_m_rid``, ``i_m_rdata``, ``i_m_rresp``, ``i_m_rlast``
+     - in
+     - 8, 256, 2, 1
+     - Read beats. Beats of different IDs can be interleaved.
+
+APB4 registers
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB control.
+   * - ``i_paddr``
+     - in
+     - 12
+     - Byte offset of the register. Bits [1:0] are ignored.
+   * - ``i_pwdata``, ``i_pstrb``
+     - in
+     - 32, 4
+     - Write data and byte strobes.
+   * - ``i_pprot``
+     - in
+     - 3
+     - Ignored. Access control belongs to the APB interconnect.
+   * - ``o_pready``
+     - out
+     - 1
+     - High in every access phase outside reset, so every transfer takes two
+       cycles.
+   * - ``o_prdata``, ``o_pslverr``
+     - out
+     - 32, 1
+     - Read data and error. See `Register access rules`_.
+
+Key load, Q-channel and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_key_valid``, ``o_key_ready``
+     - in, out
+     - 1
+     - Key load handshake from the security processor.
+   * - ``i_key_id``
+     - in
+     - 6
+     - Key slot. Ignored when ``i_key_tree`` is high.
+   * - ``i_key_tree``
+     - in
+     - 1
+     - High to load the tree key instead of a data key.
+   * - ``i_key_value``
+     - in
+     - 128
+     - AES-128 key, first key byte on bits [127:120].
+   * - ``i_qreq_n``
+     - in
+     - 1
+     - Quiesce request, active low. Passed through a two-flop synchronizer.
+   * - ``o_qaccept_n``
+     - out
+     - 1
+     - Quiesce accepted, active low.
+   * - ``o_qdeny``
+     - out
+     - 1
+     - Quiesce denied.
+   * - ``o_qactive``
+     - out
+     - 1
+     - High while the block is not idle (see `Idle cycles and clock
+       gating`_).
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, active high, level. Driven from a register.
+
+Address map
+-----------
+
+Three settings place the protected window and the metadata region.
+``WIN_BASE`` and ``META_BASE`` are page-aligned byte addresses, each held in a
+pair of registers (``WIN_BASE_LO`` with ``WIN_BASE_HI``, and ``META_BASE_LO``
+with ``META_BASE_HI``), and ``WIN_PAGES`` is the window size in pages. While
+``WIN_PAGES`` is not zero, an address ``a`` is classified as follows:
+
+* metadata region, when ``META_BASE <= a < META_BASE + META_SPAN``
+  (``META_SPAN`` is 0xA000_0000 bytes, 2.5 GiB),
+* protected, when ``WIN_BASE <= a < WIN_BASE + WIN_PAGES * 4096``,
+* passthrough otherwise.
+
+When ``WIN_PAGES`` is zero, which is its reset value, every address is
+passthrough. You must keep the window and the metadata region apart and below
+2^40. The engine does not check this, and overlapping regions give undefined
+results.
+
+Both regions are page aligned and AXI bursts do not cross a 4 KiB boundary, so
+every burst lies wholly in one class. Within the window, the page index and
+the window line index of an address are:
+
+* ``p = (a - WIN_BASE) >> 12`` (22 bits),
+* ``w = (a - WIN_BASE) >> 6`` (28 bits),
+* the line's place in its page, ``i = w mod 64``.
+
+Memory formats
+--------------
+
+Every item below is one line of 64 bytes. Byte k of a line is stored at the
+line address plus k and travels on AXI byte lane k mod 32 of beat k / 32. When
+this document treats a line as a number, byte 0 is the least significant byte
+(the ``line_t`` view).
+
+Data line
+~~~~~~~~~
+
+A protected data line holds the ciphertext of its 64 plaintext bytes. Bytes
+16j to 16j+15 form GCM block j+1 (C1 to C4), with byte 16j as the first byte of
+the block.
+
+Counter block
+~~~~~~~~~~~~~
+
+Each page has one counter block. Read as a 512-bit number:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Content
+   * - [54:0]
+     - major
+     - Major counter of the page.
+   * - [60:55]
+     - key_id
+     - Key ID that owns the page.
+   * - [63:61]
+     - reserved
+     - Zero.
+   * - [64+7i+6:64+7i]
+     - minor[i]
+     - Minor counter of line i of the page, i = 0 to 63.
+
+Bytes 0 to 7 therefore hold ``{3'b0, key_id, major}`` in little-endian order.
+
+MAC line
+~~~~~~~~
+
+A MAC line holds the tags of eight consecutive window lines. The tag of window
+line w is stored at bytes 8(w mod 8) to 8(w mod 8)+7, with its first GCM tag
+byte at the lowest address.
+
+Tree node
+~~~~~~~~~
+
+A node holds eight 64-bit tree MACs, one per child. The MAC of child c is
+stored at bytes 8c to 8c+7, with its first byte (the top byte of the truncated
+AES output) at the lowest address. A child whose first page lies at or beyond
+``WIN_PAGES`` is outside the window. Its entry is zero and is never checked.
+
+Tree levels
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 18 48
+
+   * - Level
+     - Index of the node holding page p
+     - Nodes at 16 GiB
+     - Stored in
+   * - 1
+     - p >> 3
+     - 2^19
+     - DRAM
+   * - k = 2 to 5
+     - p >> 3k
+     - 2^(22-3k)
+     - DRAM
+   * - 6
+     - p >> 18
+     - 16
+     - on chip
+   * - 7
+     - p >> 21
+     - 2
+     - on chip
+   * - root
+     - p >> 21 (entry)
+     - two entries
+     - on chip
+
+The counter block of page p is the child of entry p mod 8 of level-1 node
+p >> 3. A level-k node n is the child of entry n mod 8 of level-(k+1) node
+n >> 3. Level-7 node n is checked against root entry n. A walk never fetches
+above level 5, because level-5 nodes are checked against the on-chip level-6
+entries. Levels 6 and 7 have addresses in the layout, because their MACs are
+bound to them, but nothing is ever stored at those addresses.
+
+Metadata addresses
+~~~~~~~~~~~~~~~~~~
+
+The metadata layout is fixed for a 16 GiB window, so every address is a shift
+and an add. With ``B = META_BASE``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Item
+     - Address
+     - Package function
+   * - MAC line of window line w
+     - ``B + 0x0000_0000 + (w >> 3) * 64``
+     - ``mac_line_addr``
+   * - Counter block of page p
+     - ``B + 0x8000_0000 + p * 64``
+     - ``ctr_block_addr``
+   * - Node n of level k (1 to 7)
+     - ``B + 0x9000_0000 + (k - 1) * 2^25 + n * 64``
+     - ``node_addr``
+
+For example, with ``WIN_BASE`` = 0x00_8000_0000 and ``META_BASE`` =
+0x10_0000_0000, the line at 0x00_8123_4580 has page index p = 0x1234, window
+line index w = 0x4_8D16 and place i = 22 in its page. Its metadata is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Item
+     - Address
+     - Place of this line's entry
+   * - MAC line
+     - 0x10_0024_6880
+     - bytes 48 to 55
+   * - Counter block
+     - 0x10_8004_8D00
+     - minor at bits [224:218]
+   * - Level-1 node 0x246
+     - 0x10_9000_9180
+     - entry 4
+   * - Level-2 node 0x48
+     - 0x10_9200_1200
+     - entry 6
+   * - Level-3 node 0x9
+     - 0x10_9400_0240
+     - entry 0
+   * - Level-4 node 0x1
+     - 0x10_9600_0040
+     - entry 1
+   * - Level-5 node 0x0
+     - 0x10_9800_0000
+     - entry 1
+   * - Level-6 node 0x0 (on chip)
+     - 0x10_9A00_0000
+     - entry 0
+   * - Level-7 node 0x0 (on chip)
+     - 0x10_9C00_0000
+     - entry 0, checked against root entry 0
+
+Cipher rules
+------------
+
+Data lines
+~~~~~~~~~~
+
+Every protected line is exactly AES-128-GCM with a 96-bit IV, no additional
+authenticated data and the tag truncated to its first 8 bytes. The key is the
+data key in the slot named by the page's key ID. The IV is
+``{a[39:6], major[54:0], minor[6:0]}``, big-endian, where ``a`` is the line
+address and major and minor come from the page's counter block. For a line
+address this equals the integer ``(a << 56) | (major << 7) | minor`` written
+as 12 big-endian bytes.
+
+In terms of the cipher, the AES input for GCM counter value n is ``IV || n``,
+with n as a 32-bit big-endian number. The pads of blocks 0 to 3 are
+E_K(IV || 2) to
+E_K(IV || 5), the tag mask is E_K(IV || 1), H is E_K(0^128), and the tag is
+the top 64 bits of ``GHASH_H(C1..C4, L) XOR mask`` with
+``L = {64'd0, 64'd512}``. In Python this is:
+
+.. code-block:: python
+
+   sealed = AESGCM(key).encrypt(iv, plaintext, None)
+   ciphertext, tag = sealed[:64], sealed[64:72]
+
+Worked example (hex, bytes in address order):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Value
+   * - Key
+     - ``000102030405060708090a0b0c0d0e0f``
+   * - Line address, major, minor
+     - 0x12_3456_7880, 1, 5
+   * - IV
+     - ``12345678 80000000 00000085``
+   * - Plaintext
+     - bytes 0x00 to 0x3f in order
+   * - E_K(IV || 1), the tag mask
+     - ``64dedf6a236997f6cafc2d12d3b95dce``
+   * - E_K(IV || 2), pad of block 0
+     - ``6780d4868731dd12deaf592d8fb68183``
+   * - Ciphertext bytes 0 to 31
+     - ``6781d6858334db15d6a6532683bb8f8c``
+       ``3310afb184fe9de4df025fedb2341e88``
+   * - Ciphertext bytes 32 to 63
+     - ``a81e6f20e1d039344137065fe39fe064``
+       ``c9884b8fcfc7c1371c4154d23b7ec9d1``
+   * - Tag, stored in its MAC line
+     - ``635fb7b725d0cf4d``
+   * - ``o_m_wdata`` of beat 0, as a 256-bit number
+     - ``881e34b2ed5f02dfe49dfe84b1af10338c8fbb832653a6d615db348385d68167``
+   * - ``i_s_wdata`` of beat 0, as a 256-bit number
+     - ``1f1e1d1c1b1a191817161514131211100f0e0d0c0b0a09080706050403020100``
+
+Tree MACs
+~~~~~~~~~
+
+The tree MAC of a child, which is a counter block or a node, is:
+
+``MAC = top 64 bits of E_T(GHASH_HT(B1..B4, L) XOR A)``
+
+T is the tree key and HT is E_T(0^128). B1 to B4 are the child's four 16-byte
+blocks in the same byte order as data blocks, ``L = {64'd512, 64'd0}`` (the
+child is hashed as 512 bits of additional data with no ciphertext), and A is
+``{child address[39:6], 94'b0}``, which is the child's 40-bit line address in
+the first five bytes followed by eleven zero bytes. The child address is its
+metadata address from the table above, including for on-chip levels 6 and 7.
+
+The GHASH value can be computed with Python's AESGCM, whose tag for empty
+plaintext is that value XOR E_T(nonce || 1) for any 12-byte nonce. Below,
+``aes`` encrypts one block with AES-128 and ``xor`` combines two byte strings:
+
+.. code-block:: python
+
+   x = xor(AESGCM(t).encrypt(nonce, b"", child)[:16], aes(t, nonce + b"\0\0\0\1"))
+   mac = aes(t, xor(x, (addr >> 6 << 94).to_bytes(16, "big")))[:8]
+
+Worked example, with tree key ``101112131415161718191a1b1c1d1e1f`` and
+``META_BASE`` = 0x00_4000_0000. The child is the counter block of page 0 with
+major 1, key ID 3 and all minors zero:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Value
+   * - Child bytes 0 to 15, then 48 zero bytes
+     - ``01000000000080010000000000000000``
+   * - Child address
+     - 0x00_C000_0000
+   * - HT
+     - ``eda330f90eecd16c003e5fb09bcff358``
+   * - GHASH value
+     - ``02a86f769c6156dc83193824d1771b70``
+   * - A
+     - ``00c00000000000000000000000000000``
+   * - MAC, stored at bytes 0 to 7 of level-1 node 0 (0x00_D000_0000)
+     - ``cd93b8d0a91df532``
+
+Deviation from the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements ask for each tree entry to be a GMAC under the tree key with
+the child's address as IV. That IV is the same for every version of a node,
+and so is the mask E_T(IV || 1). The XOR of the tags of two versions then
+depends only on HT, and two such pairs are enough to solve for it. Knowing HT
+and one stored entry, an attacker can compute a valid entry for any content at
+that address, and a replayed counter block can be made to pass its parent's
+check. The tree MAC above hashes the child under HT and then encrypts the hash,
+with the address folded in, under T. The hash never appears outside the AES,
+so HT is not exposed. The construction uses the same AES and GHASH units and
+costs one more AES block per node.
+
+Both the data tag and the tree MAC use one GHASH pass,
+``X = B1*H^5 ^ B2*H^4 ^ B3*H^3 ^ B4*H^2 ^ L*H``, which equals the GCM GHASH of
+the four blocks and the length block.
+
+Counters and keys
+~~~~~~~~~~~~~~~~~
+
+Minor value 0 is a valid counter. After initialization every line of the page
+has minor 0. Every protected line write that is not refused adds one to the
+line's minor and is encrypted under the new value. A write that finds minor
+127 overflows. The page's major then goes up by one and all 64 minors become
+0. The written line is encrypted under the new major with minor 0, and the
+other 63 lines are re-encrypted under the new major with minor 0.
+
+The engine keeps a major high-water mark. Initialization gives every page of
+its region the major ``mark + 1`` and raises the mark to that value when the
+command starts, and every overflow raises the mark to the new major if it is
+higher. After a cold reset the mark is 0, so the first initialization uses
+major 1. A page's major therefore never repeats under one set of keys.
+
+Because a cold reset clears the mark, the security processor must load fresh
+data keys and a fresh tree key after every cold reset. Reloading the same keys
+after a cold reset would repeat IVs.
+
+Upstream transactions
+---------------------
+
+Bursts and lines
+~~~~~~~~~~~~~~~~
+
+The front end splits each burst into the lines it touches, in the order of the
+burst's beats, following the AXI address rules for INCR and WRAP bursts and
+for narrow and unaligned transfers. Every line is then handled on its own, and
+its result decides the responses of the beats that fall in it.
+
+* Reads. The engine fetches the whole line. Each R beat carries the whole
+  aligned 32-byte half of the line that holds the beat's address, so lanes
+  outside a narrow transfer carry the line's current data. Every beat of a line
+  carries that line's response. The beats of one burst are returned without
+  beats of another burst between them.
+* Writes. The bytes that the burst writes into one line, with their strobes,
+  form one line write. The burst's B is SLVERR if any of its lines failed, and
+  OKAY otherwise. Lines of the same burst that did not fail are written.
+
+A protected line write is a full write when all 64 strobes of the line are
+set, and a partial write otherwise, including a line written with all strobes
+low.
+
+The engine does not check the AXI burst rules. A burst that crosses a 4 KiB
+boundary, a WRAP burst of a length other than 2, 4, 8 or 16, a size above 32
+bytes or a WLAST in the wrong place gives undefined results.
+
+Protected reads
+~~~~~~~~~~~~~~~
+
+A protected line read returns the line's plaintext with OKAY once the tag has
+matched and the counter block is verified. The request's key ID (AxUSER) must
+name a loaded slot and must equal the key ID in the page's counter block.
+
+Protected writes
+~~~~~~~~~~~~~~~~
+
+A full write increments the line's minor, encrypts the line, writes the
+ciphertext downstream and its tag into the MAC cache, and answers once the
+downstream write has been acknowledged. A partial write reads the old line,
+verifies it under its old counter, merges the new bytes and writes the line
+under the new counter.
+
+Passthrough
+~~~~~~~~~~~
+
+A passthrough line is sent downstream unchanged as a one-line transaction. A
+read fetches the whole line. A write carries the upstream strobes of that line,
+and bytes the burst does not touch have their strobes low. AxUSER is ignored.
+The downstream response is returned upstream as given for reads, and as SLVERR
+for a failed write.
+
+Unsupported requests
+~~~~~~~~~~~~~~~~~~~~
+
+FIXED bursts are refused wherever they point. Exclusive accesses
+(AxLOCK = 1) are performed as normal accesses and answered OKAY, never EXOKAY,
+which tells the master that the engine does not support exclusive access.
+
+Downstream transactions
+-----------------------
+
+Every downstream transaction is one line, an INCR burst of two 32-byte beats at
+a line address. Reads are answered beat 0 then beat 1, and writes once. The
+engine has at most 256 reads and 256 writes outstanding and never reuses the
+ID of an outstanding transaction on the same channel, so the memory may answer
+in any order. It is always ready for R and B outside reset.
+
+Protected data writes, counter blocks, tree nodes and every write of
+initialization are written with all 64 strobes set. A MAC line written back
+from the MAC cache carries the strobes of the tags the cache holds, in groups
+of eight bytes, because a full write allocates its tag without fetching the
+MAC line. Passthrough writes carry their upstream strobes.
+
+The order of downstream transactions is free apart from the following rules.
+The engine assumes that a read issued after a write's B returns that write's
+data, whatever the IDs. It never has two writes to one line outstanding. A read
+and a write to one line are outstanding together only on a page being
+re-encrypted, and the read's data is then discarded.
+
+A transaction inside the metadata region is metadata traffic, and every other
+transaction is data traffic.
+
+Registers
+---------
+
+Register map
+~~~~~~~~~~~~
+
+All registers are 32 bits wide. The access types are RW (read and write), RO
+(read only), W1 (write 1 to act, reads 0) and W1C (write 1 to clear). The
+reset column gives the value after a cold reset. Registers marked retained keep
+their value through a warm reset, and the others take their reset value then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 14 10 36
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Retained
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x554D_4501
+     - n/a
+     - Block identifier and version.
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - 0x0000_0000
+     - see fields
+     - State flags.
+   * - 0x008
+     - ``WIN_BASE_LO``
+     - RW
+     - 0x0000_0000
+     - yes
+     - Window base address, bits [31:12].
+   * - 0x00C
+     - ``WIN_BASE_HI``
+     - RW
+     - 0x0000_0000
+     - yes
+     - Window base address, bits [39:32].
+   * - 0x010
+     - ``WIN_PAGES``
+     - RW
+     - 0x0000_0000
+     - yes
+     - Window size in pages.
+   * - 0x014
+     - ``META_BASE_LO``
+     - RW
+     - 0x0000_0000
+     - yes
+     - Metadata base address, bits [31:12].
+   * - 0x018
+     - ``META_BASE_HI``
+     - RW
+     - 0x0000_0000
+     - yes
+     - Metadata base address, bits [39:32].
+   * - 0x020
+     - ``INIT_PAGE``
+     - RW
+     - 0x0000_0000
+     - no
+     - First page of the initialization region.
+   * - 0x024
+     - ``INIT_PAGES``
+     - RW
+     - 0x0000_0000
+     - no
+     - Pages in the initialization region.
+   * - 0x028
+     - ``INIT_CMD``
+     - W1, RO
+     - 0x0000_0000
+     - no
+     - Start, key ID and result of initialization.
+   * - 0x030
+     - ``ERR_INFO``
+     - RO
+     - 0x0000_0000
+     - yes
+     - Cause and level of the logged error.
+   * - 0x034
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0x0000_0000
+     - yes
+     - Logged address, bits [31:0].
+   * - 0x038
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0x0000_0000
+     - yes
+     - Logged address, bits [39:32].
+   * - 0x03C
+     - ``ERR_CLEAR``
+     - W1
+     - 0x0000_0000
+     - n/a
+     - Clears the error log.
+   * - 0x040
+     - ``INT_STATUS``
+     - W1C
+     - 0x0000_0000
+     - no
+     - Interrupt causes.
+   * - 0x044
+     - ``INT_ENABLE``
+     - RW
+     - 0x0000_0000
+     - yes
+     - Interrupt enables.
+   * - 0x048
+     - ``ARB_SHARE``
+     - RW
+     - 0x0000_0824
+     - yes
+     - Downstream arbiter weights and credits.
+   * - 0x080 to 0x0B4
+     - ``STAT_*``
+     - RO, write clears
+     - 0x0000_0000
+     - no
+     - Statistics counters, one per ``stat_e`` value.
+
+Register access rules
+~~~~~~~~~~~~~~~~~~~~~
+
+* Every access completes with no wait state. ``o_pready`` is low while either
+  reset is asserted, and an access whose setup phase falls in reset gets one
+  wait state.
+* Read data is sampled in the setup phase.
+* A write honours ``i_pstrb`` byte by byte. A byte whose strobe is low keeps
+  its value and has no W1 or W1C effect.
+* Reserved bits read 0 and ignore writes. Writes to read-only registers are
+  ignored.
+* Only an access to an offset that is not in the map answers with
+  ``o_pslverr`` high. It reads 0 and changes nothing.
+* A write to ``WIN_BASE_LO``, ``WIN_BASE_HI``, ``WIN_PAGES``,
+  ``META_BASE_LO`` or ``META_BASE_HI`` while ``STATUS.TREE_VALID`` or
+  ``STATUS.INIT_BUSY`` is set is ignored, because the tree is bound to the
+  layout.
+* You must not write a value above 0x40_0000 to ``WIN_PAGES``. The result of
+  such a write is undefined.
+
+STATUS (0x004)
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 12 58
+
+   * - Bit
+     - Field
+     - Retained
+     - Meaning when set
+   * - 0
+     - ``TREE_VALID``
+     - yes, see `Warm reset`_
+     - A tree has been built over the whole window. Protected requests are
+       refused while it is clear.
+   * - 1
+     - ``LOCKED``
+     - yes
+     - An integrity or downstream-fatal error has locked the engine. Cleared
+       only by a cold reset.
+   * - 2
+     - ``INIT_BUSY``
+     - no
+     - An initialization command is running.
+   * - 3
+     - ``CLEAN``
+     - yes
+     - All metadata in DRAM is consistent with the on-chip tree, because a
+       quiesce was granted and nothing changed since.
+   * - 4
+     - ``TREE_KEY_VALID``
+     - yes
+     - A tree key has been loaded.
+   * - 5
+     - ``KEY_LOAD_BUSY``
+     - no
+     - A key load has been accepted and is not finished.
+   * - 6
+     - ``REENC_BUSY``
+     - no
+     - A page is being re-encrypted.
+   * - 7
+     - ``QUIESCED``
+     - no
+     - A quiesce has been granted and ``i_qreq_n`` is still low.
+
+Window and metadata base (0x008 to 0x018)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Register
+     - Bits
+     - Field
+   * - ``WIN_BASE_LO``
+     - [31:12]
+     - Window base address bits [31:12]. Bits [11:0] read 0.
+   * - ``WIN_BASE_HI``
+     - [7:0]
+     - Window base address bits [39:32].
+   * - ``WIN_PAGES``
+     - [22:0]
+     - Window size in pages, 0 to 0x40_0000 (16 GiB). Zero disables the
+       window and the metadata region.
+   * - ``META_BASE_LO``
+     - [31:12]
+     - Metadata base address bits [31:12]. Bits [11:0] read 0.
+   * - ``META_BASE_HI``
+     - [7:0]
+     - Metadata base address bits [39:32].
+
+Initialization (0x020 to 0x028)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 10 56
+
+   * - Register
+     - Bits
+     - Access
+     - Field
+   * - ``INIT_PAGE``
+     - [21:0]
+     - RW
+     - Page index p of the first page of the region.
+   * - ``INIT_PAGES``
+     - [22:0]
+     - RW
+     - Number of pages in the region.
+   * - ``INIT_CMD``
+     - [0]
+     - W1, RO
+     - ``START`` when written, ``BUSY`` when read. Writing 1 starts a
+       command. Reads as ``STATUS.INIT_BUSY``.
+   * - ``INIT_CMD``
+     - [1]
+     - RO
+     - ``DONE``. The last command ran to its end.
+   * - ``INIT_CMD``
+     - [2]
+     - RO
+     - ``REFUSED``. The last start was refused.
+   * - ``INIT_CMD``
+     - [3]
+     - RO
+     - ``FAILED``. The last command was aborted.
+   * - ``INIT_CMD``
+     - [13:8]
+     - W, RO
+     - ``KEY_ID``. Written together with ``START``, and taken only when the
+       start is taken. Reads the key ID of the last command.
+
+Error log (0x030 to 0x03C)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The log holds the first error event until you clear it. Later events while it
+is full are not logged, but they still set the lock. When several events
+arrive in one cycle with the log empty, one of them is logged and which one is
+free. An event that arrives while a write to ``ERR_CLEAR`` takes effect is
+logged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Register
+     - Bits
+     - Field
+   * - ``ERR_INFO``
+     - [0]
+     - ``VALID``. The log holds an error. The other fields and ``ERR_ADDR``
+       are meaningful only while it is set.
+   * - ``ERR_INFO``
+     - [7:4]
+     - ``CAUSE``, a ``cause_e`` value (1 for ``DATA_TAG``, 2 for
+       ``TREE_MAC``, 3 for ``REENC_TAG``, 4 for ``DN_FATAL``).
+   * - ``ERR_INFO``
+     - [10:8]
+     - ``LEVEL``. 0 for a data line or a downstream error, otherwise the level
+       (1 to 6) of the parent whose entry did not match.
+   * - ``ERR_ADDR_LO``
+     - [31:0]
+     - Logged address bits [31:0]. Always a line address.
+   * - ``ERR_ADDR_HI``
+     - [7:0]
+     - Logged address bits [39:32].
+   * - ``ERR_CLEAR``
+     - [0]
+     - Writing 1 clears ``ERR_INFO.VALID``, so the next error is logged. The
+       lock stays.
+
+Interrupts (0x040, 0x044)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_irq`` is driven from a register. It is high while ``INT_STATUS`` and
+``INT_ENABLE`` share a set bit, and may lag a write to ``INT_ENABLE`` by one
+cycle. A status bit is set by its event whether or not it is enabled, and an
+event in the same cycle as a clear of its bit wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Field
+     - Set when
+   * - 0
+     - ``INTEGRITY``
+     - An error with cause ``DATA_TAG``, ``TREE_MAC`` or ``REENC_TAG`` is
+       logged.
+   * - 1
+     - ``DN_FATAL``
+     - An error with cause ``DN_FATAL`` is logged.
+   * - 2
+     - ``INIT_DONE``
+     - An initialization command ends, is aborted or is refused.
+   * - 3
+     - ``KEY_REFUSED``
+     - A tree key load is refused.
+   * - 4
+     - ``REFUSED``
+     - An upstream line is refused for any reason in `Refusals`_.
+
+Arbiter share (0x048)
+~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter's settings change only performance, never results, so you can
+write this register at any time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 12 54
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - [3:0]
+     - ``DATA_WEIGHT``
+     - 4
+     - Grants to data transactions per round when both kinds wait. 0 acts
+       as 1.
+   * - [7:4]
+     - ``META_WEIGHT``
+     - 2
+     - Grants to metadata transactions per round. 0 acts as 1.
+   * - [12:8]
+     - ``META_CREDITS``
+     - 8
+     - Downstream read slots that data reads may not take. 0 acts as 1,
+       because at least one is needed for an eviction to finish.
+
+Statistics (0x080 to 0x0B4)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Register ``0x080 + 4 * s`` holds the 32-bit counter for ``stat_e`` value s.
+Each counter saturates at 0xFFFF_FFFF. A write of any value clears it, and an
+event in the same cycle as the write is lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x080
+     - ``RD_LINES``
+     - Protected line reads that passed the front end, including those later
+       refused for a key mismatch.
+   * - 0x084
+     - ``WR_LINES``
+     - Protected line writes that passed the front end, on the same terms.
+   * - 0x088
+     - ``PASS_LINES``
+     - Passthrough lines, read or written.
+   * - 0x08C, 0x090
+     - ``CTR_HITS``, ``CTR_MISSES``
+     - Counter cache lookups that hit or missed. A lookup that joins an
+       outstanding fill is a miss.
+   * - 0x094, 0x098
+     - ``MAC_HITS``, ``MAC_MISSES``
+     - The same for tag lookups in the MAC cache.
+   * - 0x09C, 0x0A0
+     - ``NODE_HITS``, ``NODE_MISSES``
+     - The same for node lookups of tree walks.
+   * - 0x0A4, 0x0A8
+     - ``META_RD_LINES``, ``META_WR_LINES``
+     - Downstream reads and writes in the metadata region, retries included.
+   * - 0x0AC
+     - ``REFUSED``
+     - Refused lines.
+   * - 0x0B0
+     - ``DN_ERRORS``
+     - Downstream responses with SLVERR or DECERR, one per transaction
+       attempt.
+   * - 0x0B4
+     - ``OVERFLOWS``
+     - Minor overflows.
+
+Bring-up
+--------
+
+After a cold reset you bring the engine up in this order:
+
+#. Load the tree key through the key port with ``i_key_tree`` high.
+#. Load the data keys that the window will use.
+#. Write ``WIN_BASE``, ``META_BASE`` and then ``WIN_PAGES``.
+#. Start an initialization of the whole window (``INIT_PAGE`` = 0,
+   ``INIT_PAGES`` = ``WIN_PAGES``) and wait for ``INT_STATUS.INIT_DONE``,
+   or for ``STATUS.INIT_BUSY`` to clear. ``INIT_CMD.DONE`` must then be set.
+
+``STATUS.TREE_VALID`` is then set, and protected requests are served. Until
+then they are refused. Passthrough requests are served from the first cycle
+after reset.
+
+Key load
+~~~~~~~~
+
+A key load is one handshake on the key port. ``o_key_ready`` is high when
+neither reset is asserted, no earlier load is still running and no quiesce has
+been requested or granted. The engine takes one load at a time and sets
+``STATUS.KEY_LOAD_BUSY`` from the cycle after the handshake until the key and
+its powers H to H^5 are written, when the slot becomes valid. The time a load
+takes is not specified, so a testbench waits for ``STATUS.KEY_LOAD_BUSY`` to
+clear or for ``o_key_ready`` to rise. Keys can never be read back.
+
+A data key load is always accepted. A tree key load is accepted only while
+``STATUS.TREE_VALID`` and ``STATUS.INIT_BUSY`` are both clear. Otherwise the
+handshake still completes, nothing changes, and ``INT_STATUS.KEY_REFUSED`` is
+set. ``STATUS.TREE_KEY_VALID`` is set when an accepted tree key load
+finishes.
+
+Key reload and drain
+~~~~~~~~~~~~~~~~~~~~
+
+Loading a slot that is already valid replaces its key after the slot's traffic
+has drained:
+
+* Protected requests with that key ID accepted before the key handshake are
+  handled with the slot's old state. They are served with the old key, or
+  refused when the slot was not loaded. This includes requests still waiting
+  inside the front end.
+* Protected requests with that key ID accepted in the cycle of the handshake or
+  later are held, not refused, until the new key is written. They are then
+  served with the new key. Because AXI address channels are in order, a held
+  request also holds every later request on its channel.
+* The new key is written once no tracker entry, re-encryption or
+  initialization uses the slot and no request accepted before the handshake
+  still waits to use it.
+
+Data written under the old key cannot be read under the new one. A read of
+such a line fails its tag check and locks the engine. When you give a slot to a
+new owner, initialize the pages that the new owner will use before it reads
+them.
+
+Initialization
+~~~~~~~~~~~~~~
+
+An initialization command writes a page-aligned region of the window
+(``INIT_PAGE`` to ``INIT_PAGE + INIT_PAGES - 1``) so that every line holds
+encrypted zeros owned by ``INIT_CMD.KEY_ID``. A write of 1 to
+``INIT_CMD.START`` is accepted when all of these hold, and is refused
+otherwise:
+
+* ``STATUS.LOCKED`` is clear,
+* no quiesce is requested or granted,
+* ``STATUS.TREE_KEY_VALID`` is set and the slot ``KEY_ID`` is loaded,
+* ``INIT_PAGES`` is not zero and ``INIT_PAGE + INIT_PAGES <= WIN_PAGES``,
+* while ``STATUS.TREE_VALID`` is clear, the region is the whole window.
+
+A start written while ``STATUS.INIT_BUSY`` is set is ignored, and the running
+command continues. Otherwise the start is taken, which clears
+``INIT_CMD.DONE``, ``REFUSED`` and ``FAILED``. A refused start then sets
+``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE`` and changes nothing else.
+An accepted start sets ``STATUS.INIT_BUSY`` from the next cycle, clears
+``STATUS.CLEAN``, and raises the major high-water mark by one to the major M
+of the region. The command then:
+
+#. waits for every request to the region accepted before ``INIT_BUSY`` rose
+   and for any re-encryption of a page in the region,
+#. drops the cached metadata of the region without writing it back,
+#. writes every data line of the region as the encryption of 64 zero bytes
+   under major M and minor 0, every MAC line of the region whole, and every
+   counter block as ``{major M, key ID, minors 0}``,
+#. builds and writes the tree nodes that lie wholly inside the region, bottom
+   up, and updates the nodes that straddle the region's edge through the tree
+   walker, as an eviction would.
+
+The order of these writes on the master port is free.
+
+When the last write has been acknowledged, ``STATUS.INIT_BUSY`` clears, and
+``INIT_CMD.DONE`` and ``INT_STATUS.INIT_DONE`` are set. A command over the
+whole window builds a new tree, so it clears ``STATUS.TREE_VALID`` when it is
+accepted and sets it when it ends. At that point every level-1 to level-5 node
+of the window is in DRAM, with zero entries for children outside the window.
+
+A lock or a downstream-fatal error during the command aborts it. The command
+then ends with ``INIT_CMD.FAILED`` and ``INT_STATUS.INIT_DONE`` set, and a
+command over the whole window leaves ``STATUS.TREE_VALID`` clear.
+
+A reload of the slot ``KEY_ID`` that arrives while the command runs waits for
+the command to end, so the region is written under the old key.
+
+Ordering
+--------
+
+This section gives the outcome wherever requests meet on one address or one
+resource. Where it says the order is free, the testbench must accept every
+order.
+
+Responses
+~~~~~~~~~
+
+* R bursts of one ID are returned in the order their ARs were accepted, and B
+  responses of one ID in the order their AWs were accepted. This holds across
+  protected, passthrough and refused lines.
+* Responses of different IDs, and R against B, are in free order.
+* The beats of one R burst are not interleaved with beats of another burst.
+
+Same-line order
+~~~~~~~~~~~~~~~
+
+The engine behaves as one memory in which every line write and line read takes
+effect in acceptance order. Acceptance order is the order of the AR and AW
+handshakes. An AR and an AW accepted in the same cycle count as the AW first.
+Within a burst, lines follow the burst's beat order. As a result:
+
+* A read accepted after a write's AW returns the new data, even when the W
+  beats arrive later.
+* A read accepted before a write's AW returns the old data, and never waits for
+  that write. A master may hold a write burst's data until its earlier reads to
+  the same lines have returned.
+* A master must not hold a write burst's data until a later read to the same
+  line returns, because that read waits for the data.
+* A refused or failed line write changes nothing.
+* Reads to one line may complete in any order among themselves.
+
+This rule applies to passthrough lines too.
+
+Minor overflow with traffic on the page
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An overflow is invisible at the ports apart from latency and the DRAM contents.
+Every request to the page, accepted before or after the overflowing write,
+completes with the data that same-line order gives, and no error is reported.
+When re-encryption ends, every line of the page is stored under the new major
+and minor 0, except lines written since, which carry the minors of those
+writes. An overflow on a second page waits until the first page is done.
+
+Key reload with traffic
+~~~~~~~~~~~~~~~~~~~~~~~
+
+See `Key reload and drain`_. Traffic with other key IDs is not affected except
+where it queues behind a held request on the same channel.
+
+Initialization with traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Requests to the region accepted before ``STATUS.INIT_BUSY`` rises are served
+ahead of the command. Requests to the region accepted while it is set are
+refused. Requests outside the region are served as usual while the command
+runs.
+
+Internal ordering rules
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules below are not visible as such at the ports. They are stated because
+a design that breaks one of them reports tampering that never happened,
+accepts a replayed line, or hangs, and the tests look for exactly those
+outcomes.
+
+#. Counter requests reach the counter cache in allocation order, and
+   allocation order equals acceptance order. The front end holds an AR or AW
+   that overlaps the not yet allocated lines of an accepted burst on the other
+   channel, including a burst still in a skid buffer, until those lines have
+   entries.
+#. Each tracker entry keeps the counter copy it received for its whole life.
+   The counter cache compares the key ID before it increments, so a refused
+   write never changes a counter.
+#. A line write waits until every older entry on the same line has fetched and
+   verified its data (a read) or written its data and tag (a write).
+   Re-encryption of a page waits in the same way for every older entry on the
+   page that holds an old counter copy. Neither waits for any upstream
+   response, because R and B order per ID could otherwise close a cycle of
+   waits across pages.
+#. While a page is being re-encrypted, the counter cache answers busy to every
+   request for it, and an entry that gets busy drops what it fetched and asks
+   again after the page is done. Retries to a page are sent before any younger
+   counter request to that page, in allocation order.
+#. When a page's re-encryption ends, every entry on the page that holds no
+   counter copy yet discards the data and tag it fetched or has in flight and
+   fetches them again.
+#. A fetch of a counter block or node that has been evicted waits until its
+   write-back has been acknowledged and its new MAC has been written into its
+   parent.
+#. Tree nodes are committed top down. A fetched node is installed in the node
+   cache, or used to approve a child, only after its own parent has been
+   verified. Fetches and hashes may run in parallel.
+#. An update walk that writes entry c of node N also replaces the expected MAC
+   of every walk waiting to check a child against entry c of N. Two update
+   walks that reach one node are applied in order.
+#. The walker keeps one walk slot for update walks, and the downstream arbiter
+   keeps ``META_CREDITS`` read slots for metadata, so an eviction can always
+   finish.
+
+Errors and lock
+---------------
+
+Refusals
+~~~~~~~~
+
+A refused line answers SLVERR, counts in ``STAT_REFUSED`` and sets
+``INT_STATUS.REFUSED``. It is neither logged nor a cause of the lock. The W
+beats of a refused write line are accepted and dropped.
+Refusals are decided in the front end before any counter request and make no
+downstream access. The exceptions are a key mismatch and, until re-encryption
+is built, a minor overflow, which the counter cache finds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Reason
+     - Lines refused
+   * - Locked (``REFUSE_LOCKED``)
+     - Every protected line while ``STATUS.LOCKED`` is set.
+   * - No tree (``REFUSE_NO_TREE``)
+     - Every protected line while ``STATUS.TREE_VALID`` is clear.
+   * - No key (``REFUSE_NO_KEY``)
+     - A protected line whose key ID names a slot that is not loaded. A slot
+       waiting for a reload is held instead.
+   * - Key mismatch (``REFUSE_KEY_MISMATCH``)
+     - A protected line whose key ID differs from the page's. The counter is
+       not changed, but a read may already have fetched the data line.
+   * - Initialization (``REFUSE_INIT``)
+     - A protected line in the region of a running initialization command.
+   * - Metadata region (``REFUSE_META``)
+     - Every line in the metadata region.
+   * - Unsupported (``REFUSE_UNSUPPORTED``)
+     - Every line of a FIXED burst, and the lines listed as not built in
+       `Known limitations`_.
+
+Error table
+~~~~~~~~~~~
+
+A retried transaction is sent again with the same address, data and strobes
+until it succeeds or has been sent ``1 + DN_RETRIES`` times (five). Every
+failed attempt counts in ``STAT_DN_ERRORS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 24 26 8 10
+
+   * - Case
+     - Upstream response
+     - Log (cause, level, address)
+     - Lock
+     - Retry
+   * - Data tag mismatch on a protected read
+     - SLVERR on the line's beats
+     - ``DATA_TAG``, 0, data line
+     - yes
+     - no
+   * - Data tag mismatch on the old line of a partial write
+     - SLVERR on B, line unchanged
+     - ``DATA_TAG``, 0, data line
+     - yes
+     - no
+   * - Counter block or node does not match its parent's entry
+     - SLVERR to every request waiting on the walk
+     - ``TREE_MAC``, parent level 1 to 6, child's metadata address
+     - yes
+     - no
+   * - Tag mismatch of a line being re-encrypted
+     - none, re-encryption aborted
+     - ``REENC_TAG``, 0, data line
+     - yes
+     - no
+   * - Refused line (see `Refusals`_)
+     - SLVERR
+     - none
+     - no
+     - no
+   * - Downstream error on a passthrough read or write
+     - the downstream code on R, SLVERR on B
+     - none
+     - no
+     - no
+   * - Downstream error on a protected data read
+     - the downstream code (SLVERR or DECERR) on the line's beats
+     - none
+     - no
+     - no
+   * - Downstream error on a counter block, MAC line or node fetched for a
+       read or a full write, with no update walk waiting on it
+     - SLVERR to every waiting request, fill dropped
+     - none
+     - no
+     - no
+   * - Downstream error on a protected data write, on the data read or MAC
+       fill of a partial write, on a read or write of re-encryption, on any
+       write-back, on a node fetch that an update walk waits on, or on a
+       write of initialization
+     - SLVERR to the request that waits on it, if any, once the retries are
+       spent
+     - ``DN_FATAL``, 0, line address of the failed transaction, once the
+       retries are spent
+     - yes
+     - yes
+
+A downstream read error is taken from the worse of the line's two beats, with
+DECERR worse than SLVERR. Writes and everything that an update depends on are
+retried because a lost one would leave DRAM behind the counters and the tree,
+and a later read would report tampering that never happened. Sending the same
+ciphertext again under the same IV reveals nothing.
+
+Other failures
+~~~~~~~~~~~~~~
+
+Refused key loads and initialization starts are described under `Key load`_
+and `Initialization`_, and APB errors under `Register access rules`_.
+
+Lock
+~~~~
+
+The lock is set in the cycle after a check fails with cause ``DATA_TAG``,
+``TREE_MAC`` or ``REENC_TAG``, or after a retried transaction fails for the
+last time. When the log was empty, the error's interrupt status bit and
+``o_irq`` (if enabled) rise one cycle after the lock. ``STATUS.LOCKED`` stays
+set until a cold reset. While locked:
+
+* every new protected line is refused,
+* every protected line in flight ends with OKAY and correct data or with
+  SLVERR, never OKAY with wrong data,
+* re-encryption and initialization are aborted,
+* the downstream arbiter grants no new write to the window or the metadata
+  region from the cycle after the lock is set, so with ``i_m_awready`` high no
+  such write is presented more than eight cycles after it,
+* passthrough traffic is served as usual.
+
+Resets
+------
+
+Both resets are synchronous and active low, and both may be asserted at any
+time, including in the middle of traffic. While either is asserted, the engine
+drives every valid output low (``o_s_bvalid``, ``o_s_rvalid``,
+``o_m_awvalid``, ``o_m_wvalid``, ``o_m_arvalid``) and every ready output low
+(``o_s_awready``, ``o_s_wready``, ``o_s_arready``, ``o_m_bready``,
+``o_m_rready``, ``o_pready``, ``o_key_ready``), so no port accepts a transfer.
+``o_irq`` and ``o_qdeny`` are low. ``o_qaccept_n`` follows the synchronized
+``i_qreq_n`` during reset, so the engine leaves reset in the stopped state when
+``i_qreq_n`` is low and in the run state when it is high. Hold ``i_qreq_n``
+stable for three cycles before a reset ends.
+
+A reset does not wait for transactions in flight. Requests accepted before it
+are lost without a response, and downstream transactions are forgotten. You
+must reset the upstream master and the downstream memory-controller port with
+the engine, or reset only while neither has a transaction outstanding, because
+a response that arrives for a transaction issued before the reset is not
+expected. The testbench's master and memory model drop their outstanding
+transactions at each reset. DRAM keeps whatever writes had completed.
+
+The first cycle after a reset behaves as follows. A request presented in that
+cycle is served correctly, and its handshake may complete in that cycle or
+later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Port
+     - After a cold reset
+     - After a warm reset
+   * - Upstream AXI
+     - Every address is passthrough and is served.
+     - Passthrough is served. Protected lines are refused until the data keys
+       are reloaded, and also until the window is initialized when the tree
+       was not kept.
+   * - Downstream AXI
+     - ``o_m_rready`` and ``o_m_bready`` are high. No transaction is
+       outstanding.
+     - The same.
+   * - APB
+     - Served. Every register reads its reset value.
+     - Served. Retained registers read their kept values, the others their
+       reset values.
+   * - Key port
+     - Loads are accepted.
+     - Loads are accepted.
+   * - Q-channel
+     - Stopped or run state, following ``i_qreq_n``.
+     - The same.
+   * - ``o_irq``
+     - Low.
+     - Low, because ``INT_STATUS`` is cleared.
+
+Cold reset
+~~~~~~~~~~
+
+A cold reset clears every register and flag, including the retained state. All
+key slots and the tree key become invalid, the tree is lost, the high-water
+mark returns to 0 and ``WIN_PAGES`` returns to 0, so every address is
+passthrough. You must then follow `Bring-up`_ with fresh keys.
+
+Warm reset
+~~~~~~~~~~
+
+A warm reset alone clears everything except the retained state. All data key
+slots become invalid, the caches are emptied without write-back, and the
+tracker, statistics and interrupt status are cleared. Protected requests are
+refused until the security processor reloads the data keys.
+
+The clean flag decides whether the tree survives. If ``STATUS.CLEAN`` was set
+when the warm reset was asserted, DRAM holds all the metadata, so
+``STATUS.TREE_VALID`` is kept and traffic resumes once the data keys are
+reloaded. If it was clear, dirty metadata has been lost, so the warm reset
+clears ``STATUS.TREE_VALID`` and ``STATUS.CLEAN``, and you must initialize the
+whole window again before protected traffic. This avoids reporting tampering
+that never happened. A warm reset in the middle of write traffic always finds
+``STATUS.CLEAN`` clear, because the first counter increment after a quiesce
+clears it.
+
+When both resets are asserted together, the cold reset decides.
+
+Power
+-----
+
+Q-channel
+~~~~~~~~~
+
+The engine is a Q-channel device. When the synchronized ``i_qreq_n`` falls in
+the run state, the engine either denies or quiesces:
+
+* It denies (raises ``o_qdeny``) while ``STATUS.INIT_BUSY`` is set. It drops
+  ``o_qdeny`` after ``i_qreq_n`` rises again.
+* Otherwise it stops accepting AR and AW (W beats of accepted AWs are still
+  taken), drains the tracker, finishes any re-encryption and any key load in
+  progress, writes back every dirty counter block (each one updating the tree),
+  then every dirty node and every dirty MAC line, empties the caches, sets
+  ``STATUS.CLEAN`` and ``STATUS.QUIESCED``, and lowers ``o_qaccept_n``.
+* When locked, it drains the tracker, drops dirty metadata, and lowers
+  ``o_qaccept_n`` without setting ``STATUS.CLEAN``.
+
+In the stopped state the engine accepts nothing on AXI or the key port, and
+``o_qactive`` rises when a request is presented. When ``i_qreq_n`` rises, the
+engine raises ``o_qaccept_n``, clears ``STATUS.QUIESCED`` and runs again with
+empty caches. ``STATUS.CLEAN`` then stays set until the first metadata change
+(a counter increment, an overflow or an initialization start). APB stays
+usable in every state while the clock runs.
+
+Retained state
+~~~~~~~~~~~~~~
+
+The following state keeps its value through a warm reset and is cleared by a
+cold reset:
+
+* the tree top (levels 6 and 7 and the root entries),
+* the tree key and its powers,
+* the major high-water mark,
+* ``STATUS.TREE_VALID`` (subject to the clean rule), ``CLEAN``, ``LOCKED``
+  and ``TREE_KEY_VALID``,
+* the error log (``ERR_INFO``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI``),
+* ``WIN_BASE_LO``, ``WIN_BASE_HI``, ``WIN_PAGES``, ``META_BASE_LO``,
+  ``META_BASE_HI``, ``INT_ENABLE`` and ``ARB_SHARE``.
+
+Idle cycles and clock gating
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cycle is idle when all of the following hold:
+
+* no AR, AW, W or key load is presented (``i_s_arvalid``, ``i_s_awvalid``,
+  ``i_s_wvalid`` and ``i_key_valid`` are low),
+* every accepted AR has returned its last R beat and every accepted AW its B,
+* no key load is in progress,
+* no background work is in progress. Background work is any update walk,
+  write-back, flush, re-encryption or initialization, and any downstream
+  transaction outstanding.
+
+``o_qactive`` is low in the cycle after an idle cycle and high in the cycle
+after any other cycle.
+
+The AES lanes, the GHASH unit and the walker each have a clock gate whose
+enable is high while any of its stages holds a valid item or a request waits
+for it. The idle-gating target below counts consecutive idle cycles. A RAM's
+enable is high only in cycles in which it makes an access.
+
+Performance
+-----------
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Requirement
+   * - Throughput
+     - With all metadata cached, protected read data leaves on R at no less
+       than 0.95 beats per cycle (95% of 12.3 GB/s, one line every two cycles).
+   * - Read latency
+     - With counter and MAC cache hits, the first R beat of a line is valid at
+       most 10 cycles after the cycle in which the line's last downstream R
+       beat is accepted.
+   * - Metadata traffic
+     - From cold caches, a 1 MiB sequential stream moves metadata bytes of at
+       most 16% of its data bytes for reads and 30% for writes, counting every
+       counter, MAC and node read and write, including the flush at the end.
+   * - Idle gating
+     - After 16 idle cycles the clock enables of the AES pool, GHASH and
+       walker are low.
+
+Read-latency path
+~~~~~~~~~~~~~~~~~
+
+With counter and MAC hits, the pads and tag mask are ready and the tag is
+known before the data arrives. The registers between the last downstream beat
+and the first R beat are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Cycle
+     - Unit
+     - Register
+   * - 0
+     - port
+     - last beat of the line on ``i_m_r*``
+   * - 1
+     - downstream arbiter
+     - R input register
+   * - 2
+     - tracker
+     - beat written into the read line buffer, line staged for GHASH
+   * - 3
+     - GHASH
+     - stage 1, five carry-less products
+   * - 4
+     - GHASH
+     - stage 2, fold and reduction
+   * - 5
+     - tracker
+     - tag compare result, entry ready to answer
+   * - 6
+     - tracker
+     - response select, read line buffer and pad buffer read
+   * - 7
+     - front end
+     - R output register, ``o_s_rvalid`` high
+
+The path holds seven registers against a limit of ten. Every skid buffer on it
+(arbiter response routing, GHASH request and response, R output) passes data
+straight through when empty.
+
+RAM ports per line
+~~~~~~~~~~~~~~~~~~
+
+At the throughput target one protected read line completes every two cycles.
+The table counts the accesses per read line on every RAM port on that path
+with all metadata cached. No port may exceed one access per cycle, which is
+two per line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 18 16 16
+
+   * - RAM
+     - Organization
+     - Port
+     - Per line
+     - Per cycle
+   * - Read line buffer, beat 0 bank
+     - 32 x 256, 1R1W
+     - write / read
+     - 1 / 2
+     - 0.5 / 1.0
+   * - Read line buffer, beat 1 bank
+     - 32 x 256, 1R1W
+     - write / read
+     - 1 / 1
+     - 0.5 / 0.5
+   * - Pad buffer, one bank per block (4)
+     - 32 x 128 each, 1R1W
+     - write / read
+     - 1 / 1
+     - 0.5 / 0.5
+   * - Key table, data keys
+     - 64 x 256, 1 port
+     - read
+     - 1
+     - 0.5
+   * - Key table, H to H^5 (3 macros)
+     - 64 x 256 each, 1 port
+     - read
+     - 1
+     - 0.5
+   * - Counter cache data (4 macros)
+     - 256 x 256 each, 1 port
+     - read
+     - 1 on one macro pair
+     - 0.5
+   * - MAC cache data (2 macros)
+     - 256 x 256 each, 1 port
+     - read
+     - 1 on one macro
+     - 0.5
+   * - Node cache data (2 macros)
+     - 256 x 256 each, 1 port
+     - any
+     - 0
+     - 0
+   * - Write line buffer (2 banks)
+     - 16 x 256 each, 1R1W
+     - any
+     - 0
+     - 0
+
+The GHASH pass of a line reads beat 0 from its bank and takes beat 1 straight
+from the capture register, which keeps the beat 1 bank at one read per line.
+Cache tag arrays see one read per lookup, which is one per line.
+
+For writes, the counter cache data macro holding the block sees one read and
+one write per line, and the write line buffer banks one write and two reads
+(GHASH and downstream).
+
+Known limitations
+-----------------
+
+Parts not built yet, and how the block answers meanwhile:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Behaviour until it is built
+   * - Read-modify-write of partial protected writes
+     - Every partial protected line write is refused
+       (``REFUSE_UNSUPPORTED``) and makes no downstream access. The full lines
+       of the same burst are written.
+   * - Minor-overflow re-encryption
+     - A write that finds minor 127 is refused (``REFUSE_UNSUPPORTED``) by
+       the counter cache, and no counter changes, so a line can be written
+       127 times after its initialization. ``STAT_OVERFLOWS`` stays 0 and
+       ``STATUS.REENC_BUSY`` reads 0.
+   * - Q-channel controller
+     - Every quiesce request is denied. ``o_qdeny`` follows the synchronized
+       ``i_qreq_n`` inverted, one cycle later, and ``o_qaccept_n`` stays high,
+       also in reset. ``STATUS.CLEAN`` and ``STATUS.QUIESCED`` read 0.
+       ``o_qactive`` follows the idle rule as designed.
+   * - Warm reset
+     - A warm reset acts as a cold reset.
+   * - Statistics
+     - A counter whose events are not yet connected reads 0.
+   * - Initialization of part of the window
+     - Only a command over the whole window is built. Any other start is
+       refused (``INIT_CMD.REFUSED``).
+   * - Metadata traffic on writes
+     - Until the Q-channel controller lands there is no flush, so the write
+       figure is measured without the final flush of dirty metadata.
+
+Lasting limitations:
+
+* FIXED bursts and exclusive accesses are not supported.
+* Seeds use the physical address. A page moved to another address must be
+  decrypted by software and written again.
+* The engine does not check that the window and the metadata region are apart.
+* A major counter that reaches 2^55 - 1 is not handled. At one overflow per
+  microsecond this takes more than a thousand years.
+* Data written under one key cannot be read after the slot is reloaded with
+  another key, and such a read locks the engine.

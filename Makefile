@@ -9,7 +9,7 @@ include tools/flow.mk
 
 RTL_F := rtl/ume.f
 MODELS_F := rtl/models.f
-RTL_SRCS := $(shell cat $(RTL_F))
+RTL_SRCS := $(shell expand() { while read -r word path; do if [ "$$word" = -f ]; then expand < "$$path"; else echo "$$word"; fi; done; }; expand < $(RTL_F))
 UNIT_TOPS := $(filter-out ume_clock_gate,$(shell sed -n 's/^module \(ume_[a-z0-9_]*\).*/\1/p' $(filter-out rtl/ume_pkg.sv,$(RTL_SRCS))))
 CASE_GENS := $(wildcard dv/gen/*.py)
 

@@ -1,6 +1,5 @@
-rtl/ume_pkg.sv
-rtl/lib/ume_ram_1p.sv
-rtl/lib/ume_ram_1r1w.sv
-rtl/lib/ume_clock_gate.sv
-rtl/lib/ume_sync_2ff.sv
+-f rtl/base.f
+-f rtl/dn/ume_dn.f
+-f rtl/regs/ume_regs.f
+-f rtl/init/ume_init.f
 rtl/ume_top.sv

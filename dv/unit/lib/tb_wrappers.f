@@ -1,3 +1,3 @@
--f rtl/ume.f
+-f rtl/base.f
 -f rtl/models.f
 dv/unit/lib/tb_wrappers.sv

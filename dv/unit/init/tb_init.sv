@@ -1,0 +1,775 @@
+// Initialization engine testbench
+
+module tb_init;
+  import ume_pkg::*;
+  import ume_tb_crypto_pkg::gf8_mul;
+  import ume_tb_crypto_pkg::ghash4;
+
+  localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int errors = 0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle++;
+
+  cfg_t cfg;
+  logic cmd_valid, cmd_ready, busy, done, refused, failed;
+  page_idx_t cmd_page;
+  logic [WIN_PAGES_W-1:0] cmd_pages;
+  key_id_t cmd_key_id, busy_key_id;
+  logic locked, quiesce_req, tree_key_valid;
+  logic [NUM_KEYS-1:0] slot_valid, slot_hold;
+  logic region_valid, region_drained;
+  page_idx_t region_page;
+  logic [WIN_PAGES_W-1:0] region_pages;
+  logic ctr_drop, ctr_drop_done, mac_drop, mac_drop_done, node_drop, node_drop_done;
+  major_t hwm, hwm_value;
+  logic hwm_valid, top_valid, tree_valid_set, clean_clear;
+  level_t top_level;
+  logic [TOP_IDX_W-1:0] top_index;
+  tree_node_t top_node;
+  logic aes_req_valid, aes_req_ready;
+  aes_req_t aes_req;
+  logic [AES_LANES-1:0] aes_rsp_valid, aes_rsp_ready;
+  aes_rsp_t [AES_LANES-1:0] aes_rsp;
+  logic gh_req_valid, gh_req_ready, gh_rsp_valid, gh_rsp_ready;
+  gh_req_t gh_req;
+  gh_rsp_t gh_rsp;
+  logic dn_req_valid, dn_req_ready, dn_rsp_valid;
+  dn_req_t dn_req;
+  dn_rsp_t dn_rsp;
+
+  ume_init u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_cmd_valid     (cmd_valid),
+      .o_cmd_ready     (cmd_ready),
+      .i_cmd_page      (cmd_page),
+      .i_cmd_pages     (cmd_pages),
+      .i_cmd_key_id    (cmd_key_id),
+      .o_busy          (busy),
+      .o_key_id        (busy_key_id),
+      .o_done          (done),
+      .o_refused       (refused),
+      .o_failed        (failed),
+      .i_locked        (locked),
+      .i_quiesce_req   (quiesce_req),
+      .i_slot_valid    (slot_valid),
+      .i_slot_hold     (slot_hold),
+      .i_tree_key_valid(tree_key_valid),
+      .o_region_valid  (region_valid),
+      .o_region_page   (region_page),
+      .o_region_pages  (region_pages),
+      .i_region_drained(region_drained),
+      .o_ctr_drop      (ctr_drop),
+      .i_ctr_drop_done (ctr_drop_done),
+      .o_mac_drop      (mac_drop),
+      .i_mac_drop_done (mac_drop_done),
+      .o_node_drop     (node_drop),
+      .i_node_drop_done(node_drop_done),
+      .i_hwm           (hwm),
+      .o_hwm_valid     (hwm_valid),
+      .o_hwm_value     (hwm_value),
+      .o_top_valid     (top_valid),
+      .o_top_level     (top_level),
+      .o_top_index     (top_index),
+      .o_top_node      (top_node),
+      .o_tree_valid_set(tree_valid_set),
+      .o_clean_clear   (clean_clear),
+      .o_aes_req_valid (aes_req_valid),
+      .i_aes_req_ready (aes_req_ready),
+      .o_aes_req       (aes_req),
+      .i_aes_rsp_valid (aes_rsp_valid),
+      .o_aes_rsp_ready (aes_rsp_ready),
+      .i_aes_rsp       (aes_rsp),
+      .o_gh_req_valid  (gh_req_valid),
+      .i_gh_req_ready  (gh_req_ready),
+      .o_gh_req        (gh_req),
+      .i_gh_rsp_valid  (gh_rsp_valid),
+      .o_gh_rsp_ready  (gh_rsp_ready),
+      .i_gh_rsp        (gh_rsp),
+      .o_dn_req_valid  (dn_req_valid),
+      .i_dn_req_ready  (dn_req_ready),
+      .o_dn_req        (dn_req),
+      .i_dn_rsp_valid  (dn_rsp_valid),
+      .i_dn_rsp        (dn_rsp)
+  );
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%0d: %s", cycle, text);
+  endtask
+
+  // AES with a table S-box, same algorithm as the crypto package
+  logic [7:0] sbox_table[256];
+
+  initial begin
+    for (int i = 0; i < 256; i++) sbox_table[i] = ume_tb_crypto_pkg::sbox(8'(i));
+  end
+
+  function automatic block_t aes(input block_t key, input block_t plain);
+    block_t round_key = key;
+    block_t state = plain ^ key;
+    logic [7:0] rcon = 8'h01;
+    for (int round = 1; round <= 10; round++) begin
+      block_t shifted;
+      block_t mixed;
+      logic [31:0] word;
+      for (int col = 0; col < 4; col++) begin
+        for (int row = 0; row < 4; row++) begin
+          shifted[127-8*(4*col+row)-:8] = sbox_table[state[127-8*(4*((col+row)%4)+row)-:8]];
+        end
+      end
+      mixed = shifted;
+      if (round != 10) begin
+        for (int col = 0; col < 4; col++) begin
+          logic [7:0] s0, s1, s2, s3;
+          s0 = shifted[127-8*(4*col)-:8];
+          s1 = shifted[127-8*(4*col+1)-:8];
+          s2 = shifted[127-8*(4*col+2)-:8];
+          s3 = shifted[127-8*(4*col+3)-:8];
+          mixed[127-8*(4*col)-:8] = gf8_mul(s0, 2) ^ gf8_mul(s1, 3) ^ s2 ^ s3;
+          mixed[127-8*(4*col+1)-:8] = s0 ^ gf8_mul(s1, 2) ^ gf8_mul(s2, 3) ^ s3;
+          mixed[127-8*(4*col+2)-:8] = s0 ^ s1 ^ gf8_mul(s2, 2) ^ gf8_mul(s3, 3);
+          mixed[127-8*(4*col+3)-:8] = gf8_mul(s0, 3) ^ s1 ^ s2 ^ gf8_mul(s3, 2);
+        end
+      end
+      word = round_key[31:0];
+      word = {
+        sbox_table[word[23:16]],
+        sbox_table[word[15:8]],
+        sbox_table[word[7:0]],
+        sbox_table[word[31:24]]
+      };
+      word[31:24] ^= rcon;
+      round_key[127:96] ^= word;
+      round_key[95:64] ^= round_key[127:96];
+      round_key[63:32] ^= round_key[95:64];
+      round_key[31:0] ^= round_key[63:32];
+      rcon  = gf8_mul(rcon, 2);
+      state = mixed ^ round_key;
+    end
+    return state;
+  endfunction
+
+  // Case file with settings, expected DRAM lines and on-chip nodes
+  logic [PAGE_ADDR_W-1:0] case_win_base;
+  logic [WIN_PAGES_W-1:0] case_pages;
+  logic [PAGE_ADDR_W-1:0] case_meta_base;
+  key_id_t case_key_id;
+  major_t case_hwm;
+  key_t data_keys[NUM_KEYS];
+  key_t tree_key;
+  line_t exp_dram[logic [ADDR_W-1:0]];
+  tree_node_t exp_top[int];
+
+  function automatic int top_key(input int level, input int index);
+    return level * 16 + index;
+  endfunction
+
+  task automatic load_case(input string name);
+    int file, kind, count;
+    string comment;
+    logic [ADDR_W-1:0] addr;
+    logic [127:0] a, b, c, d, e, key, tkey;
+    line_t line;
+    file = $fopen({"dv/tests/cases/", name, ".hex"}, "r");
+    if (file == 0) $fatal(1, "cannot open case %s", name);
+    void'($fgets(comment, file));
+    exp_dram.delete();
+    exp_top.delete();
+    count = 0;
+    while ($fscanf(
+        file, "%d", kind
+    ) == 1) begin
+      case (kind)
+        0: begin
+          void'($fscanf(file, "%h %h %h %h %h %h %h", a, b, c, d, e, key, tkey));
+          case_win_base = PAGE_ADDR_W'(a);
+          case_pages = WIN_PAGES_W'(b);
+          case_meta_base = PAGE_ADDR_W'(c);
+          case_key_id = KEY_ID_W'(d);
+          case_hwm = MAJOR_W'(e);
+          tree_key = tkey;
+          for (int k = 0; k < NUM_KEYS; k++)
+          data_keys[k] = {$urandom, $urandom, $urandom, $urandom};
+          data_keys[case_key_id] = key;
+        end
+        1: begin
+          void'($fscanf(file, "%h %h", addr, line));
+          exp_dram[addr] = line;
+          count++;
+        end
+        default: begin
+          void'($fscanf(file, "%h %h %h", a, b, line));
+          exp_top[top_key(int'(a), int'(b))] = line;
+        end
+      endcase
+    end
+    $fclose(file);
+    $display("tb_init: case %s, %0d pages, %0d DRAM lines expected", name, case_pages, count);
+  endtask
+
+  // Stand-in settings
+  int unsigned aes_ready_pct = 70;
+  int unsigned gh_ready_pct = 70;
+  int unsigned dn_ready_pct = 60;
+  int unsigned aes_lat_min = 2;
+  int unsigned aes_lat_max = 20;
+  int unsigned gh_lat_min = 2;
+  int unsigned gh_lat_max = 10;
+  int unsigned dn_lat_max = 40;
+
+  // AES pool stand-in, answering on random lanes in any order
+  typedef struct {
+    aes_rsp_t rsp;
+    longint   due;
+  } aes_item_t;
+
+  aes_item_t aes_queue[AES_LANES][$];
+  int aes_jobs = 0;
+  int aes_next_lane = 0;
+  bit aes_spread = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aes_req_ready <= 1'b0;
+      aes_rsp_valid <= '0;
+      for (int lane = 0; lane < AES_LANES; lane++) aes_queue[lane].delete();
+    end else begin
+      if (aes_req_valid && aes_req_ready) begin
+        key_t key;
+        key = aes_req.key.tree ? tree_key : data_keys[aes_req.key.slot];
+        aes_jobs++;
+        for (int n = 0; n <= BLOCKS_PER_LINE; n++) begin
+          if (aes_req.raw ? (n == 0) : aes_req.mask[n]) begin
+            aes_item_t item;
+            item.rsp.job = aes_req.job;
+            item.rsp.counter = aes_req.raw ? 3'd0 : 3'(n + 1);
+            item.rsp.result = aes_req.raw ? aes(key, aes_req.data) :
+                aes(key, {aes_req.data[127:32], 32'(n + 1)});
+            item.due = cycle + $urandom_range(aes_lat_max, aes_lat_min);
+            if (aes_spread) begin
+              aes_queue[aes_next_lane].push_back(item);
+              aes_next_lane = (aes_next_lane + 1) % AES_LANES;
+            end else begin
+              aes_queue[$urandom_range(AES_LANES-1)].push_back(item);
+            end
+          end
+        end
+      end
+      for (int lane = 0; lane < AES_LANES; lane++) begin
+        if (!aes_rsp_valid[lane] || aes_rsp_ready[lane]) begin
+          automatic int due[$];
+          aes_rsp_valid[lane] <= 1'b0;
+          foreach (aes_queue[lane][i]) if (aes_queue[lane][i].due <= cycle) due.push_back(i);
+          if (due.size() > 0) begin
+            automatic int pick = due[$urandom_range(due.size()-1)];
+            aes_rsp_valid[lane] <= 1'b1;
+            aes_rsp[lane] <= aes_queue[lane][pick].rsp;
+            aes_queue[lane].delete(pick);
+          end
+        end
+      end
+      aes_req_ready <= ($urandom_range(99) < aes_ready_pct);
+    end
+  end
+
+  // GHASH stand-in
+  typedef struct {
+    gh_rsp_t rsp;
+    longint  due;
+  } gh_item_t;
+
+  gh_item_t gh_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gh_req_ready <= 1'b0;
+      gh_rsp_valid <= 1'b0;
+      gh_queue.delete();
+    end else begin
+      if (gh_req_valid && gh_req_ready) begin
+        gh_item_t item;
+        block_t h, len;
+        h = aes(gh_req.key.tree ? tree_key : data_keys[gh_req.key.slot], '0);
+        len = (gh_req.mode == GH_MODE_LINE) ? {64'd0, 64'd512} : {64'd512, 64'd0};
+        item.rsp.job = gh_req.job;
+        item.rsp.hash = ghash4(
+          h,
+          line_block(
+            gh_req.data, 0
+          ),
+          line_block(
+            gh_req.data, 1
+          ),
+          line_block(
+            gh_req.data, 2
+          ),
+          line_block(
+            gh_req.data, 3
+          ),
+          len
+        );
+        item.due = cycle + $urandom_range(gh_lat_max, gh_lat_min);
+        gh_queue.push_back(item);
+      end
+      if (!gh_rsp_valid || gh_rsp_ready) begin
+        automatic int due[$];
+        gh_rsp_valid <= 1'b0;
+        foreach (gh_queue[i]) if (gh_queue[i].due <= cycle) due.push_back(i);
+        if (due.size() > 0) begin
+          automatic int pick = due[$urandom_range(due.size()-1)];
+          gh_rsp_valid <= 1'b1;
+          gh_rsp <= gh_queue[pick].rsp;
+          gh_queue.delete(pick);
+        end
+      end
+      gh_req_ready <= ($urandom_range(99) < gh_ready_pct);
+    end
+  end
+
+  // Sparse DRAM behind the downstream port
+  line_t dram[logic [ADDR_W-1:0]];
+  longint b_due[$];
+  logic [1:0] b_resp[$];
+  int dn_error_at = -1;
+  int dn_writes = 0;
+  int data_writes = 0;
+  int aw_count = 0;
+  int meta_writes = 0;
+
+  // Check and count every accepted write
+  always @(posedge clk) begin
+    if (rst_n && dn_req_valid && dn_req_ready) begin
+      logic [ADDR_W-1:0] addr;
+      logic in_window;
+      addr = {dn_req.line_addr, {LINE_OFS_W{1'b0}}};
+      in_window = (addr >= page_base(cfg.win_base)) &&
+          (addr < page_base(cfg.win_base) + (ADDR_W'(cfg.win_pages) << PAGE_OFS_W));
+      if (dn_req.cls != (in_window ? DN_DATA_WR : DN_META_WR))
+        fail($sformatf("class %0d for line %h", dn_req.cls, addr));
+      if (dn_req.strb != '1) fail("partial strobes");
+      dn_writes++;
+      if (in_window) data_writes++;
+    end
+  end
+
+`ifdef INIT_WITH_ARBITER
+  // Downstream arbiter with an AXI memory behind it
+  logic [DN_SOURCES-1:0] arb_valid, arb_ready, arb_rsp_valid;
+  dn_req_t [DN_SOURCES-1:0] arb_req;
+  dn_rsp_t [DN_SOURCES-1:0] arb_rsp;
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [M_ID_W-1:0] awid, bid, arid, rid;
+  logic [ADDR_W-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [3:0] awcache, arcache;
+  logic [DATA_W-1:0] wdata, rdata;
+  logic [STRB_W-1:0] wstrb;
+  logic [1:0] stat_errors;
+  logic stat_meta_rd, stat_meta_wr;
+
+  always_comb begin
+    arb_valid = '0;
+    arb_req = '0;
+    arb_valid[DN_SRC_INIT] = dn_req_valid;
+    arb_req[DN_SRC_INIT] = dn_req;
+  end
+
+  assign dn_req_ready = arb_ready[DN_SRC_INIT];
+  assign dn_rsp_valid = arb_rsp_valid[DN_SRC_INIT];
+  assign dn_rsp = arb_rsp[DN_SRC_INIT];
+  assign {arready, rvalid, rid, rdata, rresp, rlast} = '0;
+
+  ume_dn_arbiter u_arbiter (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_req_valid     (arb_valid),
+      .o_req_ready     (arb_ready),
+      .i_req           (arb_req),
+      .o_rsp_valid     (arb_rsp_valid),
+      .o_rsp           (arb_rsp),
+      .o_m_awvalid     (awvalid),
+      .i_m_awready     (awready),
+      .o_m_awid        (awid),
+      .o_m_awaddr      (awaddr),
+      .o_m_awlen       (awlen),
+      .o_m_awsize      (awsize),
+      .o_m_awburst     (awburst),
+      .o_m_awcache     (awcache),
+      .o_m_awprot      (awprot),
+      .o_m_wvalid      (wvalid),
+      .i_m_wready      (wready),
+      .o_m_wdata       (wdata),
+      .o_m_wstrb       (wstrb),
+      .o_m_wlast       (wlast),
+      .i_m_bvalid      (bvalid),
+      .o_m_bready      (bready),
+      .i_m_bid         (bid),
+      .i_m_bresp       (bresp),
+      .o_m_arvalid     (arvalid),
+      .i_m_arready     (arready),
+      .o_m_arid        (arid),
+      .o_m_araddr      (araddr),
+      .o_m_arlen       (arlen),
+      .o_m_arsize      (arsize),
+      .o_m_arburst     (arburst),
+      .o_m_arcache     (arcache),
+      .o_m_arprot      (arprot),
+      .i_m_rvalid      (rvalid),
+      .o_m_rready      (rready),
+      .i_m_rid         (rid),
+      .i_m_rdata       (rdata),
+      .i_m_rresp       (rresp),
+      .i_m_rlast       (rlast),
+      .o_stat_meta_rd  (stat_meta_rd),
+      .o_stat_meta_wr  (stat_meta_wr),
+      .o_stat_dn_errors(stat_errors)
+  );
+
+  // AXI memory: W beats in AW order, B after a random delay
+  logic [ADDR_W-1:0] aw_addrs[$];
+  logic [M_ID_W-1:0] aw_ids[$];
+  logic [DATA_W-1:0] w_beats[$];
+  logic [M_ID_W-1:0] b_ids[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      aw_addrs.delete();
+      aw_ids.delete();
+      w_beats.delete();
+      b_due.delete();
+      b_resp.delete();
+      b_ids.delete();
+    end else begin
+      if (arvalid) fail("initialization read from DRAM");
+      if (stat_meta_wr) meta_writes++;
+      if (awvalid && awready) begin
+        aw_addrs.push_back(awaddr);
+        aw_ids.push_back(awid);
+      end
+      if (wvalid && wready) begin
+        if (wstrb != '1) fail("partial strobes on W");
+        w_beats.push_back(wdata);
+      end
+      if (aw_addrs.size() > 0 && w_beats.size() >= 2) begin
+        dram[aw_addrs.pop_front()] = {w_beats[1], w_beats[0]};
+        void'(w_beats.pop_front());
+        void'(w_beats.pop_front());
+        aw_count++;
+        b_ids.push_back(aw_ids.pop_front());
+        b_due.push_back(cycle + $urandom_range(dn_lat_max, 3));
+        b_resp.push_back((aw_count == dn_error_at) ? RESP_SLVERR : RESP_OKAY);
+      end
+      bvalid <= 1'b0;
+      if (b_due.size() > 0 && b_due[0] <= cycle) begin
+        bvalid <= 1'b1;
+        bid <= b_ids.pop_front();
+        bresp <= b_resp.pop_front();
+        void'(b_due.pop_front());
+      end
+      awready <= ($urandom_range(99) < dn_ready_pct);
+      wready  <= ($urandom_range(99) < dn_ready_pct);
+    end
+  end
+`else
+  // Downstream stand-in that takes whole lines
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dn_req_ready <= 1'b0;
+      dn_rsp_valid <= 1'b0;
+      b_due.delete();
+      b_resp.delete();
+    end else begin
+      if (dn_req_valid && dn_req_ready) begin
+        dram[{dn_req.line_addr, {LINE_OFS_W{1'b0}}}] = dn_req.data;
+        b_due.push_back(cycle + $urandom_range(dn_lat_max, 3));
+        b_resp.push_back((dn_writes + 1 == dn_error_at) ? RESP_SLVERR : RESP_OKAY);
+      end
+      dn_rsp_valid <= 1'b0;
+      if (b_due.size() > 0 && b_due[0] <= cycle) begin
+        dn_rsp_valid <= 1'b1;
+        dn_rsp <= '{tag: '0, write: 1'b1, beat: 1'b0, data: '0, resp: axi_resp_e'(b_resp[0])};
+        void'(b_due.pop_front());
+        void'(b_resp.pop_front());
+      end
+      dn_req_ready <= ($urandom_range(99) < dn_ready_pct);
+    end
+  end
+`endif
+
+  // Tree top stand-in
+  tree_node_t top_nodes[int];
+  int hwm_writes = 0;
+  int valid_sets = 0;
+  int clean_clears = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (top_valid) top_nodes[top_key(int'(top_level), int'(top_index))] = top_node;
+      if (hwm_valid) begin
+        hwm_writes++;
+        if (hwm_value != case_hwm + 1'b1)
+          fail($sformatf("high-water mark written as %h", hwm_value));
+      end
+      if (tree_valid_set) valid_sets++;
+      if (clean_clear) clean_clears++;
+    end
+  end
+
+  // Front end and caches answer after random delays
+  always @(posedge clk) begin
+    if (!rst_n || !region_valid) begin
+      region_drained <= 1'b0;
+    end else if ($urandom_range(9) == 0) begin
+      region_drained <= 1'b1;
+    end
+    ctr_drop_done  <= rst_n && ctr_drop && !ctr_drop_done && ($urandom_range(5) == 0);
+    mac_drop_done  <= rst_n && mac_drop && !mac_drop_done && ($urandom_range(5) == 0);
+    node_drop_done <= rst_n && node_drop && !node_drop_done && ($urandom_range(5) == 0);
+  end
+
+  task automatic send_command(input page_idx_t page, input logic [WIN_PAGES_W-1:0] pages,
+                              input key_id_t key_id);
+    @(negedge clk);
+    cmd_valid  = 1'b1;
+    cmd_page   = page;
+    cmd_pages  = pages;
+    cmd_key_id = key_id;
+    do @(posedge clk); while (!cmd_ready);
+    @(negedge clk);
+    cmd_valid = 1'b0;
+  endtask
+
+  task automatic expect_refusal(input string what, input page_idx_t page,
+                                input logic [WIN_PAGES_W-1:0] pages, input key_id_t key_id);
+    int writes_before;
+    bit seen;
+    writes_before = dn_writes;
+    seen = 1'b0;
+    send_command(page, pages, key_id);
+    repeat (10) begin
+      @(posedge clk);
+      if (refused) seen = 1'b1;
+    end
+    if (!seen || busy || dn_writes != writes_before) fail($sformatf("%s was not refused", what));
+  endtask
+
+  task automatic abort_case(input string name);
+    int writes_at_lock;
+    bit seen_failed;
+    setup_case(name);
+    send_command('0, case_pages, case_key_id);
+    repeat (800) @(posedge clk);
+    @(negedge clk);
+    locked = 1'b1;
+    writes_at_lock = dn_writes;
+    seen_failed = 1'b0;
+    repeat (2000) begin
+      @(posedge clk);
+      if (failed) seen_failed = 1'b1;
+      if (done || tree_valid_set) fail("aborted command reported done");
+    end
+    if (!seen_failed || busy) fail("lock did not abort the command");
+    if (dn_writes > writes_at_lock + 1)
+      fail($sformatf("%0d writes after the lock", dn_writes - writes_at_lock));
+    if (b_due.size() != 0) fail("aborted command left writes outstanding");
+    $display("tb_init: %s aborted by a lock after %0d writes", name, writes_at_lock);
+    locked = 1'b0;
+  endtask
+
+  task automatic wait_done(input string what, input longint limit, output longint cycles);
+    longint start;
+    start = cycle;
+    while (!done && !failed && cycle - start < limit) @(posedge clk);
+    cycles = cycle - start;
+    if (!done) fail($sformatf("%s did not finish", what));
+    @(posedge clk);
+  endtask
+
+  task automatic compare_image(input string what);
+    int mismatches = 0;
+    foreach (exp_dram[addr]) begin
+      if (!dram.exists(addr)) begin
+        if (mismatches++ < 8) fail($sformatf("%s: line %h never written", what, addr));
+      end else if (dram[addr] != exp_dram[addr]) begin
+        if (mismatches++ < 8) fail($sformatf("%s: line %h differs", what, addr));
+      end
+    end
+    foreach (dram[addr]) begin
+      if (!exp_dram.exists(addr) && mismatches++ < 8)
+        fail($sformatf("%s: stray write to %h", what, addr));
+    end
+    foreach (exp_top[key]) begin
+      if (!top_nodes.exists(key) || top_nodes[key] != exp_top[key]) begin
+        if (mismatches++ < 8)
+          fail($sformatf("%s: on-chip node %0d.%0d differs", what, key / 16, key % 16));
+      end
+    end
+    $display("tb_init: %s: %0d DRAM lines and %0d on-chip nodes compared, %0d mismatches", what,
+             exp_dram.size(), exp_top.size(), mismatches);
+  endtask
+
+  task automatic setup_case(input string name);
+    load_case(name);
+    cfg = '0;
+    cfg.win_base = case_win_base;
+    cfg.win_pages = case_pages;
+    cfg.meta_base = case_meta_base;
+    hwm = case_hwm;
+    dram.delete();
+    top_nodes.delete();
+    hwm_writes = 0;
+    valid_sets = 0;
+    clean_clears = 0;
+    dn_writes = 0;
+    data_writes = 0;
+    aw_count = 0;
+    meta_writes = 0;
+    aes_jobs = 0;
+  endtask
+
+  task automatic run_case(input string name, input bit fast);
+    longint cycles;
+    setup_case(name);
+    if (fast) begin
+      aes_ready_pct = 100;
+      gh_ready_pct = 100;
+      dn_ready_pct = 100;
+      dn_lat_max = 10;
+      aes_lat_min = 8;
+      aes_lat_max = 10;
+      gh_lat_min = 3;
+      gh_lat_max = 3;
+      aes_spread = 1'b1;
+    end else begin
+      aes_ready_pct = 70;
+      gh_ready_pct = 70;
+      dn_ready_pct = 60;
+      dn_lat_max = 40;
+      aes_lat_min = 2;
+      aes_lat_max = 20;
+      gh_lat_min = 2;
+      gh_lat_max = 10;
+      aes_spread = 1'b0;
+    end
+    send_command('0, case_pages, case_key_id);
+    wait_done(name, 4000000, cycles);
+    compare_image(name);
+`ifdef INIT_WITH_ARBITER
+    if (meta_writes != dn_writes - data_writes) fail("metadata write count from the arbiter");
+`endif
+    if (hwm_writes != 1 || valid_sets != 1 || clean_clears != 1)
+      fail("high-water mark, tree-valid or clean flag not written once");
+    $display("tb_init: %s took %0d cycles for %0d line writes (%0.3f lines per cycle)%s", name,
+             cycles, dn_writes, real'(dn_writes) / real'(cycles), fast ? ", open ports" : "");
+    if (fast && real'(dn_writes) / real'(cycles) < 0.45)
+      fail("initialization does not keep the downstream port busy");
+  endtask
+
+  initial begin
+    longint cycles;
+    cmd_valid = 1'b0;
+    cmd_page = '0;
+    cmd_pages = '0;
+    cmd_key_id = '0;
+    locked = 1'b0;
+    quiesce_req = 1'b0;
+    tree_key_valid = 1'b1;
+    slot_valid = '1;
+    slot_hold = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+
+`ifdef INIT_LARGE
+    run_case("init_w65", 1'b0);
+`else
+    // Commands that are refused
+    $display("tb_init: refusals");
+    setup_case("init_w9");
+    expect_refusal("a sub-region", 22'd1, case_pages - 1'b1, case_key_id);
+    expect_refusal("a region larger than the window", '0, case_pages + 1'b1, case_key_id);
+    slot_valid[case_key_id] = 1'b0;
+    expect_refusal("an unloaded key slot", '0, case_pages, case_key_id);
+    slot_valid = '1;
+    tree_key_valid = 1'b0;
+    expect_refusal("a missing tree key", '0, case_pages, case_key_id);
+    tree_key_valid = 1'b1;
+    locked = 1'b1;
+    expect_refusal("a locked engine", '0, case_pages, case_key_id);
+    locked = 1'b0;
+    slot_hold[case_key_id] = 1'b1;
+    expect_refusal("a key slot on hold", '0, case_pages, case_key_id);
+    slot_hold   = '0;
+    quiesce_req = 1'b1;
+    expect_refusal("a quiesce request", '0, case_pages, case_key_id);
+    quiesce_req = 1'b0;
+
+    // A lock aborts a running command
+    abort_case("init_w9");
+
+    // A failed downstream write ends the command without a tree
+    $display("tb_init: downstream write error");
+    setup_case("init_w9");
+    dn_error_at = 100;
+    send_command('0, case_pages, case_key_id);
+    begin
+      longint start = cycle;
+      while (!done && !failed && cycle - start < 100000) @(posedge clk);
+      if (!failed || done) fail("write error not reported as a failure");
+      @(posedge clk);
+      if (valid_sets != 0) fail("tree-valid set after a write error");
+    end
+    dn_error_at = -1;
+
+    // Whole window under random stalls
+    run_case("init_w9", 1'b0);
+
+    // Reset in mid-run, then a command in the first cycle after it
+    $display("tb_init: reset during initialization");
+    setup_case("init_w16");
+    send_command('0, case_pages, case_key_id);
+    repeat (3000) @(posedge clk);
+    if (!busy) fail("engine not busy before the reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    cmd_valid = 1'b1;
+    repeat (3) @(negedge clk);
+    if (cmd_ready || dn_req_ready && dn_req_valid) fail("port open in reset");
+    rst_n = 1'b1;
+    do @(posedge clk); while (!cmd_ready);
+    @(negedge clk);
+    cmd_valid  = 1'b0;
+    hwm_writes = 0;
+    wait_done("init_w16 after reset", 4000000, cycles);
+    compare_image("init_w16 after reset");
+
+    // Open ports measure the streaming rate
+    run_case("init_w16", 1'b1);
+`endif
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #40000000;
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule

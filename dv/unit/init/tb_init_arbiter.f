@@ -1,0 +1,7 @@
++define+INIT_WITH_ARBITER
+-f rtl/base.f
+-f rtl/models.f
+-f rtl/dn/ume_dn.f
+-f rtl/init/ume_init.f
+dv/common/ume_tb_crypto_pkg.sv
+dv/unit/init/tb_init.sv

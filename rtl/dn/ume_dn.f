@@ -1,0 +1,2 @@
+rtl/dn/ume_dn_fifo.sv
+rtl/dn/ume_dn_arbiter.sv

@@ -1,0 +1,2 @@
+rtl/init/ume_init_tree.sv
+rtl/init/ume_init.sv

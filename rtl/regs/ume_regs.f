@@ -1,0 +1,1 @@
+rtl/regs/ume_regs.sv

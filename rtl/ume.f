@@ -2,4 +2,5 @@
 -f rtl/dn/ume_dn.f
 -f rtl/regs/ume_regs.f
 -f rtl/init/ume_init.f
+-f rtl/meta/meta.f
 rtl/ume_top.sv

@@ -25,7 +25,6 @@ module ume_ram_1p #(
   if (USE_MACRO) begin : g_macro
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
     logic [ROW_W-1:0] row_sel;
-    logic [ROW_W-1:0] row_r;
     logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
 
     // Split the address into macro row and word
@@ -64,13 +63,19 @@ module ume_ram_1p #(
     end
 
     // Remember the row for the output mux
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        row_r <= row_sel;
-      end
-    end
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] row_r;
 
-    assign o_rdata = row_rdata[row_r][WIDTH-1:0];
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          row_r <= row_sel;
+        end
+      end
+
+      assign o_rdata = row_rdata[row_r][WIDTH-1:0];
+    end else begin : g_no_mux
+      assign o_rdata = row_rdata[0][WIDTH-1:0];
+    end
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_r;

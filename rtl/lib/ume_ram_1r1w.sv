@@ -27,7 +27,6 @@ module ume_ram_1r1w #(
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
     logic [ROW_W-1:0] wrow;
     logic [ROW_W-1:0] rrow;
-    logic [ROW_W-1:0] rrow_r;
     logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
     logic [MACRO_ADDR_W-1:0] waddr_word;
     logic [MACRO_ADDR_W-1:0] raddr_word;
@@ -65,13 +64,20 @@ module ume_ram_1r1w #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rrow_r <= rrow;
-      end
-    end
+    // Remember the row for the output mux
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] rrow_r;
 
-    assign o_rdata = row_rdata[rrow_r][WIDTH-1:0];
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          rrow_r <= rrow;
+        end
+      end
+
+      assign o_rdata = row_rdata[rrow_r][WIDTH-1:0];
+    end else begin : g_no_mux
+      assign o_rdata = row_rdata[0][WIDTH-1:0];
+    end
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_r;

@@ -1,0 +1,4 @@
+-f rtl/base.f
+-f rtl/models.f
+-f rtl/meta/meta.f
+dv/unit/ctr_cache/tb_ctr_cache.sv

@@ -1,0 +1,623 @@
+// MAC cache testbench
+
+module tb_mac_env #(
+    parameter string NAME = "mac",
+    parameter int unsigned SETS = 4,
+    parameter int unsigned WAYS = 2,
+    parameter int unsigned MSHRS = 4,
+    parameter int unsigned WAITERS = 8,
+    parameter int unsigned WB_ENTRIES = 2,
+    parameter int unsigned NUM_LINES = 24,
+    parameter int unsigned NUM_REQS = 3000,
+    parameter int unsigned WRITE_PCT = 50,
+    parameter int unsigned RE_PCT = 30,
+    parameter int unsigned STALL_PCT = 30,
+    parameter int unsigned DRAM_LAT = 20,
+    parameter int unsigned RD_ERR_PCT = 0,
+    parameter int unsigned WR_ERR_PCT = 0,
+    parameter bit FATAL_LINE = 1'b0,
+    parameter bit INVALIDATE = 1'b0,
+    parameter bit RESET_MID = 1'b0
+);
+  import ume_pkg::*;
+
+  localparam int unsigned TAGS = 2 ** TRK_TAG_W;
+  localparam int unsigned MLINE_W = WIN_LINE_W - 3;
+  localparam logic [PAGE_ADDR_W-1:0] META_BASE = 28'h004_0000;
+
+  typedef logic [MLINE_W-1:0] mline_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int   errors = 0;
+
+  always #1 clk = ~clk;
+
+  // DUT ports
+  cfg_t cfg;
+  logic [1:0] req_valid, req_ready, rsp_valid, rsp_ready;
+  mac_req_t [1:0] req;
+  mac_rsp_t [1:0] rsp;
+  logic dn_valid, dn_ready, dn_rsp_valid;
+  dn_req_t dn;
+  dn_rsp_t dn_rsp;
+  logic flush_valid, flush_ready, flush_done;
+  logic inv_valid, inv_ready, inv_done;
+  page_idx_t inv_first;
+  logic [WIN_PAGES_W-1:0] inv_pages;
+  logic stat_hit, stat_miss, err_valid;
+  err_evt_t err;
+
+  ume_mac_cache #(
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .MSHRS     (MSHRS),
+      .WAITERS   (WAITERS),
+      .WB_ENTRIES(WB_ENTRIES)
+  ) dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_trk_req_valid (req_valid[0]),
+      .o_trk_req_ready (req_ready[0]),
+      .i_trk_req       (req[0]),
+      .o_trk_rsp_valid (rsp_valid[0]),
+      .i_trk_rsp_ready (rsp_ready[0]),
+      .o_trk_rsp       (rsp[0]),
+      .i_re_req_valid  (req_valid[1]),
+      .o_re_req_ready  (req_ready[1]),
+      .i_re_req        (req[1]),
+      .o_re_rsp_valid  (rsp_valid[1]),
+      .i_re_rsp_ready  (rsp_ready[1]),
+      .o_re_rsp        (rsp[1]),
+      .o_dn_valid      (dn_valid),
+      .i_dn_ready      (dn_ready),
+      .o_dn            (dn),
+      .i_dn_rsp_valid  (dn_rsp_valid),
+      .i_dn_rsp        (dn_rsp),
+      .i_flush_valid   (flush_valid),
+      .o_flush_ready   (flush_ready),
+      .o_flush_done    (flush_done),
+      .i_inv_valid     (inv_valid),
+      .o_inv_ready     (inv_ready),
+      .i_inv_first_page(inv_first),
+      .i_inv_pages     (inv_pages),
+      .o_inv_done      (inv_done),
+      .o_stat_hit      (stat_hit),
+      .o_stat_miss     (stat_miss),
+      .o_err_valid     (err_valid),
+      .o_err           (err)
+  );
+
+  function automatic bit chance(input int unsigned pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%s: %s", NAME, what);
+  endtask
+
+  function automatic line_addr_t dram_line(input mline_t mline);
+    return line_addr_t'(mac_line_addr(META_BASE, {mline, 3'd0}) >> LINE_OFS_W);
+  endfunction
+
+  function automatic mline_t line_of(input line_addr_t addr);
+    return mline_t'((addr - dram_line('0)));
+  endfunction
+
+  // Reference tags, DRAM image and error bookkeeping
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+  mline_t lines[NUM_LINES];
+  mac_t model[mline_t][8];
+  line_t dram[line_addr_t];
+  int wr_inflight[line_addr_t];
+  int rd_fail_run[line_addr_t];
+  int wr_fail_run[line_addr_t];
+  longint err_until[mline_t];
+  bit lost[mline_t];
+  int fatal_expected = 0;
+  int fills = 0;
+  int merge_fetches = 0;
+  int write_backs = 0;
+  int fatal_seen = 0;
+
+  // Each port keeps its own tags and its own half of the lines
+  typedef struct {
+    mac_req_t req;
+    longint   accepted;
+  } pending_t;
+
+  pending_t by_tag[2][TAGS];
+  bit tag_busy[2][TAGS];
+  logic [TRK_TAG_W-1:0] line_order[2][mline_t][$];
+  int issued = 0;
+  int answered = 0;
+  int accepted = 0;
+  int hits = 0;
+  int misses = 0;
+  int read_answers = 0;
+  int write_answers = 0;
+  int error_answers = 0;
+  bit traffic_on = 1'b0;
+  int write_pct = WRITE_PCT;
+
+  function automatic bit next_request(input int port, output mac_req_t next);
+    if (!traffic_on || issued >= NUM_REQS) return 1'b0;
+    for (int t = 0; t < TAGS; t++) begin
+      if (!tag_busy[port][t]) begin
+        int pick;
+        pick = (port == 0) ? $urandom_range(NUM_LINES / 2 - 1) :
+            $urandom_range(NUM_LINES / 2, NUM_LINES - 1);
+        next.src = (port == 0) ? MAC_SRC_TRACKER : MAC_SRC_REENC;
+        next.tag = TRK_TAG_W'(t);
+        next.write = chance(write_pct);
+        next.line = {lines[pick], 3'($urandom_range(7))};
+        next.mac = {$urandom, $urandom};
+        tag_busy[port][t] = 1'b1;
+        issued++;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  for (genvar port = 0; port < 2; port++) begin : g_port
+    initial begin
+      req_valid[port] = 1'b0;
+      req[port] = '0;
+      forever begin
+        @(negedge clk);
+        if (!rst_n) continue;
+        if (!req_valid[port] && chance(port == 0 ? 100 - STALL_PCT : RE_PCT)) begin
+          mac_req_t next;
+          if (next_request(port, next)) begin
+            req[port] = next;
+            req_valid[port] = 1'b1;
+          end
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && req_valid[port] && req_ready[port]) begin
+        by_tag[port][req[port].tag].req <= req[port];
+        by_tag[port][req[port].tag].accepted <= $time;
+        line_order[port][req[port].line[WIN_LINE_W-1:3]].push_back(req[port].tag);
+        accepted++;
+        #0.1 req_valid[port] = 1'b0;
+      end
+    end
+
+    always @(negedge clk) rsp_ready[port] <= !chance(STALL_PCT);
+
+    always @(posedge clk) begin
+      if (rst_n && rsp_valid[port] && rsp_ready[port]) check_response(port, rsp[port]);
+    end
+  end
+
+  // Answers come in arrival order per line, and a read returns the last written tag
+  task automatic check_response(input int port, input mac_rsp_t seen);
+    pending_t entry;
+    mline_t mline;
+    logic [2:0] word;
+    entry = by_tag[port][seen.tag];
+    mline = entry.req.line[WIN_LINE_W-1:3];
+    word  = entry.req.line[2:0];
+    if (!tag_busy[port][seen.tag]) begin
+      fail($sformatf("port %0d answer for idle tag %0d", port, seen.tag));
+      return;
+    end
+    if (seen.src != entry.req.src)
+      fail($sformatf("port %0d tag %0d: wrong source", port, seen.tag));
+    if (line_order[port][mline].size() == 0 || line_order[port][mline][0] != seen.tag) begin
+      fail($sformatf(
+           "line %0h answered out of arrival order (port %0d tag %0d)", mline, port, seen.tag));
+      return;
+    end
+    void'(line_order[port][mline].pop_front());
+    tag_busy[port][seen.tag] = 1'b0;
+    answered++;
+    if (seen.error) begin
+      error_answers++;
+      if (err_until[mline] <= entry.accepted) begin
+        fail($sformatf("line %0h answered error without a failed fill", mline));
+      end
+      return;
+    end
+    if (entry.req.write) begin
+      write_answers++;
+      model[mline][word] = entry.req.mac;
+    end else begin
+      read_answers++;
+      // A line whose write-back failed for good is stale in DRAM and no longer checked
+      if (seen.mac !== model[mline][word] && !lost[mline]) begin
+        fail($sformatf(
+             "line %0h word %0d: expected %h seen %h", mline, word, model[mline][word], seen.mac));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && stat_hit) hits++;
+    if (rst_n && stat_miss) misses++;
+  end
+
+  // DRAM model
+  typedef struct {
+    dn_req_t req;
+    longint  due;
+  } dn_job_t;
+
+  dn_job_t dn_jobs[$];
+
+  always @(negedge clk) dn_ready <= !chance(STALL_PCT);
+
+  always @(posedge clk) begin
+    if (rst_n && dn_valid && dn_ready) begin
+      dn_job_t job;
+      job.req = dn;
+      job.due = $time + 2 * $urandom_range(1, DRAM_LAT);
+      if (dn.cls == DN_META_WR) begin
+        wr_inflight[dn.line_addr]++;
+        write_backs++;
+      end else if (dn.cls == DN_META_RD) begin
+        if (dn.tag[JOB_W-1]) merge_fetches++;
+        else fills++;
+        if (wr_inflight[dn.line_addr] != 0)
+          fail($sformatf("line %0h fetched before its write-back was acknowledged", dn.line_addr));
+        if (!dn.tag[JOB_W-1] && err_until[line_of(dn.line_addr)] == NEVER)
+          err_until[line_of(dn.line_addr)] = $time;
+      end else begin
+        fail("data class on the MAC cache port");
+      end
+      dn_jobs.push_back(job);
+    end
+  end
+
+  initial begin
+    dn_rsp_valid = 1'b0;
+    dn_rsp = '0;
+    forever begin
+      int pick;
+      @(negedge clk);
+      dn_rsp_valid = 1'b0;
+      pick = -1;
+      foreach (dn_jobs[i]) begin
+        if (dn_jobs[i].due <= $time && (pick < 0 || $urandom_range(1))) pick = i;
+      end
+      if (pick < 0) continue;
+      begin
+        dn_job_t job;
+        line_addr_t addr;
+        job = dn_jobs[pick];
+        dn_jobs.delete(pick);
+        addr = job.req.line_addr;
+        if (job.req.cls == DN_META_WR) begin
+          bit bad;
+          bad = chance(WR_ERR_PCT);
+          dn_rsp.tag = job.req.tag;
+          dn_rsp.write = 1'b1;
+          dn_rsp.beat = 1'b0;
+          dn_rsp.data = '0;
+          dn_rsp.resp = bad ? RESP_SLVERR : RESP_OKAY;
+          dn_rsp_valid = 1'b1;
+          wr_inflight[addr]--;
+          if (bad) begin
+            wr_fail_run[addr]++;
+            if (wr_fail_run[addr] == DN_RETRIES + 1) begin
+              fatal_expected++;
+              wr_fail_run[addr]   = 0;
+              lost[line_of(addr)] = 1'b1;
+            end
+          end else begin
+            line_t data;
+            wr_fail_run[addr] = 0;
+            data = dram.exists(addr) ? dram[addr] : '0;
+            for (int b = 0; b < LINE_BYTES; b++) begin
+              if (job.req.strb[b]) data[8*b+:8] = job.req.data[8*b+:8];
+            end
+            dram[addr] = data;
+          end
+        end else begin
+          line_t data;
+          bit bad;
+          data = dram.exists(addr) ? dram[addr] : '0;
+          bad  = chance(RD_ERR_PCT) || (FATAL_LINE && line_of(addr) == lines[0]);
+          if (bad) begin
+            rd_fail_run[addr]++;
+            if (rd_fail_run[addr] == DN_RETRIES + 1) begin
+              fatal_expected++;
+              rd_fail_run[addr] = 0;
+              if (!job.req.tag[JOB_W-1]) err_until[line_of(addr)] = NEVER;
+            end
+          end else begin
+            rd_fail_run[addr] = 0;
+          end
+          for (int beat = 0; beat < 2; beat++) begin
+            dn_rsp.tag   = job.req.tag;
+            dn_rsp.write = 1'b0;
+            dn_rsp.beat  = beat[0];
+            dn_rsp.data  = data[beat*DATA_W+:DATA_W];
+            dn_rsp.resp  = (bad && beat == 0) ? RESP_SLVERR : RESP_OKAY;
+            dn_rsp_valid = 1'b1;
+            if (beat == 0) @(negedge clk);
+          end
+        end
+      end
+    end
+  end
+
+  // No port may take a transfer during reset
+  always @(posedge clk) begin
+    if (!rst_n && (req_ready != '0 || flush_ready || inv_ready)) fail("ready during reset");
+  end
+
+  // The DRAM model drops its open work while the DUT is in reset
+  always @(negedge rst_n) dn_jobs.delete();
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      fatal_seen++;
+      if (err.cause != CAUSE_DN_FATAL) fail($sformatf("unexpected error cause %0d", err.cause));
+    end
+  end
+
+  task automatic dump_state();
+    foreach (tag_busy[p, t]) begin
+      if (tag_busy[p][t])
+        $display("  port %0d tag %0d line %0h waiting", p, t, by_tag[p][t].req.line);
+    end
+    $display("  %0d downstream jobs open", dn_jobs.size());
+  endtask
+
+  task automatic drain(input string phase);
+    int guard;
+    guard = 0;
+    while (guard < 100000) begin
+      bit idle;
+      idle = 1'b1;
+      foreach (tag_busy[p, t]) if (tag_busy[p][t]) idle = 1'b0;
+      if (idle && req_valid == '0) break;
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 100000) begin
+      fail($sformatf("%s: requests never settled", phase));
+      dump_state();
+    end
+  endtask
+
+  task automatic run_traffic(input string phase);
+    int last_answered;
+    int stuck;
+    traffic_on = 1'b1;
+    last_answered = -1;
+    stuck = 0;
+    while (issued < NUM_REQS) begin
+      repeat (500) @(posedge clk);
+      stuck = (answered == last_answered) ? stuck + 1 : 0;
+      last_answered = answered;
+      if (stuck == 20) begin
+        fail($sformatf("%s: no answer for 10000 cycles", phase));
+        dump_state();
+        $finish;
+      end
+      $display("%s: %s issued %0d answered %0d (reads %0d, writes %0d, errors %0d)", NAME, phase,
+               issued, answered, read_answers, write_answers, error_answers);
+    end
+    traffic_on = 1'b0;
+    drain(phase);
+  endtask
+
+  task automatic flush_and_check(input string phase);
+    int guard;
+    @(negedge clk);
+    flush_valid = 1'b1;
+    do @(posedge clk); while (!flush_ready);
+    @(negedge clk);
+    flush_valid = 1'b0;
+    guard = 0;
+    while (!flush_done && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!flush_done) fail($sformatf("%s: flush never finished", phase));
+    repeat (4) @(posedge clk);
+    foreach (lines[i]) begin
+      line_t data;
+      if (lost[lines[i]]) continue;
+      data = dram[dram_line(lines[i])];
+      for (int w = 0; w < 8; w++) begin
+        if (lanes_to_mac(data[64*w+:64]) !== model[lines[i]][w]) begin
+          fail($sformatf("%s: line %0h word %0d in DRAM differs from the model", phase, lines[i], w
+               ));
+        end
+      end
+    end
+    $display("%s: %s flushed and checked at %0t", NAME, phase, $time);
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.meta_base = META_BASE;
+    flush_valid = 1'b0;
+    inv_valid = 1'b0;
+    inv_first = '0;
+    inv_pages = '0;
+    rst_n = 1'b0;
+
+    // Seed lines over a span of pages, with DRAM and model in step
+    for (int i = 0; i < NUM_LINES; i++) begin
+      mline_t mline;
+      line_t data;
+      bit taken;
+      do begin
+        mline = mline_t'($urandom_range(8 * 64 - 1));
+        taken = 1'b0;
+        for (int j = 0; j < i; j++) if (lines[j] == mline) taken = 1'b1;
+      end while (taken);
+      lines[i] = mline;
+      for (int w = 0; w < 8; w++) begin
+        model[mline][w] = {$urandom, $urandom};
+        data[64*w+:64]  = mac_to_lanes(model[mline][w]);
+      end
+      dram[dram_line(mline)] = data;
+      wr_inflight[dram_line(mline)] = 0;
+      rd_fail_run[dram_line(mline)] = 0;
+      wr_fail_run[dram_line(mline)] = 0;
+      err_until[mline] = -1;
+      lost[mline] = 1'b0;
+      line_order[0][mline] = {};
+      line_order[1][mline] = {};
+    end
+    foreach (tag_busy[p, t]) tag_busy[p][t] = 1'b0;
+
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("%s: reset released, %0d lines over %0d sets", NAME, NUM_LINES, SETS);
+
+    run_traffic("traffic");
+    flush_and_check("first flush");
+
+    // Drop the lower pages and give them new tags in DRAM
+    if (INVALIDATE) begin
+      int guard;
+      @(negedge clk);
+      inv_first = '0;
+      inv_pages = WIN_PAGES_W'(32);
+      inv_valid = 1'b1;
+      do @(posedge clk); while (!inv_ready);
+      @(negedge clk);
+      inv_valid = 1'b0;
+      guard = 0;
+      while (!inv_done && guard < 10000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (!inv_done) fail("invalidate never finished");
+      foreach (lines[i]) begin
+        if ((lines[i] >> 3) < 32) begin
+          line_t data;
+          for (int w = 0; w < 8; w++) begin
+            model[lines[i]][w] = {$urandom, $urandom};
+            data[64*w+:64] = mac_to_lanes(model[lines[i]][w]);
+          end
+          dram[dram_line(lines[i])] = data;
+        end
+      end
+      $display("%s: invalidated pages below 32", NAME);
+      issued = 0;
+      run_traffic("after invalidate");
+      flush_and_check("second flush");
+    end
+
+    // Reset in the middle of read traffic, with a request waiting as reset ends
+    if (RESET_MID) begin
+      write_pct = 0;
+      issued = 0;
+      traffic_on = 1'b1;
+      repeat (300) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b0;
+      traffic_on = 1'b0;
+      $display("%s: reset asserted with %0d requests open", NAME, accepted - answered);
+      repeat (4) @(negedge clk);
+      foreach (tag_busy[p, t]) tag_busy[p][t] = 1'b0;
+      foreach (lines[i]) begin
+        line_order[0][lines[i]] = {};
+        line_order[1][lines[i]] = {};
+      end
+      hits = 0;
+      misses = 0;
+      accepted = 0;
+      answered = 0;
+      req_valid = '0;
+      req[0].src = MAC_SRC_TRACKER;
+      req[0].tag = '0;
+      req[0].write = 1'b0;
+      req[0].line = {lines[0], 3'd0};
+      req[0].mac = '0;
+      tag_busy[0][0] = 1'b1;
+      req_valid[0] = 1'b1;
+      rst_n = 1'b1;
+      $display("%s: reset released with a request waiting", NAME);
+      write_pct = WRITE_PCT;
+      issued = 0;
+      run_traffic("after reset");
+      flush_and_check("third flush");
+    end
+
+    repeat (20) @(posedge clk);
+    if (hits + misses != accepted)
+      fail($sformatf("statistics count %0d, accepted %0d", hits + misses, accepted));
+    if (fatal_seen != fatal_expected)
+      fail($sformatf("fatal events %0d, expected %0d", fatal_seen, fatal_expected));
+    $display("%s: %0d answered, %0d reads, %0d writes, %0d errors, %0d hits, %0d misses, %0d fatal",
+             NAME, answered, read_answers, write_answers, error_answers, hits, misses, fatal_seen);
+    $display("%s: %0d fills, %0d fetches to merge an eviction, %0d write-backs", NAME, fills,
+             merge_fetches, write_backs);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
+
+// Default geometry
+module tb_mac_basic;
+  tb_mac_env #(
+      .NAME("mac_basic"),
+      .SETS(32),
+      .WAYS(8),
+      .MSHRS(8),
+      .WAITERS(16),
+      .WB_ENTRIES(4),
+      .NUM_LINES(128),
+      .NUM_REQS(4000)
+  ) env ();
+endmodule
+
+// Tiny cache: partial lines, write allocation, fetch and merge on read and on eviction
+module tb_mac_evict;
+  tb_mac_env #(
+      .NAME("mac_evict"),
+      .NUM_LINES(32),
+      .NUM_REQS(5000),
+      .WRITE_PCT(60),
+      .DRAM_LAT(40)
+  ) env ();
+endmodule
+
+// Fill and write-back errors with retries, one line that never reads
+module tb_mac_errors;
+  tb_mac_env #(
+      .NAME("mac_errors"),
+      .NUM_LINES(24),
+      .NUM_REQS(3000),
+      .RD_ERR_PCT(20),
+      .WR_ERR_PCT(20),
+      .FATAL_LINE(1'b1)
+  ) env ();
+endmodule
+
+// Reset in the middle of traffic, then traffic again
+module tb_mac_reset;
+  tb_mac_env #(
+      .NAME("mac_reset"),
+      .NUM_LINES(24),
+      .NUM_REQS(2000),
+      .RESET_MID(1'b1)
+  ) env ();
+endmodule
+
+// Invalidate a page range and reuse it
+module tb_mac_inv;
+  tb_mac_env #(
+      .NAME("mac_inv"),
+      .NUM_LINES(24),
+      .NUM_REQS(2000),
+      .INVALIDATE(1'b1)
+  ) env ();
+endmodule

@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults for a unit and append them to mutants.tsv.
 
-Usage: draw.py UNIT TEST COUNT [SEED]
+Usage: draw.py UNIT TESTS COUNT [SEED]
+
+TESTS is one test name or a comma-separated list; a mutant is killed when
+any of them fails.
 
 Candidate lines of the unit's RTL (rtl/<unit>/*.sv, assertions and
 declarations left out) are split into control and data lines, shuf picks

@@ -42,28 +42,37 @@ PY
     continue
   fi
 
-  read -r _ top flist seeds < <(grep -h "^$test " $(find "$copy/dv" -name tests.txt))
-  seed=${seeds%% *}
+  # Build against the first test, then run each named test until one fails
+  first=${test%%,*}
+  read -r _ top flist _ < <(grep -h "^$first " $(find "$copy/dv" -name tests.txt))
   if ! (cd "$copy" && $SIM_ELAB -f "$flist" --top "$top" > "$copy/elab.log" 2>&1); then
     echo "NOBUILD $id $file:$line does not build; remove the row"
     broken=$((broken + 1))
     continue
   fi
-  if (cd "$copy" && timeout "${MUTANT_TIMEOUT:-900}" $SIM -f "$flist" --top "$top" --seed "$seed" \
-        > "$copy/test.log" 2>&1) && grep -q '^TEST PASSED' "$copy/test.log"; then
-    if [ -f "$waivers" ] && grep -q "^$id[[:space:]]" "$waivers"; then
-      echo "WAIVED $id $unit $file:$line: $(grep "^$id[[:space:]]" "$waivers" | cut -f2-)"
-      waived=$((waived + 1))
-    else
-      echo "SURVIVED $id $unit $file:$line '$old' -> '$new' under $test"
-      survived=$((survived + 1))
+  verdict=survived
+  for name in ${test//,/ }; do
+    read -r _ top flist seeds < <(grep -h "^$name " $(find "$copy/dv" -name tests.txt))
+    seed=${seeds%% *}
+    (cd "$copy" && timeout "${MUTANT_TIMEOUT:-900}" $SIM -f "$flist" --top "$top" --seed "$seed" \
+      > "$copy/$name.log" 2>&1)
+    rc=$?
+    if [ $rc -eq 124 ]; then
+      echo "TIMEOUT $id under $name ran past the wall-clock limit, which is no kill"
+    elif [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$copy/$name.log"; then
+      verdict="killed by $name"
+      break
     fi
-  elif [ $? -eq 124 ]; then
-    echo "TIMEOUT $id $file:$line ran past the wall-clock limit, which is no kill"
-    survived=$((survived + 1))
-  else
-    echo "KILLED $id $unit $file:$line by $test"
+  done
+  if [ "$verdict" != survived ]; then
+    echo "KILLED $id $unit $file:$line $verdict"
     killed=$((killed + 1))
+  elif [ -f "$waivers" ] && grep -q "^$id[[:space:]]" "$waivers"; then
+    echo "WAIVED $id $unit $file:$line: $(grep "^$id[[:space:]]" "$waivers" | cut -f2-)"
+    waived=$((waived + 1))
+  else
+    echo "SURVIVED $id $unit $file:$line '$old' -> '$new' under $test"
+    survived=$((survived + 1))
   fi
 done < "$table"
 

@@ -335,6 +335,14 @@ package ume_pkg;
     level_t level;
   } walk_rsp_t;
 
+  // Walker to node cache
+  typedef enum logic [1:0] {
+    NODE_LOOKUP,
+    NODE_WRITE,
+    NODE_FILL,
+    NODE_FLUSH
+  } node_op_e;
+
   // Masters of the downstream arbiter
   typedef enum logic [1:0] {
     DN_DATA_RD,
@@ -378,6 +386,32 @@ package ume_pkg;
     ctr_block_t old_block;
     major_t new_major;
   } reenc_req_t;
+
+  // Front end to tracker, one line each
+  typedef enum logic [1:0] {
+    TRK_PROT,
+    TRK_PASS,
+    TRK_REFUSED
+  } trk_cls_e;
+
+  typedef struct packed {
+    trk_cls_e cls;
+    line_addr_t line_addr;
+    page_idx_t page;
+    logic [LINE_IN_PAGE_W-1:0] line;
+    key_id_t key_id;
+  } trk_alloc_t;
+
+  // Counter copy of a tracker entry
+  typedef enum logic [2:0] {
+    TRK_CS_NONE,
+    TRK_CS_QUEUED,
+    TRK_CS_SENT,
+    TRK_CS_RETRY,
+    TRK_CS_RESENT,
+    TRK_CS_OK,
+    TRK_CS_FAIL
+  } trk_ctr_state_e;
 
   // Addresses in the metadata layout
   function automatic logic [ADDR_W-1:0] page_base(input logic [PAGE_ADDR_W-1:0] page_addr);

@@ -1,0 +1,1932 @@
+#!/usr/bin/env python3
+"""Write the top-level test scenarios and their expected results."""
+import copy
+import os
+import random
+
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
+from cryptography.hazmat.primitives.ciphers.aead import AESGCM
+
+CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases")
+
+# Package constants
+LINE = 64
+PAGE = 4096
+META_SPAN = 0xA000_0000
+META_CTR_OFS = 0x8000_0000
+META_NODE_OFS = 0x9000_0000
+META_LEVEL_SHIFT = 25
+DRAM_LEVELS = 5
+ID_VALUE = 0x554D_4501
+
+REG_ID = 0x000
+REG_STATUS = 0x004
+REG_WIN_BASE_LO = 0x008
+REG_WIN_BASE_HI = 0x00C
+REG_WIN_PAGES = 0x010
+REG_META_BASE_LO = 0x014
+REG_META_BASE_HI = 0x018
+REG_INIT_PAGE = 0x020
+REG_INIT_PAGES = 0x024
+REG_INIT_CMD = 0x028
+REG_ERR_INFO = 0x030
+REG_ERR_ADDR_LO = 0x034
+REG_ERR_ADDR_HI = 0x038
+REG_ERR_CLEAR = 0x03C
+REG_INT_STATUS = 0x040
+REG_INT_ENABLE = 0x044
+REG_ARB_SHARE = 0x048
+REG_STAT_BASE = 0x080
+
+ST_TREE_VALID = 1 << 0
+ST_LOCKED = 1 << 1
+ST_INIT_BUSY = 1 << 2
+ST_TREE_KEY_VALID = 1 << 4
+ST_CLEAN = 1 << 3
+ST_KEY_LOAD_BUSY = 1 << 5
+ST_REENC_BUSY = 1 << 6
+
+INT_INTEGRITY = 1 << 0
+INT_DN_FATAL = 1 << 1
+INT_INIT_DONE = 1 << 2
+INT_KEY_REFUSED = 1 << 3
+INT_REFUSED = 1 << 4
+
+INIT_BUSY = 1 << 0
+INIT_DONE = 1 << 1
+INIT_REFUSED = 1 << 2
+INIT_FAILED = 1 << 3
+INIT_FIELDS = 0x3F0F
+
+CAUSE_DATA_TAG = 1
+CAUSE_TREE_MAC = 2
+CAUSE_DN_FATAL = 4
+
+OKAY, SLVERR, DECERR = 0, 2, 3
+INCR, FIXED, WRAP = 1, 0, 2
+DN_RETRIES = 4
+
+# Layout used by every scenario
+WIN_BASE = 0x08_0000_0000
+META_BASE = 0x0C_0000_0000
+PASS_BASE = 0x01_0000_0000
+
+# Figures of the requirements
+THROUGHPUT_PERMILLE = 950
+LATENCY_LIMIT = 10
+META_READ_PCT = 16
+META_WRITE_PCT = 30
+
+
+def aes(key, block):
+    enc = Cipher(algorithms.AES(key), modes.ECB()).encryptor()
+    return enc.update(block) + enc.finalize()
+
+
+def xor(a, b):
+    return bytes(x ^ y for x, y in zip(a, b))
+
+
+def data_iv(addr, major, minor):
+    return ((addr >> 6 << 62) | (major << 7) | minor).to_bytes(12, "big")
+
+
+def seal(key, addr, major, minor, plain):
+    sealed = AESGCM(key).encrypt(data_iv(addr, major, minor), plain, None)
+    return sealed[:64], sealed[64:72]
+
+
+def tree_mac(tree_key, addr, child):
+    nonce = bytes(12)
+    ghash = xor(AESGCM(tree_key).encrypt(nonce, b"", child)[:16], aes(tree_key, nonce + b"\0\0\0\1"))
+    return aes(tree_key, xor(ghash, (addr >> 6 << 94).to_bytes(16, "big")))[:8]
+
+
+def pattern(addr, length, seed):
+    """Bytes from addr (4-aligned) of the testbench's pattern_word."""
+    out = bytearray()
+    for word_addr in range(addr, addr + length, 4):
+        word = ((((word_addr >> 2) & 0xFFFF_FFFF) * 0x9E37_79B1) + seed) & 0xFFFF_FFFF
+        out += word.to_bytes(4, "little")
+    return bytes(out)
+
+
+def line_hex(data):
+    return "%0128x" % int.from_bytes(data, "little")
+
+
+def beat_addrs(addr, length, size, burst):
+    nbytes = 1 << size
+    aligned = addr & ~(nbytes - 1)
+    total = nbytes * (length + 1)
+    lower = addr & ~(total - 1)
+    addrs = []
+    for n in range(length + 1):
+        if burst == FIXED or n == 0:
+            addrs.append(addr)
+        elif burst == WRAP:
+            addrs.append(lower + ((aligned - lower + n * nbytes) & (total - 1)))
+        else:
+            addrs.append(aligned + n * nbytes)
+    return addrs
+
+
+def beat_lanes(addr, size):
+    """Byte lanes of a beat at addr, as a 32-bit mask."""
+    nbytes = 1 << size
+    first = addr & 31
+    last = (addr & ~(nbytes - 1)) % 32 + nbytes
+    return sum(1 << lane for lane in range(first, last))
+
+
+class Engine:
+    """Transaction-level model of the engine as seen at its ports."""
+
+    def __init__(self):
+        self.dram = {}
+        self.unknown = set()
+        self.dram_errors = {}
+        self.cold_reset()
+
+    def cold_reset(self):
+        self.init_done = False
+        self.init_page = 0
+        self.init_pages = 0
+        self.init_key = 0
+        self.arb_share = 0x413
+        self.win_base = 0
+        self.win_pages = 0
+        self.meta_base = 0
+        self.int_enable = 0
+        self.keys = {}
+        self.tree_key = None
+        self.hwm = 0
+        self.tree_valid = False
+        self.locked = False
+        self.clean = False
+        self.err = None
+        self.int_status = 0
+        self.pages = {}
+        self.macs = {}
+        self.written = set()
+        self.stale_pages = {}
+
+    def warm_reset(self):
+        self.init_done = False
+        self.init_page = 0
+        self.init_pages = 0
+        self.init_key = 0
+        self.keys = {}
+        self.int_status = 0
+        if not self.clean:
+            self.tree_valid = False
+            self.clean = False
+
+    # Address classes
+    def in_meta(self, addr):
+        return self.win_pages and self.meta_base <= addr < self.meta_base + META_SPAN
+
+    def protected(self, addr):
+        return self.win_pages and self.win_base <= addr < self.win_base + self.win_pages * PAGE
+
+    def page(self, addr):
+        return (addr - self.win_base) >> 12
+
+    def window_line(self, addr):
+        return (addr - self.win_base) >> 6
+
+    def mac_line_addr(self, wline):
+        return self.meta_base + (wline >> 3) * LINE
+
+    def ctr_addr(self, page):
+        return self.meta_base + META_CTR_OFS + page * LINE
+
+    def node_addr(self, level, index):
+        return self.meta_base + META_NODE_OFS + ((level - 1) << META_LEVEL_SHIFT) + index * LINE
+
+    # DRAM image as the model knows it
+    def dram_line(self, addr):
+        line = addr & ~63
+        if line in self.unknown:
+            raise ValueError("line %x is not known" % line)
+        return self.dram.get(line, pattern(line, LINE, 0))
+
+    def dram_put(self, addr, data):
+        self.dram[addr & ~63] = bytes(data)
+        self.unknown.discard(addr & ~63)
+
+    def forget(self, addr):
+        self.unknown.add(addr & ~63)
+
+    def log(self, cause, level, addr):
+        if self.err is None:
+            self.err = (cause, level, addr)
+        self.int_status |= INT_DN_FATAL if cause == CAUSE_DN_FATAL else INT_INTEGRITY
+        self.locked = True
+        self.clean = False
+
+    # Granted quiesce: a flush leaves DRAM holding every metadata line, a lock drops them
+    def quiesce(self):
+        if self.locked:
+            return
+        for addr, image in self.metadata_images().items():
+            self.dram_put(addr, image)
+        self.clean = True
+
+    def take_dram_error(self, write, addr):
+        key = (write, addr & ~63)
+        count, resp = self.dram_errors.get(key, (0, OKAY))
+        if count == 0:
+            return OKAY
+        self.dram_errors[key] = (count - 1, resp)
+        return resp
+
+    # Metadata images
+    def ctr_block(self, page):
+        major, key_id, minors = self.pages[page]
+        value = major | key_id << 55
+        for i, minor in enumerate(minors):
+            value |= minor << (64 + 7 * i)
+        return value.to_bytes(64, "little")
+
+    def mac_line(self, index):
+        out = b""
+        for j in range(8):
+            out += self.macs.get(index * 8 + j, bytes(8))
+        return out
+
+    def tree_images(self):
+        """Every counter block and level-1 to level-5 node of the window."""
+        images = {}
+        children = {}
+        for page in range(self.win_pages):
+            addr = self.ctr_addr(page)
+            images[addr] = self.ctr_block(page)
+            children[page] = tree_mac(self.tree_key, addr, images[addr])
+        span = self.win_pages
+        for level in range(1, DRAM_LEVELS + 1):
+            span = (span + 7) // 8
+            parents = {}
+            for index in range(span):
+                node = b"".join(children.get(index * 8 + c, bytes(8)) for c in range(8))
+                addr = self.node_addr(level, index)
+                images[addr] = node
+                parents[index] = tree_mac(self.tree_key, addr, node)
+            children = parents
+        return images
+
+    def metadata_images(self):
+        images = self.tree_images()
+        for index in range((self.win_pages * 64 + 7) // 8):
+            images[self.meta_base + index * LINE] = self.mac_line(index)
+        return images
+
+    def forget_metadata(self, page, wline):
+        self.forget(self.ctr_addr(page))
+        self.forget(self.mac_line_addr(wline))
+        index = page
+        for level in range(1, DRAM_LEVELS + 1):
+            index >>= 3
+            self.forget(self.node_addr(level, index))
+        self.clean = False
+
+    # Initialization of a page-aligned region, the whole window by default
+    def initialize(self, key_id, first=0, count=None):
+        count = self.win_pages - first if count is None else count
+        key = self.keys[key_id]
+        self.hwm += 1
+        major = self.hwm
+        self.clean = False
+        for page in range(first, first + count):
+            self.pages[page] = [major, key_id, [0] * 64]
+            self.stale_pages.pop(page, None)
+            for i in range(64):
+                addr = self.win_base + page * PAGE + i * LINE
+                cipher, tag = seal(key, addr, major, 0, bytes(64))
+                self.dram_put(addr, cipher)
+                self.written.discard(addr)
+                self.macs[page * 64 + i] = tag
+        end = first + count
+        for addr, image in self.metadata_images().items():
+            low, high = self.covered_pages(addr)
+            if first <= low and min(high, self.win_pages) <= end:
+                self.dram_put(addr, image)
+            elif low < end and high > first:
+                self.forget(addr)
+        if first == 0 and count == self.win_pages:
+            self.tree_valid = True
+        self.int_status |= INT_INIT_DONE
+
+    def covered_pages(self, addr):
+        """Window pages below a metadata line, as a half-open range."""
+        offset = addr - self.meta_base
+        if offset < META_CTR_OFS:
+            page = (offset >> 6) * 8 // 64
+            return page, page + 1
+        if offset < META_NODE_OFS:
+            page = (offset - META_CTR_OFS) >> 6
+            return page, page + 1
+        level = ((offset - META_NODE_OFS) >> META_LEVEL_SHIFT) + 1
+        index = ((offset - META_NODE_OFS) & ((1 << META_LEVEL_SHIFT) - 1)) >> 6
+        return index << (3 * level), (index + 1) << (3 * level)
+
+    def attempts(self, write, addr):
+        """True when one of the 1 + DN_RETRIES attempts succeeds."""
+        for attempt in range(1 + DN_RETRIES):
+            if self.take_dram_error(write, addr) == OKAY:
+                return True
+        self.log(CAUSE_DN_FATAL, 0, addr & ~63)
+        self.forget(addr)
+        return False
+
+    # Minor overflow, which re-encrypts the other 63 lines under the next major
+    def overflow(self, page, written):
+        major, key_id, minors = self.pages[page]
+        key = self.keys[key_id]
+        plains = {}
+        for i in range(64):
+            if i != written:
+                plains[i] = self.plaintext(self.win_base + page * PAGE + i * LINE)
+        major += 1
+        self.pages[page] = [major, key_id, [0] * 64]
+        self.hwm = max(self.hwm, major)
+        for i, plain in plains.items():
+            addr = self.win_base + page * PAGE + i * LINE
+            if not (self.attempts(False, addr) and self.attempts(True, addr)):
+                for other in plains:
+                    self.forget(self.win_base + page * PAGE + other * LINE)
+                return
+            cipher, tag = seal(key, addr, major, 0, plain)
+            self.dram_put(addr, cipher)
+            self.written.add(addr)
+            self.macs[page * 64 + i] = tag
+
+    def plaintext(self, addr):
+        page, i = self.page(addr), self.window_line(addr) % 64
+        major, key_id, minors = self.pages[page]
+        key, iv = self.keys[key_id], data_iv(addr, major, minors[i])
+        cipher = self.dram_line(addr)
+        # Decrypt by encrypting again in counter mode, then check the tag by sealing the result
+        plain = AESGCM(key).encrypt(iv, cipher, None)[:64]
+        if seal(key, addr, major, minors[i], plain)[1] != self.macs[self.window_line(addr)]:
+            return None
+        return plain
+
+    def refused(self, addr, user):
+        if self.locked or not self.tree_valid or user not in self.keys:
+            return True
+        return self.pages[self.page(addr)][1] != user
+
+    # One line read, giving the response and the 64 bytes returned
+    def read_line(self, addr, user, burst):
+        addr &= ~63
+        if burst == FIXED or self.in_meta(addr):
+            self.int_status |= INT_REFUSED
+            return SLVERR, bytes(64)
+        if not self.protected(addr):
+            resp = self.take_dram_error(False, addr)
+            return resp, (self.dram_line(addr) if resp == OKAY else bytes(64))
+        if self.refused(addr, user):
+            self.int_status |= INT_REFUSED
+            return SLVERR, bytes(64)
+        page = self.page(addr)
+        if page in self.stale_pages:
+            self.log(CAUSE_TREE_MAC, *self.stale_pages[page])
+            return SLVERR, bytes(64)
+
+        # Scenarios inject fill errors only on metadata that is not cached
+        fill = self.take_dram_error(False, self.ctr_addr(page))
+        fill |= self.take_dram_error(False, self.mac_line_addr(self.window_line(addr)))
+        resp = self.take_dram_error(False, addr)
+        if resp != OKAY:
+            return resp, bytes(64)
+        if fill != OKAY:
+            return SLVERR, bytes(64)
+        plain = self.plaintext(addr)
+        if plain is None:
+            self.log(CAUSE_DATA_TAG, 0, addr)
+            return SLVERR, bytes(64)
+        return OKAY, plain
+
+    # One line write with its 64 strobes
+    def write_line(self, addr, user, burst, data, strobes):
+        addr &= ~63
+        if burst == FIXED or self.in_meta(addr):
+            self.int_status |= INT_REFUSED
+            return SLVERR
+        if not self.protected(addr):
+            if self.take_dram_error(True, addr) != OKAY:
+                return SLVERR
+            old = bytearray(self.dram_line(addr))
+            for k in range(64):
+                if strobes >> k & 1:
+                    old[k] = data[k]
+            self.dram_put(addr, old)
+            return OKAY
+        if self.refused(addr, user):
+            self.int_status |= INT_REFUSED
+            return SLVERR
+        page, wline = self.page(addr), self.window_line(addr)
+        major, key_id, minors = self.pages[page]
+        merged = bytearray(64)
+        if strobes != (1 << 64) - 1:
+            # Scenarios inject MAC fill errors only where the MAC line is not cached
+            if not (self.attempts(False, addr) and self.attempts(False, self.mac_line_addr(wline))):
+                return SLVERR
+            old = self.plaintext(addr)
+            if old is None:
+                self.log(CAUSE_DATA_TAG, 0, addr)
+                return SLVERR
+            merged[:] = old
+        for k in range(64):
+            if strobes >> k & 1:
+                merged[k] = data[k]
+        i = wline % 64
+        if not self.attempts(True, addr):
+            return SLVERR
+        overflow = minors[i] == 127
+        if overflow:
+            major += 1
+        else:
+            minors[i] += 1
+        cipher, tag = seal(self.keys[key_id], addr, major, 0 if overflow else minors[i], bytes(merged))
+        self.dram_put(addr, cipher)
+        self.written.add(addr)
+        self.macs[wline] = tag
+        self.forget_metadata(page, wline)
+        if overflow:
+            self.overflow(page, i)
+        return OKAY
+
+
+class Scenario:
+    """Stimulus and expected results of one test, played through the model."""
+
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = random.Random(seed)
+        self.model = Engine()
+        self.lines = ["// generated by dv/gen/gen_top_cases.py: scenario %s" % name]
+        self.read_set = set()
+        self.write_set = set()
+        self.keys_loaded = {}
+
+    def op(self, *fields):
+        self.lines.append(" ".join(f if isinstance(f, str) else "%x" % f for f in fields))
+
+    def note(self, text):
+        self.lines.append("note " + text)
+
+    def sync(self):
+        self.op("sync")
+        self.read_set.clear()
+        self.write_set.clear()
+
+    def save(self):
+        self.op("end")
+        path = os.path.join(CASES, "top_%s.txt" % self.name)
+        with open(path, "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+        print("wrote %s (%d lines)" % (os.path.relpath(path), len(self.lines)))
+
+    # Registers
+    def apb_write(self, addr, data, error=0, strobes=0xF):
+        self.op("apb_wr", addr, data, strobes, error)
+
+    def apb_read(self, addr, expected, mask=0xFFFF_FFFF, error=0):
+        self.op("apb_rd", addr, mask, expected & mask, error)
+
+    def poll(self, addr, mask, expected, limit):
+        self.op("apb_poll", addr, mask, expected, limit)
+
+    def status(self):
+        m = self.model
+        value = (ST_TREE_VALID if m.tree_valid else 0) | (ST_LOCKED if m.locked else 0)
+        value |= ST_TREE_KEY_VALID if m.tree_key else 0
+        value |= ST_CLEAN if m.clean else 0
+        return value
+
+    def check_status(self):
+        mask = ST_TREE_VALID | ST_LOCKED | ST_INIT_BUSY | ST_CLEAN | ST_TREE_KEY_VALID | ST_KEY_LOAD_BUSY
+        self.apb_read(REG_STATUS, self.status(), mask)
+
+    def check_registers(self, statistics=False):
+        """Every register against the model, statistics only where they must read 0."""
+        m = self.model
+        self.apb_read(REG_ID, ID_VALUE)
+        self.check_status()
+        self.apb_read(REG_WIN_BASE_LO, m.win_base & 0xFFFF_F000)
+        self.apb_read(REG_WIN_BASE_HI, m.win_base >> 32)
+        self.apb_read(REG_WIN_PAGES, m.win_pages)
+        self.apb_read(REG_META_BASE_LO, m.meta_base & 0xFFFF_F000)
+        self.apb_read(REG_META_BASE_HI, m.meta_base >> 32)
+        self.apb_read(REG_INIT_PAGE, m.init_page)
+        self.apb_read(REG_INIT_PAGES, m.init_pages)
+        self.apb_read(REG_INIT_CMD, m.init_key << 8 | (INIT_DONE if m.init_done else 0), INIT_FIELDS)
+        self.check_error_log()
+        self.apb_read(REG_ERR_CLEAR, 0)
+        self.apb_read(REG_INT_STATUS, m.int_status)
+        self.apb_read(REG_INT_ENABLE, m.int_enable)
+        self.apb_read(REG_ARB_SHARE, m.arb_share)
+        if statistics:
+            for index in range(14):
+                self.apb_read(REG_STAT_BASE + 4 * index, 0)
+
+    def check_error_log(self):
+        cause, level, addr = self.model.err or (0, 0, 0)
+        self.apb_read(REG_ERR_INFO, cause | level << 8, 0x70F)
+        self.apb_read(REG_ERR_ADDR_LO, addr & 0xFFFF_FFFF)
+        self.apb_read(REG_ERR_ADDR_HI, addr >> 32, 0xFF)
+
+    def check_interrupts(self, mask):
+        self.apb_read(REG_INT_STATUS, self.model.int_status, mask)
+        self.op("irq", 1 if self.model.int_status & self.model.int_enable else 0)
+
+    def clear_interrupts(self):
+        self.apb_write(REG_INT_STATUS, 0x1F)
+        self.model.int_status = 0
+
+    # Keys and bring-up
+    def load_key(self, slot, key):
+        self.op("key", slot, 0, key.hex())
+        self.model.keys[slot] = key
+        self.keys_loaded[slot] = key
+
+    def load_tree_key(self, key):
+        self.op("key", 0, 1, key.hex())
+        m = self.model
+        if m.tree_valid:
+            m.int_status |= INT_KEY_REFUSED
+        else:
+            m.tree_key = key
+
+    def configure(self, pages, win_base=WIN_BASE, meta_base=META_BASE):
+        m = self.model
+        self.apb_write(REG_WIN_BASE_LO, win_base & 0xFFFF_F000)
+        self.apb_write(REG_WIN_BASE_HI, win_base >> 32)
+        self.apb_write(REG_META_BASE_LO, meta_base & 0xFFFF_F000)
+        self.apb_write(REG_META_BASE_HI, meta_base >> 32)
+        self.apb_write(REG_WIN_PAGES, pages)
+        m.win_base, m.meta_base, m.win_pages = win_base, meta_base, pages
+        self.op("meta", meta_base, meta_base + META_SPAN)
+
+    def initialize(self, key_id, first=0, count=None):
+        m = self.model
+        count = m.win_pages - first if count is None else count
+        m.init_page, m.init_pages, m.init_key, m.init_done = first, count, key_id, True
+        self.apb_write(REG_INIT_PAGE, first)
+        self.apb_write(REG_INIT_PAGES, count)
+        self.apb_write(REG_INIT_CMD, key_id << 8 | 1)
+        self.poll(REG_STATUS, ST_INIT_BUSY | ST_TREE_VALID, ST_TREE_VALID, 20_000 + count * 400)
+        self.apb_read(REG_INIT_CMD, key_id << 8 | INIT_DONE, INIT_FIELDS)
+        m.initialize(key_id, first, count)
+
+    def bring_up(self, pages, slots, key_id, tree_key=None):
+        """Tree key, data keys, window and a whole-window initialization."""
+        self.note("bring-up: %d pages, key ID %d" % (pages, key_id))
+        self.apb_read(REG_ID, ID_VALUE)
+        self.load_tree_key(tree_key or self.rng.randbytes(16))
+        for slot in slots:
+            self.load_key(slot, self.rng.randbytes(16))
+        self.poll(REG_STATUS, ST_KEY_LOAD_BUSY | ST_TREE_KEY_VALID, ST_TREE_KEY_VALID, 2_000)
+        self.configure(pages)
+        self.initialize(key_id)
+        self.check_status()
+        self.check_interrupts(INT_INIT_DONE)
+        self.clear_interrupts()
+
+    # Expected DRAM contents
+    def expect_line(self, addr):
+        self.op("dram_expect", addr, line_hex(self.model.dram_line(addr)))
+
+    def expect_metadata(self, sample=None):
+        m = self.model
+        images = m.metadata_images()
+        for addr in sorted(images):
+            if addr in m.unknown:
+                continue
+            if sample and addr < m.meta_base + META_CTR_OFS and self.rng.random() > sample:
+                continue
+            self.op("dram_expect", addr, line_hex(images[addr]))
+
+    def expect_window(self, sample=0.1, written=True):
+        """Lines written since initialization and a sample of the others, or every line."""
+        m = self.model
+        for line in range(m.win_pages * 64):
+            addr = m.win_base + line * LINE
+            if addr in m.unknown:
+                continue
+            if (written and addr in m.written) or sample is None or self.rng.random() < sample:
+                self.expect_line(addr)
+
+    # Upstream bursts
+    def conflict(self, lines, write):
+        if write:
+            return bool(lines & (self.read_set | self.write_set))
+        return bool(lines & self.write_set)
+
+    def touch(self, lines, write, ordered=False, race=False):
+        """Serialize against earlier bursts of the group that touch the same lines."""
+        if ordered:
+            self.op("ordered")
+        elif self.conflict(lines, write) and not race:
+            self.sync()
+        (self.write_set if write else self.read_set).update(lines)
+
+    def read(self, addr, length=1, size=5, burst=INCR, user=0, ident=None, lock=0, ordered=False,
+             before=None):
+        """Read burst. With before, a copy of the model taken ahead of the last write, the read
+        races that write and either outcome is accepted by acceptance order."""
+        m = self.model
+        addrs = beat_addrs(addr, length, size, burst)
+        lines = [a & ~63 for a in addrs]
+        self.touch(set(lines), False, ordered, race=before is not None)
+        results, old = {}, {}
+        for line in lines:
+            if line not in results:
+                results[line] = m.read_line(line, user, burst)
+                if before is not None:
+                    old[line] = before.read_line(line, user, burst)
+        ident = self.rng.randrange(64) if ident is None else ident
+        fields = ["rd" if before is None else "rd_race", ident, addr, length, size, burst, user, lock]
+        for beat in addrs:
+            resp, data = results[beat & ~63]
+            half = beat & 32
+            fields += ["%064x" % int.from_bytes(data[half:half + 32], "little"), "ffffffff", resp]
+        for beat in addrs if before is not None else []:
+            resp, data = old[beat & ~63]
+            half = beat & 32
+            fields += ["%064x" % int.from_bytes(data[half:half + 32], "little"), resp]
+        self.op(*fields)
+        return [results[line][0] for line in lines]
+
+    def write(self, addr, beats, strobes, length=None, size=5, burst=INCR, user=0, ident=None, lock=0,
+              ordered=False):
+        """Write burst from 32-byte lane images and 32-bit lane masks, one per beat."""
+        m = self.model
+        length = len(beats) - 1 if length is None else length
+        addrs = beat_addrs(addr, length, size, burst)
+        data, strb, order = {}, {}, []
+        for beat_addr, beat, lanes in zip(addrs, beats, strobes):
+            line = beat_addr & ~63
+            if line not in data:
+                data[line], strb[line] = bytearray(64), 0
+                order.append(line)
+            half = beat_addr & 32
+            for lane in range(32):
+                if lanes >> lane & 1:
+                    data[line][half + lane] = beat[lane]
+                    strb[line] |= 1 << (half + lane)
+        self.touch(set(order), True, ordered)
+        resp = OKAY
+        for line in order:
+            if m.write_line(line, user, burst, data[line], strb[line]) != OKAY:
+                resp = SLVERR
+        ident = self.rng.randrange(64) if ident is None else ident
+        fields = ["wr", ident, addr, length, size, burst, user, lock, resp]
+        for beat, lanes in zip(beats, strobes):
+            fields += ["%064x" % int.from_bytes(beat, "little"), "%08x" % lanes]
+        self.op(*fields)
+        return resp
+
+    def write_lines(self, addr, count, user=0, ident=None, seed=None, ordered=False):
+        """Full-line INCR write of count lines with random or pattern data."""
+        beats = []
+        for n in range(count * 2):
+            if seed is None:
+                beats.append(self.rng.randbytes(32))
+            else:
+                beats.append(pattern(addr + 32 * n, 32, seed))
+        return self.write(addr, beats, [0xFFFF_FFFF] * len(beats), user=user, ident=ident, ordered=ordered)
+
+    def read_lines(self, addr, count, user=0, ident=None, ordered=False, before=None):
+        return self.read(addr, count * 2 - 1, user=user, ident=ident, ordered=ordered, before=before)
+
+    def stream(self, write, addr, lines, beats, ids, user, zero, seed, stride=None):
+        """Full-size INCR bursts of beats each, stride bytes apart, which the testbench expands."""
+        m = self.model
+        stride = beats * 32 if stride is None else stride
+        line_addrs = [addr + (n * 2 // beats) * stride + (n * 2 % beats) * 32 for n in range(lines)]
+        self.touch(set(line_addrs), write)
+        for line in line_addrs:
+            if write:
+                resp = m.write_line(line, user, INCR, pattern(line, LINE, seed), (1 << 64) - 1)
+            else:
+                resp, data = m.read_line(line, user, INCR)
+                expected = bytes(64) if zero else pattern(line, LINE, seed)
+                if data != expected:
+                    raise ValueError("stream read of %x does not match its pattern" % line)
+            if resp != OKAY:
+                raise ValueError("stream line %x fails" % line)
+        self.op("stream", 1 if write else 0, ids, addr, lines, beats, user, 1 if zero else 0, seed, OKAY,
+                stride)
+
+    # Timing of the drivers and the memory
+    def pacing(self, master_valid_gap, master_ready_gap, dram_ready_gap, dram_valid_gap):
+        self.op("bp", master_valid_gap, master_ready_gap, dram_ready_gap, dram_valid_gap)
+
+    def dram_timing(self, read_latency, write_latency=20, jitter=0, reorder=0, interleave=0):
+        self.op("dram_timing", read_latency, write_latency, jitter, reorder, interleave)
+
+    def stress(self):
+        self.pacing(15, 30, 20, 15)
+        self.dram_timing(12, 8, 24, 50, 30)
+
+    def quiet_timing(self):
+        self.pacing(0, 0, 0, 0)
+        self.dram_timing(40, 20, 0, 0, 0)
+
+    def dram_error(self, write, addr, resp, count):
+        self.op("dram_error", 1 if write else 0, addr, resp, count)
+        self.model.dram_errors[(write, addr & ~63)] = (count, resp)
+
+
+def random_passthrough(s, count, base, span):
+    """Passthrough bursts of every size and kind inside [base, base + span)."""
+    for _ in range(count):
+        size = s.rng.choice([0, 1, 2, 3, 4, 5, 5, 5])
+        nbytes = 1 << size
+        kind = s.rng.choice([INCR, INCR, WRAP])
+        if kind == WRAP:
+            length = s.rng.choice([1, 3, 7, 15])
+        else:
+            length = s.rng.randrange(1 + min(15, 4096 // nbytes - 1))
+        total = nbytes * (length + 1)
+        while True:
+            addr = base + s.rng.randrange(span // nbytes) * nbytes
+            if kind == INCR and s.rng.random() < 0.3:
+                addr += s.rng.randrange(nbytes)
+            if (addr & ~4095) == ((addr & ~(nbytes - 1)) + total - 1) & ~4095:
+                break
+        if s.rng.random() < 0.5:
+            beats = [s.rng.randbytes(32) for _ in range(length + 1)]
+            lanes = [beat_lanes(a, size) & s.rng.choice([0xFFFF_FFFF, s.rng.getrandbits(32)])
+                     for a in beat_addrs(addr, length, size, kind)]
+            s.write(addr, beats, lanes, size=size, burst=kind, user=s.rng.randrange(64),
+                    lock=int(s.rng.random() < 0.1))
+        else:
+            s.read(addr, length, size, kind, user=s.rng.randrange(64), lock=int(s.rng.random() < 0.1))
+
+
+def scenario_passthrough():
+    s = Scenario("passthrough", 1001)
+    s.stress()
+    s.note("passthrough before any setup")
+    s.apb_read(REG_ID, ID_VALUE)
+    s.apb_read(REG_STATUS, 0)
+    random_passthrough(s, 40, PASS_BASE, 0x4000)
+    s.sync()
+    s.note("window configured, traffic around it")
+    s.configure(16)
+    random_passthrough(s, 60, PASS_BASE, 0x4000)
+    random_passthrough(s, 20, WIN_BASE + 16 * PAGE, 0x2000)
+    random_passthrough(s, 20, META_BASE - 0x2000, 0x2000)
+    s.sync()
+    s.note("metadata region and FIXED bursts are refused")
+    s.op("dram_watch", 0, META_BASE, META_BASE + META_SPAN)
+    s.read(META_BASE + 0x40, 1)
+    s.read(META_BASE + META_CTR_OFS, 3)
+    s.write_lines(META_BASE + META_NODE_OFS, 1)
+    s.read(PASS_BASE + 0x100, 3, burst=FIXED)
+    s.write(PASS_BASE + 0x200, [bytes(range(32))] * 2, [0xFFFF_FFFF] * 2, burst=FIXED)
+    s.sync()
+    s.op("dram_watch_check", 0, 0, 0)
+    s.apb_read(REG_STATUS, 0)
+    s.check_interrupts(INT_REFUSED)
+    s.note("final memory image")
+    for line in sorted(s.model.dram):
+        s.expect_line(line)
+    s.save()
+
+
+def scenario_protected():
+    s = Scenario("bringup", 1002)
+    s.stress()
+    s.note("protected traffic is refused before the tree is built")
+    s.configure(16)
+    s.read_lines(WIN_BASE, 1, user=5)
+    s.write_lines(WIN_BASE + LINE, 1, user=5)
+    s.sync()
+    s.note("an initialization without a tree key is refused")
+    s.apb_write(REG_INIT_PAGE, 0)
+    s.apb_write(REG_INIT_PAGES, 16)
+    s.apb_write(REG_INIT_CMD, 5 << 8 | 1)
+    s.op("idle", 4)
+    s.apb_read(REG_INIT_CMD, INIT_REFUSED, INIT_BUSY | INIT_DONE | INIT_REFUSED | INIT_FAILED)
+    s.model.int_status |= INT_INIT_DONE
+    s.check_interrupts(INT_INIT_DONE | INT_REFUSED)
+    s.check_status()
+    s.bring_up(16, [5, 12], 5)
+    s.note("initial memory image")
+    s.expect_metadata()
+    s.expect_window(sample=None)
+    s.note("layout registers are frozen under a live tree")
+    s.apb_write(REG_WIN_PAGES, 32, error=1)
+    s.apb_read(REG_WIN_PAGES, 16)
+    s.note("reads of initialized lines return zeros")
+    for n in range(8):
+        s.read_lines(WIN_BASE + s.rng.randrange(1024) * LINE, 1, user=5)
+    s.read_lines(WIN_BASE + 15 * PAGE + 63 * LINE, 1, user=5)
+    s.sync()
+    s.note("full-line writes and read-back")
+    written = []
+    for n in range(24):
+        addr = WIN_BASE + s.rng.randrange(1024) * LINE
+        s.write_lines(addr, 1, user=5)
+        written.append(addr)
+    s.write_lines(WIN_BASE + 3 * PAGE, 4, user=5)
+    s.write(WIN_BASE + 5 * PAGE + 0x80, [s.rng.randbytes(32) for _ in range(4)],
+            [0xFFFF << (16 * (n % 2)) for n in range(4)], size=4, user=5)
+    s.write(WIN_BASE + 6 * PAGE + 0x20, [s.rng.randbytes(32) for _ in range(2)], [0xFFFF_FFFF] * 2,
+            burst=WRAP, user=5)
+    s.sync()
+    for addr in written:
+        s.read_lines(addr, 1, user=5)
+    s.read_lines(WIN_BASE + 3 * PAGE, 4, user=5)
+    s.read(WIN_BASE + 5 * PAGE + 0x80, 3, size=4, user=5)
+    s.read_lines(WIN_BASE + 6 * PAGE, 1, user=5)
+    s.sync()
+    s.note("refusals: unloaded slot, key mismatch, metadata region")
+    s.read_lines(WIN_BASE + 2 * PAGE, 1, user=9)
+    s.write_lines(WIN_BASE + 2 * PAGE + LINE, 1, user=9)
+    s.read_lines(WIN_BASE + 2 * PAGE, 1, user=12)
+    s.write_lines(written[0], 1, user=12)
+    s.read_lines(META_BASE, 1, user=5)
+    s.sync()
+    s.read_lines(written[0], 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_interrupts(INT_REFUSED | INT_INTEGRITY)
+    s.check_error_log()
+    s.note("final memory image")
+    s.expect_window()
+    s.save()
+
+
+def scenario_multiline_narrow():
+    s = Scenario("bursts", 1003)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    s.note("pattern data over four pages")
+    for page in range(4):
+        s.write_lines(WIN_BASE + page * PAGE, 32, user=5, seed=0x100 + page)
+        s.write_lines(WIN_BASE + page * PAGE + 0x800, 32, user=5, seed=0x200 + page)
+    s.sync()
+    s.note("multi-line INCR reads")
+    for count in (2, 3, 4, 8, 16, 64):
+        addr = WIN_BASE + s.rng.randrange(4 * 64 - count + 1) * LINE
+        if (addr + count * LINE - 1) & ~4095 != addr & ~4095:
+            addr &= ~4095
+        s.read_lines(addr, count, user=5)
+    s.sync()
+    s.note("narrow and unaligned reads")
+    for size in range(5):
+        for _ in range(6):
+            nbytes = 1 << size
+            length = s.rng.randrange(16)
+            offset = s.rng.randrange((4096 - nbytes * (length + 1)) // nbytes) * nbytes
+            addr = WIN_BASE + s.rng.randrange(4) * PAGE + offset + s.rng.randrange(nbytes)
+            s.read(addr, length, size, user=5)
+    s.sync()
+    s.note("WRAP reads")
+    for size in (3, 4, 5):
+        for length in (1, 3, 7, 15):
+            nbytes = 1 << size
+            addr = WIN_BASE + s.rng.randrange(4) * PAGE + s.rng.randrange(4096 // nbytes) * nbytes
+            s.read(addr, length, size, WRAP, user=5)
+    s.sync()
+    s.note("passthrough mixed in")
+    random_passthrough(s, 30, PASS_BASE, 0x2000)
+    s.sync()
+    s.expect_window()
+    s.save()
+
+
+def scenario_order():
+    s = Scenario("per_id_order", 1004)
+    s.bring_up(16, [5], 5)
+    s.stress()
+    s.dram_timing(8, 8, 60, 70, 50)
+    s.note("one ID over protected and passthrough lines, memory reordering")
+    for page in range(8):
+        s.write_lines(WIN_BASE + page * PAGE, 8, user=5, ident=3)
+    s.sync()
+    for n in range(64):
+        if n % 3 == 0:
+            s.read_lines(PASS_BASE + s.rng.randrange(256) * LINE, 1, ident=3)
+        else:
+            s.read_lines(WIN_BASE + s.rng.randrange(8) * PAGE + s.rng.randrange(8) * LINE, 1, user=5,
+                         ident=3)
+    s.sync()
+    for n in range(32):
+        addr = (WIN_BASE + n * PAGE // 2) if n % 2 else (PASS_BASE + n * LINE)
+        s.write_lines(addr, 1, user=5, ident=7)
+    s.sync()
+    s.note("same-line read after write, accepted after the AW")
+    for n in range(16):
+        addr = WIN_BASE + (8 + n % 8) * PAGE + n * LINE
+        s.write_lines(addr, 1, user=5, ident=n)
+        s.read_lines(addr, 1, user=5, ident=(n + 1) % 64, ordered=True)
+    s.sync()
+    s.note("write after write to one line, then read")
+    for n in range(8):
+        addr = WIN_BASE + 12 * PAGE + n * LINE
+        s.write_lines(addr, 1, user=5, ident=20 + n)
+        s.write_lines(addr, 1, user=5, ident=30 + n, ordered=True)
+        s.read_lines(addr, 1, user=5, ident=40 + n, ordered=True)
+    s.sync()
+    s.note("passthrough read after write")
+    for n in range(8):
+        addr = PASS_BASE + 0x10000 + n * LINE
+        s.write_lines(addr, 1, ident=50)
+        s.read_lines(addr, 1, ident=51, ordered=True)
+    s.sync()
+    s.expect_window()
+    s.save()
+
+
+def attack_setup(name, seed, pages=16):
+    s = Scenario(name, seed)
+    s.stress()
+    s.bring_up(pages, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
+    s.model.int_enable = INT_INTEGRITY | INT_DN_FATAL
+    return s
+
+
+def scenario_tamper():
+    s = attack_setup("tamper_line", 1005)
+    target = WIN_BASE + 2 * PAGE + 9 * LINE
+    s.write_lines(target, 1, user=5)
+    s.sync()
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    s.check_interrupts(0x1F)
+    s.note("one ciphertext bit flipped in DRAM")
+    s.op("dram_flip", target, 301)
+    cipher = bytearray(s.model.dram_line(target))
+    cipher[301 // 8] ^= 1 << (301 % 8)
+    s.model.dram_put(target, cipher)
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    s.op("idle", 4)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY)
+    s.save()
+
+
+def scenario_splice():
+    s = attack_setup("splice_lines", 1006)
+    first = WIN_BASE + 4 * PAGE + 2 * LINE
+    second = WIN_BASE + 4 * PAGE + 5 * LINE
+    s.write_lines(first, 1, user=5)
+    s.write_lines(second, 1, user=5)
+    s.sync()
+    s.read_lines(first, 1, user=5)
+    s.read_lines(second, 1, user=5)
+    s.sync()
+    s.note("two lines swapped in DRAM, with their tags")
+    s.op("dram_snap", "first", first)
+    s.op("dram_snap", "second", second)
+    s.op("dram_restore", "second", first)
+    s.op("dram_restore", "first", second)
+    m = s.model
+    a, b = m.dram_line(first), m.dram_line(second)
+    m.dram_put(first, b)
+    m.dram_put(second, a)
+    s.read_lines(first, 1, user=5)
+    s.sync()
+    s.read_lines(second, 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY)
+    s.save()
+
+
+def scenario_replay(name, seed, pages, node_levels):
+    """Replay a line with its MAC line, counter block and the lowest node levels."""
+    s = attack_setup(name, seed, pages)
+    m = s.model
+    s.op("watchdog", 100000)
+    page = 37
+    target = WIN_BASE + page * PAGE + 11 * LINE
+    replayed = [target, m.mac_line_addr(m.window_line(target)), m.ctr_addr(page)]
+    replayed += [m.node_addr(level, page >> (3 * level)) for level in range(1, node_levels + 1)]
+    s.note("snapshot of the line, its MAC line, its counter block and %d node levels" % node_levels)
+    old = {}
+    for index, addr in enumerate(replayed):
+        s.op("dram_snap", "old%d" % index, addr)
+        old[addr] = m.dram_line(addr)
+    s.write_lines(target, 1, user=5)
+    s.sync()
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    # Dirty the metadata of every other page, because a cache may keep dirty lines ahead of clean ones
+    s.note("one write in every other page pushes the replayed metadata out of the caches")
+    s.quiet_timing()
+    s.op("dram_watch", 0, replayed[-1], replayed[-1] + LINE)
+    s.stream(True, WIN_BASE, page, 2, 16, 5, False, 0x7E57, stride=PAGE)
+    s.stream(True, WIN_BASE + (page + 1) * PAGE, pages - page - 1, 2, 16, 5, False, 0x7E57, stride=PAGE)
+    s.sync()
+    s.op("dram_quiet", 400)
+    s.note("the highest replayed line must have been written back, or the replay cannot reach the tree")
+    s.op("dram_watch_least", 0, 0, 1)
+    s.note("old versions put back")
+    for index, addr in enumerate(replayed):
+        s.op("dram_restore", "old%d" % index, addr)
+        m.dram_put(addr, old[addr])
+    m.stale_pages[page] = (node_levels + 1, replayed[-1])
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY)
+    s.save()
+
+
+def scenario_lock():
+    s = attack_setup("lock_behaviour", 1008)
+    m = s.model
+    target = WIN_BASE + 7 * PAGE
+    kept = WIN_BASE + 8 * PAGE + 3 * LINE
+    s.write_lines(kept, 1, user=5)
+    s.sync()
+    s.op("dram_flip", target, 64)
+    cipher = bytearray(m.dram_line(target))
+    cipher[8] ^= 1
+    m.dram_put(target, cipher)
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    s.op("idle", 16)
+    s.check_status()
+    s.check_error_log()
+    s.note("locked: protected lines refused with no DRAM access, passthrough served")
+    s.op("dram_watch", 0, WIN_BASE, WIN_BASE + 16 * PAGE)
+    s.op("dram_watch", 1, META_BASE, META_BASE + META_SPAN)
+    s.stress()
+    for n in range(16):
+        s.read_lines(kept, 1, user=5)
+        s.write_lines(WIN_BASE + n * PAGE, 2, user=5)
+        s.read_lines(PASS_BASE + n * LINE * 3, 2)
+        s.write_lines(PASS_BASE + 0x8000 + n * LINE * 3, 2)
+    s.sync()
+    s.op("dram_watch_check", 0, 0, 0)
+    s.op("dram_watch_check", 1, 1_000_000, 0)
+    s.check_status()
+    s.note("the log clears, the lock stays")
+    s.apb_write(REG_ERR_CLEAR, 1)
+    m.err = None
+    s.check_error_log()
+    s.check_status()
+    s.read_lines(kept, 1, user=5)
+    s.sync()
+    s.note("a tree key load is refused under a live tree")
+    s.clear_interrupts()
+    s.load_tree_key(bytes(16))
+    s.op("idle", 8)
+    s.check_interrupts(INT_KEY_REFUSED)
+    s.expect_line(kept)
+    for n in range(16):
+        s.expect_line(PASS_BASE + 0x8000 + n * LINE * 3)
+    s.save()
+
+
+def scenario_reset(cold):
+    name = "cold_reset_traffic" if cold else "warm_reset_traffic"
+    s = Scenario(name, 1009 if cold else 1010)
+    m = s.model
+    s.stress()
+    s.bring_up(16, [5], 5)
+    s.note("traffic in flight when the reset comes")
+    for n in range(24):
+        s.write_lines(WIN_BASE + n * PAGE // 4, 2, user=5)
+        s.read_lines(WIN_BASE + 8 * PAGE + n * LINE, 2, user=5)
+        s.write_lines(PASS_BASE + n * 0x100, 1)
+        s.read_lines(PASS_BASE + 0x4000 + n * LINE, 1)
+    s.op("idle", 150)
+    s.op("reset_assert", 1 if cold else 2)
+    for n in range(24):
+        m.forget(PASS_BASE + n * 0x100)
+        m.forget(WIN_BASE + n * PAGE // 4)
+        m.forget(WIN_BASE + n * PAGE // 4 + LINE)
+    m.forget_metadata(0, 0)
+    if cold:
+        m.cold_reset()
+    else:
+        m.warm_reset()
+    s.read_set.clear()
+    s.write_set.clear()
+    s.note("a passthrough read and a protected read wait for the first cycle after the reset")
+    s.read_lines(PASS_BASE + 0x8000, 2, ident=1)
+    s.read_lines(WIN_BASE + 3 * LINE, 1, user=5, ident=2)
+    s.write_lines(PASS_BASE + 0x9000, 1, ident=3)
+    s.op("idle", 6)
+    s.op("reset_release", 0, 0, 0)
+    s.sync()
+    s.check_status()
+    s.apb_read(REG_WIN_PAGES, m.win_pages)
+    s.check_error_log()
+    if cold:
+        s.bring_up(16, [5], 5)
+    else:
+        s.note("data keys reloaded, tree key kept, window initialized again")
+        s.load_key(5, s.rng.randbytes(16))
+        s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 2_000)
+        s.initialize(5)
+        s.check_status()
+    s.expect_metadata()
+    s.expect_window(sample=0.1)
+    s.note("protected traffic after the reset")
+    for n in range(16):
+        s.write_lines(WIN_BASE + n * PAGE + n * LINE, 1, user=5)
+    s.sync()
+    for n in range(16):
+        s.read_lines(WIN_BASE + n * PAGE + n * LINE, 1, user=5)
+    s.read_lines(PASS_BASE + 0x9000, 1)
+    s.sync()
+    s.save()
+
+
+def random_traffic(name, seed, count):
+    s = Scenario(name, seed)
+    m = s.model
+    s.stress()
+    s.bring_up(32, [5, 6], 5)
+    s.note("%d random bursts" % count)
+    for _ in range(count):
+        kind = s.rng.random()
+        ident = s.rng.randrange(8)
+        if kind < 0.25:
+            random_passthrough(s, 1, PASS_BASE, 0x8000)
+        elif kind < 0.55:
+            count_lines = s.rng.choice([1, 1, 1, 2, 4])
+            addr = WIN_BASE + s.rng.randrange(32 * 64 - count_lines + 1) * LINE
+            if (addr + count_lines * LINE - 1) & ~4095 != addr & ~4095:
+                addr &= ~4095
+            s.write_lines(addr, count_lines, user=s.rng.choice([5, 5, 5, 6, 7]), ident=ident)
+        elif kind < 0.9:
+            size = s.rng.choice([2, 4, 5, 5, 5])
+            nbytes = 1 << size
+            burst = s.rng.choice([INCR, INCR, WRAP])
+            length = s.rng.choice([1, 3, 7, 15]) if burst == WRAP else s.rng.randrange(16)
+            total = nbytes * (length + 1)
+            addr = WIN_BASE + s.rng.randrange(32 * PAGE // nbytes) * nbytes
+            if burst == INCR and (addr + total - 1) & ~4095 != addr & ~4095:
+                addr = (addr & ~4095) + 4096 - total
+            s.read(addr, length, size, burst, user=s.rng.choice([5, 5, 5, 6]), ident=ident,
+                   lock=int(s.rng.random() < 0.05))
+        elif kind < 0.95:
+            addr = WIN_BASE + s.rng.randrange(32 * 64) * LINE
+            s.write_lines(addr, 1, user=5, ident=ident)
+            s.read_lines(addr, 1, user=5, ident=(ident + 1) % 8, ordered=True)
+        else:
+            s.read_lines(META_BASE + s.rng.randrange(64) * LINE, 1, ident=ident)
+    s.sync()
+    s.check_status()
+    s.expect_window()
+    s.save()
+
+
+def scenario_throughput():
+    s = Scenario("throughput", 1021)
+    s.quiet_timing()
+    s.bring_up(16, [5], 5)
+    s.note("warm pass over 64 KiB so that every counter, MAC and node is cached")
+    s.stream(False, WIN_BASE, 1024, 16, 8, 5, True, 0)
+    s.sync()
+    s.op("dram_quiet", 100)
+    s.note("measured passes, with no metadata traffic allowed")
+    s.op("count_clear")
+    s.op("thr_begin")
+    s.stream(False, WIN_BASE, 1024, 4, 16, 5, True, 0)
+    s.stream(False, WIN_BASE, 1024, 4, 16, 5, True, 0)
+    s.op("thr_end", THROUGHPUT_PERMILLE)
+    s.op("count_check", 0, 0)
+    s.save()
+
+
+def scenario_latency():
+    s = Scenario("read_latency", 1022)
+    s.quiet_timing()
+    s.bring_up(16, [5], 5)
+    s.note("warm pass so that every counter block and MAC line is cached")
+    s.stream(False, WIN_BASE, 1024, 16, 8, 5, True, 0)
+    s.sync()
+    s.op("dram_quiet", 100)
+    s.op("count_clear")
+    s.op("lat_begin")
+    for line in s.rng.sample(range(1024), 256):
+        s.read_lines(WIN_BASE + line * LINE, 1, user=5, ident=line % 64)
+        s.sync()
+    s.op("lat_end", LATENCY_LIMIT)
+    s.op("count_check", 0, 0)
+    s.save()
+
+
+def scenario_meta_traffic(write):
+    name = "meta_traffic_write" if write else "meta_traffic_read"
+    s = Scenario(name, 1023 if write else 1024)
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(256, [5], 5)
+    s.op("dram_quiet", 100)
+    s.op("count_clear")
+    s.note("1 MiB sequential %s from cold caches" % ("write" if write else "read"))
+    s.stream(write, WIN_BASE, 16384, 16, 8, 5, not write, 0x5EED)
+    s.sync()
+    s.op("dram_quiet", 400)
+    if write:
+        s.note("figure before the flush")
+        s.op("count_check", 1, META_WRITE_PCT)
+        s.note("quiesce flushes every dirty counter block, node and MAC line")
+        s.op("quiesce", 1)
+        s.model.quiesce()
+        s.op("dram_quiet", 100)
+        s.op("count_check", 1, META_WRITE_PCT)
+        s.expect_metadata(sample=0.05)
+    else:
+        s.op("count_check", 0, META_READ_PCT)
+    s.expect_window(sample=0.002, written=False)
+    s.save()
+
+
+def scenario_idle_gating():
+    s = Scenario("idle_gating", 1025)
+    s.quiet_timing()
+    s.bring_up(16, [5], 5)
+    s.op("gate_check", 100)
+    for _ in range(3):
+        s.note("traffic, then idle")
+        for n in range(8):
+            s.write_lines(WIN_BASE + s.rng.randrange(1024) * LINE, 1, user=5)
+            s.read_lines(WIN_BASE + s.rng.randrange(1024) * LINE, 1, user=5)
+        s.sync()
+        s.op("gate_check", 200)
+    s.save()
+
+
+def scenario_dn_read_error():
+    s = attack_setup("dn_read_error", 1026)
+    m = s.model
+    s.note("downstream read errors on passthrough and protected lines pass through")
+    s.dram_error(False, PASS_BASE + 0x40, SLVERR, 1)
+    s.read_lines(PASS_BASE + 0x40, 1)
+    s.dram_error(False, PASS_BASE + 0x80, DECERR, 1)
+    s.read_lines(PASS_BASE + 0x80, 2)
+    s.sync()
+    s.dram_error(False, WIN_BASE + 0x1C0, DECERR, 1)
+    s.read_lines(WIN_BASE + 0x1C0, 1, user=5)
+    s.dram_error(False, WIN_BASE + 0x200, SLVERR, 1)
+    s.read_lines(WIN_BASE + 0x200, 1, user=5)
+    s.sync()
+    s.read_lines(WIN_BASE + 0x1C0, 2, user=5)
+    s.note("a failed passthrough write answers SLVERR and is not retried")
+    s.dram_error(True, PASS_BASE + 0x100, SLVERR, 1)
+    s.write_lines(PASS_BASE + 0x100, 1)
+    s.sync()
+    s.note("failed counter block and MAC line fills answer SLVERR, and the next read fetches again")
+    s.dram_error(False, m.ctr_addr(3), SLVERR, 1)
+    s.read_lines(WIN_BASE + 3 * PAGE + 5 * LINE, 1, user=5)
+    s.sync()
+    s.read_lines(WIN_BASE + 3 * PAGE + 5 * LINE, 1, user=5)
+    s.dram_error(False, m.mac_line_addr(4 * 64 + 16), SLVERR, 1)
+    s.read_lines(WIN_BASE + 4 * PAGE + 17 * LINE, 1, user=5)
+    s.sync()
+    s.read_lines(WIN_BASE + 4 * PAGE + 17 * LINE, 1, user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
+    s.expect_line(PASS_BASE + 0x100)
+    s.save()
+
+
+def scenario_dn_error_retry():
+    s = attack_setup("dn_error_retry", 1027)
+    s.note("protected writes that fail up to four times are retried")
+    for failures in range(1, 1 + DN_RETRIES):
+        addr = WIN_BASE + failures * PAGE + failures * LINE
+        s.dram_error(True, addr, s.rng.choice([SLVERR, DECERR]), failures)
+        s.write_lines(addr, 1, user=5)
+    s.sync()
+    for failures in range(1, 1 + DN_RETRIES):
+        s.read_lines(WIN_BASE + failures * PAGE + failures * LINE, 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
+    for failures in range(1, 1 + DN_RETRIES):
+        s.expect_line(WIN_BASE + failures * PAGE + failures * LINE)
+    s.note("a protected write that fails every attempt locks the engine")
+    s.dram_error(True, WIN_BASE + 9 * PAGE, SLVERR, 1 + DN_RETRIES)
+    s.write_lines(WIN_BASE + 9 * PAGE, 1, user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
+    s.read_lines(WIN_BASE + PAGE + LINE, 1, user=5)
+    s.sync()
+    s.save()
+
+
+def preload_minor(s, addrs, minor, user=5):
+    """Write each line until its minor reaches the value, the lines in rotation."""
+    m = s.model
+    current = m.pages[m.page(addrs[0])][2][m.window_line(addrs[0]) % 64]
+    for _ in range(minor - current):
+        for addr in addrs:
+            s.write_lines(addr, 1, user=user, ordered=True)
+    s.sync()
+
+
+def wait_reencryption(s):
+    s.poll(REG_STATUS, ST_REENC_BUSY, 0, 50_000)
+    s.op("dram_quiet", 200)
+
+
+def scenario_overflow_reads_in_flight():
+    s = Scenario("overflow_reads_in_flight", 1031)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    page = WIN_BASE + 2 * PAGE
+    s.note("pattern data in the page, then line 0 to minor 127")
+    for line in range(1, 64, 3):
+        s.write_lines(page + line * LINE, 1, user=5)
+    preload_minor(s, [page], 127)
+    s.note("reads of every line around the overflowing write")
+    for line in range(64):
+        s.read_lines(page + line * LINE, 1, user=5, ident=line % 8)
+    s.write_lines(page, 1, user=5, ident=9, ordered=True)
+    for line in range(64):
+        s.read_lines(page + line * LINE, 1, user=5, ident=line % 8, ordered=line == 0)
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+    s.note("the page is stored under the new major")
+    for line in range(64):
+        s.expect_line(page + line * LINE)
+    for line in range(64):
+        s.read_lines(page + line * LINE, 1, user=5)
+    s.sync()
+    s.save()
+
+
+def scenario_overflow_retry_order():
+    s = Scenario("overflow_retry_order", 1032)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    page = WIN_BASE + 5 * PAGE
+    s.write_lines(page + 5 * LINE, 1, user=5)
+    preload_minor(s, [page], 127)
+    s.note("a read busy behind the overflow, then two younger writes to its line")
+    s.write_lines(page, 1, user=5, ident=1)
+    s.read_lines(page + 5 * LINE, 1, user=5, ident=2, ordered=True)
+    s.write_lines(page + 5 * LINE, 1, user=5, ident=3, ordered=True)
+    s.write_lines(page + 5 * LINE, 1, user=5, ident=4, ordered=True)
+    s.read_lines(page + 5 * LINE, 1, user=5, ident=5, ordered=True)
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+    s.expect_line(page + 5 * LINE)
+    s.expect_line(page)
+    s.save()
+
+
+def scenario_overflow_three_pages():
+    s = Scenario("overflow_three_pages", 1033)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    pages = [WIN_BASE + n * PAGE for n in (3, 4, 5)]
+    for page in pages:
+        s.write_lines(page + 9 * LINE, 1, user=5)
+    s.note("line 0 of three pages to minor 127 in rotation")
+    preload_minor(s, pages, 127)
+    s.note("three overflows with reads of one ID spread over the pages")
+    s.write_lines(pages[0], 1, user=5, ident=10)
+    s.read_lines(pages[0] + 9 * LINE, 1, user=5, ident=3)
+    s.read_lines(pages[1] + 9 * LINE, 1, user=5, ident=3)
+    s.write_lines(pages[1], 1, user=5, ident=11)
+    s.write_lines(pages[2], 1, user=5, ident=12)
+    s.read_lines(pages[2] + 9 * LINE, 1, user=5, ident=3)
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+    for page in pages:
+        for line in range(64):
+            s.expect_line(page + line * LINE)
+    s.save()
+
+
+def scenario_overflow_stalled_counter():
+    s = Scenario("overflow_stalled_counter", 1034)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    first, second = WIN_BASE + 6 * PAGE, WIN_BASE + 7 * PAGE
+    s.write_lines(first + 40 * LINE, 1, user=5)
+    preload_minor(s, [first, second], 127)
+    s.note("a second overflow waits while a read of the first page is allocated")
+    s.write_lines(first, 1, user=5, ident=1)
+    s.write_lines(second, 1, user=5, ident=2)
+    s.read_lines(first + 40 * LINE, 1, user=5, ident=3)
+    s.read_lines(second + 40 * LINE, 1, user=5, ident=4)
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+    s.read_lines(first + 40 * LINE, 1, user=5)
+    s.sync()
+    for line in range(64):
+        s.expect_line(first + line * LINE)
+        s.expect_line(second + line * LINE)
+    s.save()
+
+
+def scenario_reenc_dn_error():
+    s = attack_setup("reenc_dn_error", 1035)
+    page = WIN_BASE + 8 * PAGE
+    for line in (17, 20, 33):
+        s.write_lines(page + line * LINE, 1, user=5)
+    preload_minor(s, [page], 127)
+    s.note("transient read and write errors during re-encryption are retried")
+    s.dram_error(False, page + 17 * LINE, SLVERR, 2)
+    s.dram_error(True, page + 20 * LINE, DECERR, 1)
+    s.write_lines(page, 1, user=5)
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+    for line in range(64):
+        s.expect_line(page + line * LINE)
+    s.read_lines(page + 17 * LINE, 1, user=5)
+    s.read_lines(page + 20 * LINE, 1, user=5)
+    s.sync()
+    s.note("a read that fails every attempt locks the engine")
+    other = WIN_BASE + 9 * PAGE
+    preload_minor(s, [other], 127)
+    s.dram_error(False, other + 30 * LINE, SLVERR, 1 + DN_RETRIES)
+    s.write_lines(other, 1, user=5)
+    s.sync()
+    s.poll(REG_STATUS, ST_LOCKED, ST_LOCKED, 50_000)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
+    s.save()
+
+
+def scenario_evict_refetch():
+    pages = 1024
+    s = Scenario("evict_refetch", 1036)
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(pages, [5], 5)
+    m = s.model
+    s.note("dirty counter blocks below one level-1 node, whose node fetches are slow")
+    targets = [WIN_BASE + page * PAGE + page * LINE for page in range(96, 104)]
+    for addr in targets:
+        s.write_lines(addr, 1, user=5)
+    s.sync()
+    for level in range(1, 4):
+        s.op("dram_delay", m.node_addr(level, 96 >> (3 * level)), 1500)
+    s.note("one write in every other page pushes them out, then they are read at once")
+    s.op("dram_watch", 0, m.ctr_addr(96), m.ctr_addr(104))
+    s.stream(True, WIN_BASE, 96, 2, 16, 5, False, 0x7E57, stride=PAGE)
+    s.stream(True, WIN_BASE + 104 * PAGE, pages - 104, 2, 16, 5, False, 0x7E57, stride=PAGE)
+    for addr in targets:
+        s.read_lines(addr, 1, user=5)
+    s.sync()
+    s.note("the counter blocks must have been written back and fetched again")
+    s.op("dram_watch_least", 0, 1, 1)
+    s.check_status()
+    s.check_error_log()
+    s.save()
+
+
+def scenario_key_reload_drain():
+    s = Scenario("key_reload_drain", 1037)
+    s.stress()
+    s.bring_up(16, [5, 6], 5)
+    m = s.model
+    s.note("pages 8 to 15 given to key ID 6")
+    s.initialize(6, 8, 8)
+    s.check_status()
+    s.expect_metadata()
+    old = [WIN_BASE + (8 + n) * PAGE + n * LINE for n in range(8)]
+    new = [addr + 32 * LINE for addr in old]
+    for addr in old:
+        s.write_lines(addr, 1, user=6)
+    s.sync()
+    s.note("traffic of both key IDs in flight when slot 6 is reloaded")
+    for addr in old:
+        s.read_lines(addr, 1, user=6)
+        s.write_lines(addr + LINE, 1, user=6)
+        s.read_lines(WIN_BASE + s.rng.randrange(512) * LINE, 1, user=5)
+    s.op("accepted")
+    s.load_key(6, s.rng.randbytes(16))
+    s.note("requests after the handshake are held, then use the new key")
+    for addr in new:
+        s.write_lines(addr, 1, user=6)
+    for addr in new:
+        s.read_lines(addr, 1, user=6, ordered=True)
+    s.read_lines(WIN_BASE + 3 * PAGE, 2, user=5)
+    s.sync()
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 5_000)
+    s.check_status()
+    for addr in old + new:
+        s.expect_line(addr)
+        s.expect_line(addr + LINE)
+    s.save()
+
+
+def scenario_partial_write():
+    s = attack_setup("partial_write", 1038)
+    s.note("partial and narrow writes of protected lines")
+    base = WIN_BASE + 10 * PAGE
+    for n in range(16):
+        addr = base + n * LINE
+        s.write_lines(addr, 1, user=5)
+        beats = [s.rng.randbytes(32), s.rng.randbytes(32)]
+        lanes = [s.rng.getrandbits(32), s.rng.getrandbits(32)]
+        s.write(addr, beats, lanes, user=5, ordered=True)
+        s.read_lines(addr, 1, user=5, ordered=True)
+    for n in range(8):
+        addr = base + (20 + n) * LINE + 4 * s.rng.randrange(16)
+        s.write(addr, [s.rng.randbytes(32)], [beat_lanes(addr, 2)], size=2, user=5)
+    s.write(base + 40 * LINE, [bytes(32), bytes(32)], [0, 0], user=5)
+    s.sync()
+    for n in range(48):
+        s.read_lines(base + n * LINE, 1, user=5)
+    s.sync()
+    for n in range(48):
+        s.expect_line(base + n * LINE)
+    s.note("a partial write over a tampered line fails and locks")
+    s.op("dram_flip", base + 50 * LINE, 77)
+    cipher = bytearray(s.model.dram_line(base + 50 * LINE))
+    cipher[9] ^= 1 << 5
+    s.model.dram_put(base + 50 * LINE, cipher)
+    s.write(base + 50 * LINE, [bytes(32), bytes(32)], [0xFF, 0], user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.expect_line(base + 50 * LINE)
+    s.save()
+
+
+def scenario_init_twice():
+    s = Scenario("init_twice", 1039)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    for n in range(32):
+        s.write_lines(WIN_BASE + s.rng.randrange(1024) * LINE, 1, user=5)
+    s.sync()
+    s.note("a second whole-window initialization uses the next major")
+    s.initialize(5)
+    s.check_status()
+    s.expect_metadata()
+    s.expect_window()
+    for n in range(32):
+        s.read_lines(WIN_BASE + s.rng.randrange(1024) * LINE, 1, user=5)
+    s.sync()
+    s.save()
+
+
+def scenario_reset_first_cycle():
+    s = Scenario("reset_first_cycle", 1040)
+    m = s.model
+    s.stress()
+    s.note("register values after the first reset")
+    s.check_registers(statistics=True)
+    s.apb_read(0x01C, 0, error=1)
+    s.apb_read(0x0B8, 0, error=1)
+    s.apb_write(REG_ID, 0, error=1)
+    s.apb_write(REG_STATUS, 0xFF, error=1)
+    s.apb_write(REG_ERR_INFO, 1, error=1)
+    s.apb_write(REG_WIN_PAGES, 0x40_0001, error=1)
+    s.apb_write(REG_INT_ENABLE, INT_REFUSED)
+    m.int_enable = INT_REFUSED
+    s.apb_write(REG_ARB_SHARE, 0x0F21)
+    m.arb_share = 0x0F21
+    s.note("byte strobes")
+    s.apb_write(REG_ARB_SHARE, 0x0000_0335, strobes=0x1)
+    m.arb_share = 0x0F35
+    s.apb_write(REG_INT_ENABLE, 0x1F, strobes=0x0)
+    s.apb_read(REG_ARB_SHARE, m.arb_share)
+    s.apb_read(REG_INT_ENABLE, m.int_enable)
+    s.bring_up(16, [5], 5)
+    for which, name in ((2, "warm"), (1, "cold"), (3, "both")):
+        s.note("%s reset while idle, with AXI, APB and key requests waiting for its end" % name)
+        s.write_lines(WIN_BASE + 2 * PAGE, 1, user=5)
+        s.sync()
+        s.op("reset_assert", which)
+        if which & 1:
+            m.cold_reset()
+        else:
+            m.warm_reset()
+        s.read_lines(PASS_BASE + 0x40, 1, ident=4)
+        s.write_lines(PASS_BASE + 0x1000, 1, ident=5)
+        s.read_lines(WIN_BASE + 2 * PAGE, 1, user=5, ident=6)
+        s.op("idle", 5)
+        key = s.rng.randbytes(16)
+        s.op("reset_release", 1, 5, key.hex())
+        m.keys[5] = key
+        s.sync()
+        s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 2_000)
+        s.check_registers()
+        s.read_lines(PASS_BASE + 0x1000, 1)
+        s.sync()
+        if which & 1:
+            s.bring_up(16, [5], 5)
+        else:
+            s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 2_000)
+            s.initialize(5)
+            s.check_status()
+            s.clear_interrupts()
+        s.read_lines(WIN_BASE + 2 * PAGE, 1, user=5)
+        s.sync()
+    s.save()
+
+
+def scenario_same_cycle_ar_aw():
+    s = Scenario("same_cycle_ar_aw", 1041)
+    s.bring_up(16, [5], 5)
+    s.pacing(0, 0, 10, 10)
+    s.dram_timing(16, 8, 16, 30, 30)
+    s.note("AW and AR to one line presented in the same cycle")
+    for n in range(24):
+        addr = (WIN_BASE + s.rng.randrange(1024) * LINE) if n % 3 else (PASS_BASE + n * LINE)
+        before = copy.deepcopy(s.model)
+        s.write_lines(addr, 1, user=5, ident=2 * n % 64)
+        s.read_lines(addr, 1, user=5, ident=(2 * n + 1) % 64, before=before)
+        s.sync()
+        s.read_lines(addr, 1, user=5)
+        s.sync()
+    s.expect_window()
+    s.save()
+
+
+def scenario_dma_read_then_write():
+    s = Scenario("dma_read_then_write", 1042)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    s.note("write data held until the earlier reads of its lines return")
+    for n in range(8):
+        addr = WIN_BASE + n * PAGE + 8 * n * LINE
+        s.write_lines(addr, 4, user=5)
+        s.sync()
+        s.op("w_hold", 100000)
+        s.read_lines(addr, 4, user=5, ident=1)
+        s.write_lines(addr, 4, user=5, ident=2, ordered=True)
+        s.op("wait_reads")
+        s.op("w_release")
+        s.sync()
+        s.read_lines(addr, 4, user=5, ident=3)
+        s.sync()
+    s.expect_window()
+    s.save()
+
+
+def scenario_read_after_aw_full():
+    s = Scenario("read_after_aw_full", 1043)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    for round_index in range(4):
+        s.note("write data held while more writes than write entries wait")
+        s.op("w_hold", 100000)
+        for n in range(24):
+            s.write_lines(WIN_BASE + (4 * round_index + n % 4) * PAGE + (n // 4) * 2 * LINE, 1,
+                          user=5, ident=n % 4)
+        target = WIN_BASE + (4 * round_index + 1) * PAGE + 40 * LINE
+        before = copy.deepcopy(s.model)
+        s.write_lines(target, 1, user=5, ident=9)
+        s.read_lines(target, 1, user=5, ident=10, before=before)
+        s.op("idle", 300)
+        s.op("w_release")
+        s.sync()
+        s.read_lines(target, 1, user=5)
+        s.sync()
+    s.expect_window()
+    s.save()
+
+
+def scenario_partial_write_dn_error():
+    s = attack_setup("partial_write_dn_error", 1044)
+    base = WIN_BASE + 12 * PAGE
+    s.note("transient errors on the old line and on the MAC fill of partial writes are retried")
+    s.dram_error(False, base + 3 * LINE, SLVERR, 2)
+    s.write(base + 3 * LINE, [s.rng.randbytes(32)], [0x0000_FFFF], size=5, user=5)
+    s.dram_error(False, s.model.mac_line_addr(s.model.window_line(base + 17 * LINE)), DECERR, 1)
+    s.write(base + 17 * LINE, [s.rng.randbytes(32)], [0xFF00_0000], size=5, user=5)
+    s.sync()
+    s.read_lines(base + 3 * LINE, 1, user=5)
+    s.read_lines(base + 17 * LINE, 1, user=5)
+    s.sync()
+    s.check_status()
+    s.expect_line(base + 3 * LINE)
+    s.expect_line(base + 17 * LINE)
+    s.note("an old-line read that fails every attempt locks the engine")
+    s.dram_error(False, base + 30 * LINE, SLVERR, 1 + DN_RETRIES)
+    s.write(base + 30 * LINE, [s.rng.randbytes(32)], [0xF], size=5, user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
+    s.save()
+
+
+def scenario_cipher_vectors():
+    s = Scenario("cipher_vectors", 1045)
+    m = s.model
+    s.stress()
+    win_base, meta_base = 0x12_3456_7000, 0x00_4000_0000
+    line = 0x12_3456_7880
+    s.note("bring-up with the keys and layout of the published worked examples")
+    s.load_tree_key(bytes(range(16, 32)))
+    s.load_key(3, bytes(range(16)))
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY | ST_TREE_KEY_VALID, ST_TREE_KEY_VALID, 2_000)
+    s.configure(16, win_base, meta_base)
+    s.initialize(3)
+    node = m.dram_line(m.node_addr(1, 0))
+    assert node[:8].hex() == "cd93b8d0a91df532"
+    s.expect_metadata()
+    s.expect_window(sample=None)
+    s.note("line written until its minor is 5, last with bytes 0 to 63")
+    for _ in range(4):
+        s.write_lines(line, 1, user=3, ordered=True)
+    s.write(line, [bytes(range(32)), bytes(range(32, 64))], [0xFFFF_FFFF] * 2, user=3, ordered=True)
+    s.sync()
+    assert m.dram_line(line)[:16].hex() == "6781d6858334db15d6a6532683bb8f8c"
+    assert m.macs[m.window_line(line)].hex() == "635fb7b725d0cf4d"
+    s.expect_line(line)
+    s.read_lines(line, 1, user=3)
+    s.sync()
+    s.save()
+
+
+def scenario_warm_reset_clean():
+    s = Scenario("warm_reset_clean", 1047)
+    m = s.model
+    s.stress()
+    s.bring_up(16, [5, 6], 5)
+    written = [WIN_BASE + s.rng.randrange(1024) * LINE for _ in range(24)]
+    for addr in written:
+        s.write_lines(addr, 1, user=5)
+    s.sync()
+    s.note("quiesce flushes the metadata, then a warm reset keeps the tree")
+    s.op("quiesce", 1)
+    m.quiesce()
+    s.check_status()
+    s.expect_metadata()
+    s.op("reset_assert", 2)
+    m.warm_reset()
+    s.op("idle", 4)
+    s.op("reset_release", 0, 0, 0)
+    s.check_registers(statistics=True)
+    s.note("data keys reloaded with the same values, data written before the reset reads back")
+    s.read_lines(written[0], 1, user=5)
+    s.sync()
+    for slot in (5, 6):
+        s.op("key", slot, 0, s.keys_loaded[slot].hex())
+        m.keys[slot] = s.keys_loaded[slot]
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 2_000)
+    for addr in written:
+        s.read_lines(addr, 1, user=5)
+    s.sync()
+    s.write_lines(written[1], 1, user=5)
+    s.sync()
+    s.check_status()
+    s.save()
+
+
+def scenario_lock_quiesce():
+    s = attack_setup("lock_quiesce", 1048)
+    m = s.model
+    for n in range(8):
+        s.write_lines(WIN_BASE + n * PAGE, 1, user=5)
+    s.sync()
+    s.op("dram_flip", WIN_BASE + 9 * PAGE, 200)
+    cipher = bytearray(m.dram_line(WIN_BASE + 9 * PAGE))
+    cipher[25] ^= 1
+    m.dram_put(WIN_BASE + 9 * PAGE, cipher)
+    s.read_lines(WIN_BASE + 9 * PAGE, 1, user=5)
+    s.sync()
+    s.note("a quiesce after the lock is granted without a flush")
+    s.op("dram_watch", 1, META_BASE, META_BASE + META_SPAN)
+    s.op("quiesce", 1)
+    m.quiesce()
+    s.op("dram_watch_check", 1, 1_000_000, 0)
+    s.check_status()
+    s.check_error_log()
+    s.read_lines(PASS_BASE, 1)
+    s.sync()
+    s.save()
+
+
+def scenario_init_partial():
+    s = Scenario("init_partial", 1049)
+    m = s.model
+    s.stress()
+    s.bring_up(24, [5, 6], 5)
+    for page in range(24):
+        s.write_lines(WIN_BASE + page * PAGE + page * LINE, 1, user=5)
+    s.sync()
+    s.note("pages 8 to 15 initialized again for key ID 6, traffic outside the region")
+    s.apb_write(REG_INIT_PAGE, 8)
+    s.apb_write(REG_INIT_PAGES, 8)
+    s.apb_write(REG_INIT_CMD, 6 << 8 | 1)
+    for page in list(range(8)) + list(range(16, 24)):
+        s.read_lines(WIN_BASE + page * PAGE + page * LINE, 1, user=5)
+        s.write_lines(WIN_BASE + page * PAGE + 40 * LINE, 1, user=5)
+    s.sync()
+    s.poll(REG_STATUS, ST_INIT_BUSY, 0, 20_000 + 8 * 400)
+    s.apb_read(REG_INIT_CMD, 6 << 8 | INIT_DONE, INIT_FIELDS)
+    m.initialize(6, 8, 8)
+    s.check_status()
+    s.note("the region reads zeros under key ID 6 and refuses key ID 5")
+    for page in range(8, 16):
+        s.read_lines(WIN_BASE + page * PAGE + page * LINE, 1, user=6)
+        s.read_lines(WIN_BASE + page * PAGE, 1, user=5)
+    s.sync()
+    s.expect_metadata()
+    s.expect_window()
+    s.save()
+
+
+def scenario_read_behind_write():
+    s = Scenario("read_behind_write", 1050)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    for n in range(8):
+        addr = WIN_BASE + 2 * n * PAGE + 5 * n * LINE
+        s.note("reads behind a write whose data is held, younger writes behind them")
+        s.op("w_hold", 300)
+        s.write_lines(addr, 1, user=5, ident=1)
+        s.read_lines(addr, 1, user=5, ident=2, ordered=True)
+        s.write_lines(addr, 1, user=5, ident=3, ordered=True)
+        s.write_lines(addr, 1, user=5, ident=4, ordered=True)
+        s.read_lines(addr, 1, user=5, ident=5, ordered=True)
+        s.sync()
+    s.expect_window()
+    s.save()
+
+
+def check_examples():
+    """Check the cipher and tree MAC against the published worked examples."""
+    key = bytes(range(16))
+    cipher, tag = seal(key, 0x12_3456_7880, 1, 5, bytes(range(64)))
+    assert data_iv(0x12_3456_7880, 1, 5).hex() == "123456788000000000000085"
+    assert cipher[:16].hex() == "6781d6858334db15d6a6532683bb8f8c"
+    assert tag.hex() == "635fb7b725d0cf4d"
+    model = Engine()
+    model.meta_base, model.win_pages = 0x4000_0000, 1
+    model.tree_key = bytes(range(16, 32))
+    model.pages[0] = [1, 3, [0] * 64]
+    assert model.ctr_addr(0) == 0xC000_0000 and model.node_addr(1, 0) == 0xD000_0000
+    assert model.tree_images()[0xD000_0000][:8].hex() == "cd93b8d0a91df532"
+
+
+def main():
+    check_examples()
+    os.makedirs(CASES, exist_ok=True)
+    scenario_passthrough()
+    scenario_protected()
+    scenario_multiline_narrow()
+    scenario_order()
+    scenario_tamper()
+    scenario_splice()
+    scenario_replay("replay_line_tree", 1007, 1024, 0)
+    scenario_lock()
+    scenario_reset(True)
+    scenario_reset(False)
+    random_traffic("random", 1011, 400)
+    scenario_dn_read_error()
+    scenario_dn_error_retry()
+    scenario_overflow_reads_in_flight()
+    scenario_overflow_retry_order()
+    scenario_overflow_three_pages()
+    scenario_overflow_stalled_counter()
+    scenario_reenc_dn_error()
+    scenario_evict_refetch()
+    scenario_key_reload_drain()
+    scenario_partial_write()
+    scenario_init_twice()
+    scenario_partial_write_dn_error()
+    scenario_cipher_vectors()
+    scenario_warm_reset_clean()
+    scenario_lock_quiesce()
+    scenario_init_partial()
+    scenario_read_behind_write()
+    scenario_reset_first_cycle()
+    scenario_same_cycle_ar_aw()
+    scenario_dma_read_then_write()
+    scenario_read_after_aw_full()
+    scenario_throughput()
+    scenario_latency()
+    scenario_meta_traffic(False)
+    scenario_meta_traffic(True)
+    scenario_idle_gating()
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,314 @@
+// Upstream AXI4 master and response checker
+
+module tb_axi_master
+  import ume_tb_top_pkg::*;
+(
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input longint i_cycle,
+
+    output logic        o_awvalid,
+    input  logic        i_awready,
+    output logic [ 5:0] o_awid,
+    output logic [39:0] o_awaddr,
+    output logic [ 7:0] o_awlen,
+    output logic [ 2:0] o_awsize,
+    output logic [ 1:0] o_awburst,
+    output logic        o_awlock,
+    output logic [ 5:0] o_awuser,
+
+    output logic         o_wvalid,
+    input  logic         i_wready,
+    output logic [255:0] o_wdata,
+    output logic [ 31:0] o_wstrb,
+    output logic         o_wlast,
+
+    input  logic       i_bvalid,
+    output logic       o_bready,
+    input  logic [5:0] i_bid,
+    input  logic [1:0] i_bresp,
+
+    output logic        o_arvalid,
+    input  logic        i_arready,
+    output logic [ 5:0] o_arid,
+    output logic [39:0] o_araddr,
+    output logic [ 7:0] o_arlen,
+    output logic [ 2:0] o_arsize,
+    output logic [ 1:0] o_arburst,
+    output logic        o_arlock,
+    output logic [ 5:0] o_aruser,
+
+    input  logic         i_rvalid,
+    output logic         o_rready,
+    input  logic [  5:0] i_rid,
+    input  logic [255:0] i_rdata,
+    input  logic [  1:0] i_rresp,
+    input  logic         i_rlast
+);
+
+  localparam int unsigned IDS = 64;
+  localparam int unsigned REPORT_LIMIT = 20;
+
+  // Backpressure and pacing, in percent
+  int unsigned valid_gap_pct = 10;
+  int unsigned ready_gap_pct = 25;
+
+  int unsigned errors = 0;
+  int unsigned issued = 0;
+  int unsigned completed = 0;
+  int unsigned outstanding = 0;
+  int unsigned unaccepted = 0;
+  int unsigned reads_open = 0;
+  longint w_hold_until = 0;
+  longint last_progress = 0;
+  longint read_beats = 0;
+  longint first_read_beat = -1;
+  longint last_read_beat = -1;
+
+  axi_txn ar_queue[$];
+  axi_txn aw_queue[$];
+  axi_txn w_queue[$];
+  axi_txn rd_expect[IDS][$];
+  axi_txn wr_expect[IDS][$];
+  axi_txn ar_current;
+  axi_txn aw_current;
+  axi_txn w_current;
+  int unsigned w_beat;
+
+  // Queue one burst, which is answered in order with others of its ID
+  function automatic void send(axi_txn txn);
+    txn.number = issued;
+    txn.issue_cycle = i_cycle;
+    issued++;
+    outstanding++;
+    unaccepted++;
+    if (txn.write) begin
+      aw_queue.push_back(txn);
+      w_queue.push_back(txn);
+    end else begin
+      ar_queue.push_back(txn);
+      reads_open++;
+    end
+  endfunction
+
+  // Drop everything in flight, as a reset does
+  function automatic void flush();
+    ar_queue.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    for (int i = 0; i < IDS; i++) begin
+      rd_expect[i].delete();
+      wr_expect[i].delete();
+    end
+    ar_current = null;
+    aw_current = null;
+    w_current = null;
+    w_beat = 0;
+    outstanding = 0;
+    unaccepted = 0;
+    reads_open = 0;
+  endfunction
+
+  function automatic bit gap(input int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  initial begin
+    o_arvalid = 1'b0;
+    o_awvalid = 1'b0;
+    o_wvalid  = 1'b0;
+    o_rready  = 1'b0;
+    o_bready  = 1'b0;
+  end
+
+  // Read address
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_arvalid <= 1'b0;
+    end else begin
+      if (o_arvalid && i_arready) begin
+        ar_current.accepted = 1'b1;
+        unaccepted--;
+        ar_current.accept_cycle = i_cycle;
+        last_progress = i_cycle;
+        ar_current = null;
+        o_arvalid <= 1'b0;
+      end
+      if (ar_current == null && ar_queue.size() > 0 && !gap(valid_gap_pct)) begin
+        ar_current = ar_queue.pop_front();
+        rd_expect[ar_current.id].push_back(ar_current);
+        o_arvalid <= 1'b1;
+        o_arid <= ar_current.id;
+        o_araddr <= ar_current.addr;
+        o_arlen <= ar_current.len;
+        o_arsize <= ar_current.size;
+        o_arburst <= ar_current.burst;
+        o_arlock <= ar_current.lock;
+        o_aruser <= ar_current.user;
+      end
+    end
+  end
+
+  // Write address
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_awvalid <= 1'b0;
+    end else begin
+      if (o_awvalid && i_awready) begin
+        aw_current.accepted = 1'b1;
+        unaccepted--;
+        aw_current.accept_cycle = i_cycle;
+        last_progress = i_cycle;
+        aw_current = null;
+        o_awvalid <= 1'b0;
+      end
+      if (aw_current == null && aw_queue.size() > 0 && !gap(valid_gap_pct)) begin
+        aw_current = aw_queue.pop_front();
+        wr_expect[aw_current.id].push_back(aw_current);
+        o_awvalid <= 1'b1;
+        o_awid <= aw_current.id;
+        o_awaddr <= aw_current.addr;
+        o_awlen <= aw_current.len;
+        o_awsize <= aw_current.size;
+        o_awburst <= aw_current.burst;
+        o_awlock <= aw_current.lock;
+        o_awuser <= aw_current.user;
+      end
+    end
+  end
+
+  // Write data in address order, possibly ahead of its address
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wvalid <= 1'b0;
+    end else begin
+      if (o_wvalid && i_wready) begin
+        last_progress = i_cycle;
+        o_wvalid <= 1'b0;
+        if (o_wlast) begin
+          w_current = null;
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+      if (w_current == null && w_queue.size() > 0 && i_cycle >= w_hold_until) begin
+        w_current = w_queue.pop_front();
+        w_beat = 0;
+      end
+      if (w_current != null && !(o_wvalid && !i_wready) && !gap(valid_gap_pct)) begin
+        o_wvalid <= 1'b1;
+        o_wdata  <= w_current.data[w_beat];
+        o_wstrb  <= w_current.lanes[w_beat];
+        o_wlast  <= (w_beat == int'(w_current.len));
+      end
+    end
+  end
+
+  // Read data against the oldest burst of its ID
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rready <= 1'b0;
+    end else begin
+      if (o_rready && i_rvalid) begin
+        axi_txn txn;
+        last_progress = i_cycle;
+        if (rd_expect[i_rid].size() == 0) begin
+          errors++;
+          if (errors <= REPORT_LIMIT) $error("R beat for ID %0d with no read outstanding", i_rid);
+        end else begin
+          int unsigned beat;
+          beat_t mask;
+          txn  = rd_expect[i_rid][0];
+          beat = txn.beats_seen;
+          mask = lanes_to_bits(txn.lanes[beat]);
+          if (beat == 0) txn.first_cycle = i_cycle;
+
+          // An AR accepted before the racing AW returns the old data
+          if (beat == 0 && txn.race_write != null) begin
+            if (!txn.race_write.accepted || txn.race_write.accept_cycle > txn.accept_cycle) begin
+              txn.data = txn.old_data;
+              txn.resp = txn.old_resp;
+            end
+          end
+          if ((i_rdata & mask) !== (txn.data[beat] & mask) || i_rresp !== txn.resp[beat]) begin
+            errors++;
+            if (errors <= REPORT_LIMIT)
+              $error(
+                  "read %0d ID %0d addr %h beat %0d: resp %0d data %h, expected resp %0d data %h lanes %h",
+                  txn.number,
+                  i_rid,
+                  txn.addr,
+                  beat,
+                  i_rresp,
+                  i_rdata & mask,
+                  txn.resp[beat],
+                  txn.data[beat] & mask,
+                  txn.lanes[beat]
+              );
+          end
+          if (i_rlast !== (beat == int'(txn.len))) begin
+            errors++;
+            if (errors <= REPORT_LIMIT)
+              $error("read %0d ID %0d beat %0d: RLAST %b", txn.number, i_rid, beat, i_rlast);
+          end
+          txn.beats_seen++;
+          read_beats++;
+          if (first_read_beat < 0) first_read_beat = i_cycle;
+          last_read_beat = i_cycle;
+          if (beat == int'(txn.len)) begin
+            void'(rd_expect[i_rid].pop_front());
+            txn.done = 1'b1;
+            reads_open--;
+            completed++;
+            outstanding--;
+          end
+        end
+      end
+      o_rready <= !gap(ready_gap_pct);
+    end
+  end
+
+  // Write responses
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_bready <= 1'b0;
+    end else begin
+      if (o_bready && i_bvalid) begin
+        axi_txn txn;
+        last_progress = i_cycle;
+        if (wr_expect[i_bid].size() == 0) begin
+          errors++;
+          if (errors <= REPORT_LIMIT) $error("B for ID %0d with no write outstanding", i_bid);
+        end else begin
+          txn = wr_expect[i_bid].pop_front();
+          if (!txn.accepted || w_queue.size() > 0 && w_queue[0] == txn || w_current == txn) begin
+            errors++;
+            if (errors <= REPORT_LIMIT)
+              $error(
+                  "write %0d ID %0d answered before its address and data were sent",
+                  txn.number,
+                  i_bid
+              );
+          end
+          if (i_bresp !== txn.resp[0]) begin
+            errors++;
+            if (errors <= REPORT_LIMIT)
+              $error(
+                  "write %0d ID %0d addr %h: BRESP %0d, expected %0d",
+                  txn.number,
+                  i_bid,
+                  txn.addr,
+                  i_bresp,
+                  txn.resp[0]
+              );
+          end
+          completed++;
+          outstanding--;
+        end
+      end
+      o_bready <= !gap(ready_gap_pct);
+    end
+  end
+
+endmodule

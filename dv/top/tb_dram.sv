@@ -1,0 +1,398 @@
+// Sparse DRAM behind the downstream port
+
+module tb_dram
+  import ume_tb_top_pkg::*;
+#(
+    parameter int unsigned ID_W = 8
+) (
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input longint i_cycle,
+
+    input  logic            i_awvalid,
+    output logic            o_awready,
+    input  logic [ID_W-1:0] i_awid,
+    input  logic [    39:0] i_awaddr,
+    input  logic [     7:0] i_awlen,
+    input  logic [     2:0] i_awsize,
+    input  logic [     1:0] i_awburst,
+
+    input  logic         i_wvalid,
+    output logic         o_wready,
+    input  logic [255:0] i_wdata,
+    input  logic [ 31:0] i_wstrb,
+    input  logic         i_wlast,
+
+    output logic            o_bvalid,
+    input  logic            i_bready,
+    output logic [ID_W-1:0] o_bid,
+    output logic [     1:0] o_bresp,
+
+    input  logic            i_arvalid,
+    output logic            o_arready,
+    input  logic [ID_W-1:0] i_arid,
+    input  logic [    39:0] i_araddr,
+    input  logic [     7:0] i_arlen,
+    input  logic [     2:0] i_arsize,
+    input  logic [     1:0] i_arburst,
+
+    output logic            o_rvalid,
+    input  logic            i_rready,
+    output logic [ID_W-1:0] o_rid,
+    output logic [   255:0] o_rdata,
+    output logic [     1:0] o_rresp,
+    output logic            o_rlast
+);
+
+  localparam int unsigned REPORT_LIMIT = 20;
+
+  typedef logic [33:0] line_index_t;
+
+  class dram_req;
+    logic [ID_W-1:0] id;
+    logic [39:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [1:0] resp;
+    longint ready_cycle;
+    int unsigned beat;
+  endclass
+
+  class error_rule;
+    bit write;
+    line_index_t line;
+    logic [1:0] resp;
+    int unsigned count;
+  endclass
+
+  typedef struct {
+    beat_t  data;
+    lanes_t strb;
+    logic   last;
+  } w_beat_t;
+
+  // Timing, in cycles, and backpressure, in percent
+  int unsigned read_latency = 40;
+  int unsigned write_latency = 20;
+  int unsigned latency_jitter = 0;
+  int unsigned reorder_pct = 0;
+  int unsigned ready_gap_pct = 0;
+  int unsigned valid_gap_pct = 0;
+  int unsigned interleave_pct = 0;
+
+  // Metadata region for the traffic counts
+  logic [39:0] meta_lo = '0;
+  logic [39:0] meta_hi = '0;
+
+  longint data_read_bytes = 0;
+  longint data_write_bytes = 0;
+  longint meta_read_bytes = 0;
+  longint meta_write_bytes = 0;
+  longint watch_reads[2] = '{0, 0};
+  longint watch_writes[2] = '{0, 0};
+  logic [39:0] watch_lo[2] = '{'0, '0};
+  logic [39:0] watch_hi[2] = '{'0, '0};
+
+  int unsigned errors = 0;
+  int unsigned outstanding = 0;
+  longint last_progress = 0;
+
+  line_data_t mem[line_index_t];
+  line_data_t snapshots[string];
+  longint last_beat_cycle[line_index_t];
+  int unsigned extra_delay[line_index_t];
+  error_rule rules[$];
+  bit read_ids[logic [ID_W-1:0]];
+  bit write_ids[logic [ID_W-1:0]];
+  bit write_lines[line_index_t];
+  logic [39:0] b_addr;
+
+  dram_req rd_pending[$];
+  dram_req aw_pending[$];
+  dram_req b_pending[$];
+  dram_req r_active[$];
+  int r_select;
+  logic [39:0] rdata_addr;
+  w_beat_t w_beats[$];
+
+  // Line access for tests and the model itself
+  function automatic line_data_t peek(input logic [39:0] addr);
+    line_index_t line;
+    line = addr[39:6];
+    if (mem.exists(line)) return mem[line];
+    return pattern_line(addr, '0);
+  endfunction
+
+  function automatic void poke(input logic [39:0] addr, input line_data_t data);
+    mem[addr[39:6]] = data;
+  endfunction
+
+  function automatic void snapshot(input string name, input logic [39:0] addr);
+    snapshots[name] = peek(addr);
+  endfunction
+
+  function automatic bit restore(input string name, input logic [39:0] addr);
+    if (!snapshots.exists(name)) return 1'b0;
+    poke(addr, snapshots[name]);
+    return 1'b1;
+  endfunction
+
+  function automatic void flip(input logic [39:0] addr, input int unsigned bit_index);
+    line_data_t data;
+    data = peek(addr);
+    data[bit_index] = ~data[bit_index];
+    poke(addr, data);
+  endfunction
+
+  function automatic void add_error(input bit write, input logic [39:0] addr,
+                                    input logic [1:0] resp, input int unsigned count);
+    error_rule rule = new();
+    rule.write = write;
+    rule.line  = addr[39:6];
+    rule.resp  = resp;
+    rule.count = count;
+    rules.push_back(rule);
+  endfunction
+
+  function automatic void clear_counts();
+    data_read_bytes  = 0;
+    data_write_bytes = 0;
+    meta_read_bytes  = 0;
+    meta_write_bytes = 0;
+  endfunction
+
+  function automatic logic [1:0] take_error(input bit write, input logic [39:0] addr);
+    foreach (rules[i]) begin
+      if (rules[i].write == write && rules[i].line == addr[39:6] && rules[i].count > 0) begin
+        rules[i].count--;
+        return rules[i].resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic void count(input bit write, input logic [39:0] addr, input longint bytes);
+    if (addr >= meta_lo && addr < meta_hi) begin
+      if (write) meta_write_bytes += bytes;
+      else meta_read_bytes += bytes;
+    end else begin
+      if (write) data_write_bytes += bytes;
+      else data_read_bytes += bytes;
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (addr >= watch_lo[i] && addr < watch_hi[i]) begin
+        if (write) watch_writes[i]++;
+        else watch_reads[i]++;
+      end
+    end
+  endfunction
+
+  function automatic longint jitter();
+    return latency_jitter == 0 ? 0 : longint'($urandom_range(latency_jitter));
+  endfunction
+
+  // Oldest request of its ID that is due, picked at random when reordering
+  function automatic int pick(ref dram_req queue[$]);
+    int eligible[$];
+    bit seen[logic [ID_W-1:0]];
+    foreach (r_active[i]) seen[r_active[i].id] = 1'b1;
+    foreach (queue[i]) begin
+      if (!seen.exists(queue[i].id)) begin
+        seen[queue[i].id] = 1'b1;
+        if (queue[i].ready_cycle <= i_cycle) eligible.push_back(i);
+      end
+    end
+    if (eligible.size() == 0) return -1;
+    if ($urandom_range(99) < reorder_pct) return eligible[$urandom_range(eligible.size()-1)];
+    return eligible[0];
+  endfunction
+
+  function automatic longint burst_bytes(input logic [7:0] len, input logic [2:0] size);
+    return (longint'(len) + 1) << size;
+  endfunction
+
+  // Address channels
+  initial begin
+    o_arready = 1'b0;
+    o_awready = 1'b0;
+    o_wready  = 1'b0;
+    o_rvalid  = 1'b0;
+    o_bvalid  = 1'b0;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_arready <= 1'b0;
+      o_awready <= 1'b0;
+      o_wready  <= 1'b0;
+      rd_pending.delete();
+      aw_pending.delete();
+      b_pending.delete();
+      w_beats.delete();
+      read_ids.delete();
+      write_ids.delete();
+      write_lines.delete();
+      outstanding = 0;
+    end else begin
+      if (i_arvalid && o_arready) begin
+        automatic dram_req req = new();
+        if (read_ids.exists(i_arid)) begin
+          errors++;
+          if (errors <= REPORT_LIMIT)
+            $error("downstream read ID %h reused while outstanding", i_arid);
+        end
+        read_ids[i_arid] = 1'b1;
+        req.id = i_arid;
+        req.addr = i_araddr;
+        req.len = i_arlen;
+        req.size = i_arsize;
+        req.burst = i_arburst;
+        req.resp = take_error(1'b0, i_araddr);
+        // Count the latency from the AR handshake to the first valid beat
+        req.ready_cycle = i_cycle + longint'(read_latency) - 1 + jitter();
+        if (extra_delay.exists(i_araddr[39:6])) begin
+          req.ready_cycle += longint'(extra_delay[i_araddr[39:6]]);
+        end
+        rd_pending.push_back(req);
+        count(1'b0, i_araddr, burst_bytes(i_arlen, i_arsize));
+        outstanding++;
+        last_progress = i_cycle;
+      end
+      if (i_awvalid && o_awready) begin
+        automatic dram_req req = new();
+        if (write_ids.exists(i_awid)) begin
+          errors++;
+          if (errors <= REPORT_LIMIT)
+            $error("downstream write ID %h reused while outstanding", i_awid);
+        end
+        if (write_lines.exists(i_awaddr[39:6])) begin
+          errors++;
+          if (errors <= REPORT_LIMIT)
+            $error("two downstream writes to line %h outstanding", i_awaddr);
+        end
+        write_ids[i_awid] = 1'b1;
+        write_lines[i_awaddr[39:6]] = 1'b1;
+        req.id = i_awid;
+        req.addr = i_awaddr;
+        req.len = i_awlen;
+        req.size = i_awsize;
+        req.burst = i_awburst;
+        req.resp = take_error(1'b1, i_awaddr);
+        aw_pending.push_back(req);
+        count(1'b1, i_awaddr, burst_bytes(i_awlen, i_awsize));
+        outstanding++;
+        last_progress = i_cycle;
+      end
+      if (i_wvalid && o_wready) begin
+        w_beat_t beat;
+        beat.data = i_wdata;
+        beat.strb = i_wstrb;
+        beat.last = i_wlast;
+        w_beats.push_back(beat);
+        last_progress = i_cycle;
+      end
+
+      // Commit writes whose data has all arrived
+      while (aw_pending.size() > 0 && w_beats.size() > int'(aw_pending[0].len)) begin
+        dram_req req;
+        req = aw_pending.pop_front();
+        for (int n = 0; n <= int'(req.len); n++) begin
+          w_beat_t beat;
+          logic [39:0] addr;
+          line_data_t data;
+          beat = w_beats.pop_front();
+          if (beat.last !== (n == int'(req.len))) begin
+            errors++;
+            if (errors <= REPORT_LIMIT)
+              $error("downstream write %h beat %0d: WLAST %b", req.addr, n, beat.last);
+          end
+          addr = beat_addr(req.addr, req.len, req.size, req.burst, n);
+          if (req.resp == 2'b00) begin
+            data = peek(addr);
+            for (int b = 0; b < BEAT_BYTES; b++) begin
+              if (beat.strb[b]) data[256*addr[5]+8*b+:8] = beat.data[8*b+:8];
+            end
+            poke(addr, data);
+          end
+        end
+        req.ready_cycle = i_cycle + longint'(write_latency) + jitter();
+        b_pending.push_back(req);
+      end
+
+      o_arready <= $urandom_range(99) >= ready_gap_pct;
+      o_awready <= $urandom_range(99) >= ready_gap_pct;
+      o_wready  <= $urandom_range(99) >= ready_gap_pct;
+    end
+  end
+
+  // Read data, one beat a cycle at most, bursts interleaved when asked
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rvalid <= 1'b0;
+      r_active.delete();
+    end else begin
+      if (o_rvalid && i_rready) begin
+        last_beat_cycle[rdata_addr[39:6]] = i_cycle;
+        last_progress = i_cycle;
+        o_rvalid <= 1'b0;
+        r_active[r_select].beat++;
+        if (o_rlast) begin
+          read_ids.delete(r_active[r_select].id);
+          r_active.delete(r_select);
+          outstanding--;
+        end
+      end
+      if (!(o_rvalid && !i_rready)) begin
+        int index;
+        index = pick(rd_pending);
+        if (index >= 0 && (r_active.size() == 0 || $urandom_range(99) < interleave_pct)) begin
+          r_active.push_back(rd_pending[index]);
+          rd_pending.delete(index);
+        end
+        if (r_active.size() > 0 && $urandom_range(99) >= valid_gap_pct) begin
+          logic [39:0] addr;
+          line_data_t data;
+          dram_req req;
+          r_select = $urandom_range(99) < interleave_pct ? $urandom_range(r_active.size() - 1) : 0;
+          req = r_active[r_select];
+          addr = beat_addr(req.addr, req.len, req.size, req.burst, req.beat);
+          data = peek(addr);
+          o_rvalid <= 1'b1;
+          o_rid <= req.id;
+          o_rdata <= data[256*addr[5]+:256];
+          o_rresp <= req.resp;
+          o_rlast <= (req.beat == int'(req.len));
+          rdata_addr <= addr;
+        end
+      end
+    end
+  end
+
+  // Write responses
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_bvalid <= 1'b0;
+    end else begin
+      if (o_bvalid && i_bready) begin
+        write_ids.delete(o_bid);
+        write_lines.delete(b_addr[39:6]);
+        o_bvalid <= 1'b0;
+        last_progress = i_cycle;
+        outstanding--;
+      end
+      if (!(o_bvalid && !i_bready) && $urandom_range(99) >= valid_gap_pct) begin
+        int index;
+        index = pick(b_pending);
+        if (index >= 0) begin
+          o_bvalid <= 1'b1;
+          o_bid <= b_pending[index].id;
+          o_bresp <= b_pending[index].resp;
+          b_addr <= b_pending[index].addr;
+          b_pending.delete(index);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,1201 @@
+// Top-level testbench
+
+module tb_top;
+  import ume_pkg::*;
+  import ume_tb_top_pkg::*;
+
+  localparam realtime CLOCK_PERIOD = 2.60ns;
+  localparam int unsigned GATE_IDLE_LIMIT = 16;
+  localparam int unsigned REPORT_LIMIT = 10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic warm_rst_n = 1'b0;
+  logic master_rst_n = 1'b0;
+  logic dut_rst_n;
+  longint cycle = 0;
+  int unsigned assert_hits[8] = '{default: 0};
+  int unsigned tb_errors = 0;
+  longint tb_progress = 0;
+  int unsigned watchdog_limit = 20000;
+
+  always #(CLOCK_PERIOD / 2) clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // The memory model and the port checks follow either reset
+  assign dut_rst_n = rst_n && warm_rst_n;
+
+  // Upstream AXI4
+  logic s_awvalid, s_awready;
+  logic [ID_W-1:0] s_awid;
+  logic [ADDR_W-1:0] s_awaddr;
+  logic [7:0] s_awlen;
+  logic [2:0] s_awsize;
+  logic [1:0] s_awburst;
+  logic s_awlock;
+  logic [KEY_ID_W-1:0] s_awuser;
+  logic s_wvalid, s_wready;
+  logic [DATA_W-1:0] s_wdata;
+  logic [STRB_W-1:0] s_wstrb;
+  logic s_wlast;
+  logic s_bvalid, s_bready;
+  logic [ID_W-1:0] s_bid;
+  logic [1:0] s_bresp;
+  logic s_arvalid, s_arready;
+  logic [ID_W-1:0] s_arid;
+  logic [ADDR_W-1:0] s_araddr;
+  logic [7:0] s_arlen;
+  logic [2:0] s_arsize;
+  logic [1:0] s_arburst;
+  logic s_arlock;
+  logic [KEY_ID_W-1:0] s_aruser;
+  logic s_rvalid, s_rready;
+  logic [ID_W-1:0] s_rid;
+  logic [DATA_W-1:0] s_rdata;
+  logic [1:0] s_rresp;
+  logic s_rlast;
+
+  // Downstream AXI4
+  logic m_awvalid, m_awready;
+  logic [M_ID_W-1:0] m_awid;
+  logic [ADDR_W-1:0] m_awaddr;
+  logic [7:0] m_awlen;
+  logic [2:0] m_awsize;
+  logic [1:0] m_awburst;
+  logic [3:0] m_awcache;
+  logic [2:0] m_awprot;
+  logic m_wvalid, m_wready;
+  logic [DATA_W-1:0] m_wdata;
+  logic [STRB_W-1:0] m_wstrb;
+  logic m_wlast;
+  logic m_bvalid, m_bready;
+  logic [M_ID_W-1:0] m_bid;
+  logic [1:0] m_bresp;
+  logic m_arvalid, m_arready;
+  logic [M_ID_W-1:0] m_arid;
+  logic [ADDR_W-1:0] m_araddr;
+  logic [7:0] m_arlen;
+  logic [2:0] m_arsize;
+  logic [1:0] m_arburst;
+  logic [3:0] m_arcache;
+  logic [2:0] m_arprot;
+  logic m_rvalid, m_rready;
+  logic [M_ID_W-1:0] m_rid;
+  logic [DATA_W-1:0] m_rdata;
+  logic [1:0] m_rresp;
+  logic m_rlast;
+
+  // APB, keys, Q-channel and interrupt
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] paddr = '0;
+  logic [APB_DATA_W-1:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pslverr;
+  logic key_valid = 1'b0;
+  logic key_ready;
+  logic [KEY_ID_W-1:0] key_id = '0;
+  logic key_tree = 1'b0;
+  logic [KEY_W-1:0] key_value = '0;
+  logic qreq_n = 1'b1;
+  logic qaccept_n;
+  logic qdeny;
+  logic qactive;
+  logic irq;
+
+  ume_top u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_warm_rst_n(warm_rst_n),
+      .i_s_awvalid (s_awvalid),
+      .o_s_awready (s_awready),
+      .i_s_awid    (s_awid),
+      .i_s_awaddr  (s_awaddr),
+      .i_s_awlen   (s_awlen),
+      .i_s_awsize  (s_awsize),
+      .i_s_awburst (s_awburst),
+      .i_s_awlock  (s_awlock),
+      .i_s_awcache (4'b0011),
+      .i_s_awprot  (3'b000),
+      .i_s_awqos   (4'd0),
+      .i_s_awuser  (s_awuser),
+      .i_s_wvalid  (s_wvalid),
+      .o_s_wready  (s_wready),
+      .i_s_wdata   (s_wdata),
+      .i_s_wstrb   (s_wstrb),
+      .i_s_wlast   (s_wlast),
+      .o_s_bvalid  (s_bvalid),
+      .i_s_bready  (s_bready),
+      .o_s_bid     (s_bid),
+      .o_s_bresp   (s_bresp),
+      .i_s_arvalid (s_arvalid),
+      .o_s_arready (s_arready),
+      .i_s_arid    (s_arid),
+      .i_s_araddr  (s_araddr),
+      .i_s_arlen   (s_arlen),
+      .i_s_arsize  (s_arsize),
+      .i_s_arburst (s_arburst),
+      .i_s_arlock  (s_arlock),
+      .i_s_arcache (4'b0011),
+      .i_s_arprot  (3'b000),
+      .i_s_arqos   (4'd0),
+      .i_s_aruser  (s_aruser),
+      .o_s_rvalid  (s_rvalid),
+      .i_s_rready  (s_rready),
+      .o_s_rid     (s_rid),
+      .o_s_rdata   (s_rdata),
+      .o_s_rresp   (s_rresp),
+      .o_s_rlast   (s_rlast),
+      .o_m_awvalid (m_awvalid),
+      .i_m_awready (m_awready),
+      .o_m_awid    (m_awid),
+      .o_m_awaddr  (m_awaddr),
+      .o_m_awlen   (m_awlen),
+      .o_m_awsize  (m_awsize),
+      .o_m_awburst (m_awburst),
+      .o_m_awcache (m_awcache),
+      .o_m_awprot  (m_awprot),
+      .o_m_wvalid  (m_wvalid),
+      .i_m_wready  (m_wready),
+      .o_m_wdata   (m_wdata),
+      .o_m_wstrb   (m_wstrb),
+      .o_m_wlast   (m_wlast),
+      .i_m_bvalid  (m_bvalid),
+      .o_m_bready  (m_bready),
+      .i_m_bid     (m_bid),
+      .i_m_bresp   (m_bresp),
+      .o_m_arvalid (m_arvalid),
+      .i_m_arready (m_arready),
+      .o_m_arid    (m_arid),
+      .o_m_araddr  (m_araddr),
+      .o_m_arlen   (m_arlen),
+      .o_m_arsize  (m_arsize),
+      .o_m_arburst (m_arburst),
+      .o_m_arcache (m_arcache),
+      .o_m_arprot  (m_arprot),
+      .i_m_rvalid  (m_rvalid),
+      .o_m_rready  (m_rready),
+      .i_m_rid     (m_rid),
+      .i_m_rdata   (m_rdata),
+      .i_m_rresp   (m_rresp),
+      .i_m_rlast   (m_rlast),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pwrite    (pwrite),
+      .i_paddr     (paddr),
+      .i_pwdata    (pwdata),
+      .i_pstrb     (pstrb),
+      .i_pprot     (3'b000),
+      .o_pready    (pready),
+      .o_prdata    (prdata),
+      .o_pslverr   (pslverr),
+      .i_key_valid (key_valid),
+      .o_key_ready (key_ready),
+      .i_key_id    (key_id),
+      .i_key_tree  (key_tree),
+      .i_key_value (key_value),
+      .i_qreq_n    (qreq_n),
+      .o_qaccept_n (qaccept_n),
+      .o_qdeny     (qdeny),
+      .o_qactive   (qactive),
+      .o_irq       (irq),
+      .i_test_en   (1'b0)
+  );
+
+  tb_axi_master u_master (
+      .i_clk    (clk),
+      .i_rst_n  (master_rst_n),
+      .i_cycle  (cycle),
+      .o_awvalid(s_awvalid),
+      .i_awready(s_awready),
+      .o_awid   (s_awid),
+      .o_awaddr (s_awaddr),
+      .o_awlen  (s_awlen),
+      .o_awsize (s_awsize),
+      .o_awburst(s_awburst),
+      .o_awlock (s_awlock),
+      .o_awuser (s_awuser),
+      .o_wvalid (s_wvalid),
+      .i_wready (s_wready),
+      .o_wdata  (s_wdata),
+      .o_wstrb  (s_wstrb),
+      .o_wlast  (s_wlast),
+      .i_bvalid (s_bvalid),
+      .o_bready (s_bready),
+      .i_bid    (s_bid),
+      .i_bresp  (s_bresp),
+      .o_arvalid(s_arvalid),
+      .i_arready(s_arready),
+      .o_arid   (s_arid),
+      .o_araddr (s_araddr),
+      .o_arlen  (s_arlen),
+      .o_arsize (s_arsize),
+      .o_arburst(s_arburst),
+      .o_arlock (s_arlock),
+      .o_aruser (s_aruser),
+      .i_rvalid (s_rvalid),
+      .o_rready (s_rready),
+      .i_rid    (s_rid),
+      .i_rdata  (s_rdata),
+      .i_rresp  (s_rresp),
+      .i_rlast  (s_rlast)
+  );
+
+  tb_dram #(
+      .ID_W(M_ID_W)
+  ) u_dram (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_cycle  (cycle),
+      .i_awvalid(m_awvalid),
+      .o_awready(m_awready),
+      .i_awid   (m_awid),
+      .i_awaddr (m_awaddr),
+      .i_awlen  (m_awlen),
+      .i_awsize (m_awsize),
+      .i_awburst(m_awburst),
+      .i_wvalid (m_wvalid),
+      .o_wready (m_wready),
+      .i_wdata  (m_wdata),
+      .i_wstrb  (m_wstrb),
+      .i_wlast  (m_wlast),
+      .o_bvalid (m_bvalid),
+      .i_bready (m_bready),
+      .o_bid    (m_bid),
+      .o_bresp  (m_bresp),
+      .i_arvalid(m_arvalid),
+      .o_arready(m_arready),
+      .i_arid   (m_arid),
+      .i_araddr (m_araddr),
+      .i_arlen  (m_arlen),
+      .i_arsize (m_arsize),
+      .i_arburst(m_arburst),
+      .o_rvalid (m_rvalid),
+      .i_rready (m_rready),
+      .o_rid    (m_rid),
+      .o_rdata  (m_rdata),
+      .o_rresp  (m_rresp),
+      .o_rlast  (m_rlast)
+  );
+
+  // Handshake rules on every channel
+  tb_handshake_check #(
+      .NAME ("upstream AR"),
+      .WIDTH(ID_W + ADDR_W + 8 + 3 + 2 + 1 + KEY_ID_W)
+  ) u_check_s_ar (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (s_arvalid),
+      .i_ready  (s_arready),
+      .i_payload({s_arid, s_araddr, s_arlen, s_arsize, s_arburst, s_arlock, s_aruser})
+  );
+
+  tb_handshake_check #(
+      .NAME ("upstream AW"),
+      .WIDTH(ID_W + ADDR_W + 8 + 3 + 2 + 1 + KEY_ID_W)
+  ) u_check_s_aw (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (s_awvalid),
+      .i_ready  (s_awready),
+      .i_payload({s_awid, s_awaddr, s_awlen, s_awsize, s_awburst, s_awlock, s_awuser})
+  );
+
+  tb_handshake_check #(
+      .NAME ("upstream W"),
+      .WIDTH(DATA_W + STRB_W + 1)
+  ) u_check_s_w (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (s_wvalid),
+      .i_ready  (s_wready),
+      .i_payload({s_wdata, s_wstrb, s_wlast})
+  );
+
+  tb_handshake_check #(
+      .NAME ("upstream R"),
+      .WIDTH(ID_W + DATA_W + 2 + 1)
+  ) u_check_s_r (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (s_rvalid),
+      .i_ready  (s_rready),
+      .i_payload({s_rid, s_rdata, s_rresp, s_rlast})
+  );
+
+  tb_handshake_check #(
+      .NAME ("upstream B"),
+      .WIDTH(ID_W + 2)
+  ) u_check_s_b (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (s_bvalid),
+      .i_ready  (s_bready),
+      .i_payload({s_bid, s_bresp})
+  );
+
+  tb_handshake_check #(
+      .NAME ("downstream AR"),
+      .WIDTH(M_ID_W + ADDR_W + 8 + 3 + 2 + 4 + 3)
+  ) u_check_m_ar (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (m_arvalid),
+      .i_ready  (m_arready),
+      .i_payload({m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arcache, m_arprot})
+  );
+
+  tb_handshake_check #(
+      .NAME ("downstream AW"),
+      .WIDTH(M_ID_W + ADDR_W + 8 + 3 + 2 + 4 + 3)
+  ) u_check_m_aw (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (m_awvalid),
+      .i_ready  (m_awready),
+      .i_payload({m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awcache, m_awprot})
+  );
+
+  tb_handshake_check #(
+      .NAME ("downstream W"),
+      .WIDTH(DATA_W + STRB_W + 1)
+  ) u_check_m_w (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (m_wvalid),
+      .i_ready  (m_wready),
+      .i_payload({m_wdata, m_wstrb, m_wlast})
+  );
+
+  tb_handshake_check #(
+      .NAME ("downstream R"),
+      .WIDTH(M_ID_W + DATA_W + 2 + 1)
+  ) u_check_m_r (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (m_rvalid),
+      .i_ready  (m_rready),
+      .i_payload({m_rid, m_rdata, m_rresp, m_rlast})
+  );
+
+  tb_handshake_check #(
+      .NAME ("downstream B"),
+      .WIDTH(M_ID_W + 2)
+  ) u_check_m_b (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (m_bvalid),
+      .i_ready  (m_bready),
+      .i_payload({m_bid, m_bresp})
+  );
+
+  tb_handshake_check #(
+      .NAME ("key load"),
+      .WIDTH(KEY_ID_W + 1 + KEY_W)
+  ) u_check_key (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_valid  (key_valid),
+      .i_ready  (key_ready),
+      .i_payload({key_id, key_tree, key_value})
+  );
+
+  tb_apb_check u_check_apb (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_psel   (psel),
+      .i_penable(penable),
+      .i_pwrite (pwrite),
+      .i_paddr  (paddr),
+      .i_pwdata (pwdata),
+      .i_pready (pready),
+      .i_prdata (prdata),
+      .i_pslverr(pslverr)
+  );
+
+  // Downstream transfers are whole lines
+  assert property (@(posedge clk) disable iff (!dut_rst_n)
+                   m_arvalid |-> m_arlen == 8'd1 && m_arsize == 3'd5 && m_arburst == 2'b01 &&
+                   m_araddr[5:0] == 6'd0 && m_arcache == 4'b0011 && m_arprot == 3'b000)
+  else begin
+    tb_errors++;
+    assert_hits[0]++;
+    if (assert_hits[0] <= REPORT_LIMIT)
+      $error(
+          "downstream AR is not one line: addr %h len %0d size %0d burst %0d cache %h prot %h",
+          m_araddr,
+          m_arlen,
+          m_arsize,
+          m_arburst,
+          m_arcache,
+          m_arprot
+      );
+  end
+
+  assert property (@(posedge clk) disable iff (!dut_rst_n)
+                   m_awvalid |-> m_awlen == 8'd1 && m_awsize == 3'd5 && m_awburst == 2'b01 &&
+                   m_awaddr[5:0] == 6'd0 && m_awcache == 4'b0011 && m_awprot == 3'b000)
+  else begin
+    tb_errors++;
+    assert_hits[1]++;
+    if (assert_hits[1] <= REPORT_LIMIT)
+      $error(
+          "downstream AW is not one line: addr %h len %0d size %0d burst %0d cache %h prot %h",
+          m_awaddr,
+          m_awlen,
+          m_awsize,
+          m_awburst,
+          m_awcache,
+          m_awprot
+      );
+  end
+
+  // Downstream R and B are never refused
+  assert property (@(posedge clk) dut_rst_n && $past(dut_rst_n) |-> m_rready && m_bready)
+  else begin
+    tb_errors++;
+    assert_hits[2]++;
+    if (assert_hits[2] <= REPORT_LIMIT) $error("downstream RREADY or BREADY low outside reset");
+  end
+
+  // Every valid and ready output is low from the second cycle of either reset
+  assert property (@(posedge clk) cycle > 1 && !dut_rst_n && $past(
+      !dut_rst_n
+  ) |-> !(s_bvalid || s_rvalid || m_awvalid || m_wvalid || m_arvalid || s_awready || s_wready ||
+          s_arready || m_bready || m_rready || pready || key_ready || irq || qdeny))
+  else begin
+    tb_errors++;
+    assert_hits[3]++;
+    if (assert_hits[3] <= REPORT_LIMIT) $error("an output is active in reset");
+  end
+
+  // Write data is taken only for accepted addresses
+  int unsigned aw_accepted = 0;
+  int unsigned w_last_accepted = 0;
+
+  always @(posedge clk) begin
+    if (!dut_rst_n) begin
+      aw_accepted = 0;
+      w_last_accepted = 0;
+    end else begin
+      if (s_awvalid && s_awready) aw_accepted++;
+      if (s_wvalid && s_wready && s_wlast) w_last_accepted++;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!dut_rst_n)
+                   s_wready |-> aw_accepted + 32'(s_awvalid && s_awready) > w_last_accepted)
+  else begin
+    tb_errors++;
+    assert_hits[4]++;
+    if (assert_hits[4] <= REPORT_LIMIT) $error("WREADY high with no accepted AW waiting for data");
+  end
+
+  // Progress watchdog
+  always @(posedge clk) begin
+    longint progress;
+    progress = tb_progress;
+    if (u_master.last_progress > progress) progress = u_master.last_progress;
+    if (u_dram.last_progress > progress) progress = u_dram.last_progress;
+    if (cycle - progress > longint'(watchdog_limit)) begin
+      $error(
+          "watchdog: no progress for %0d cycles, %0d upstream and %0d downstream transactions open",
+          watchdog_limit, u_master.outstanding, u_dram.outstanding);
+      finish_test(1'b1);
+    end
+  end
+
+  // Open bursts and idle cycles as seen at the ports
+  int unsigned reads_open = 0;
+  int unsigned writes_open = 0;
+  int unsigned idle_run = 0;
+  int unsigned idle_longest = 0;
+  bit gate_measuring = 1'b0;
+  bit gate_failed = 1'b0;
+  logic port_busy;
+
+  always @(posedge clk) begin
+    if (!dut_rst_n) begin
+      reads_open  = 0;
+      writes_open = 0;
+    end else begin
+      if (s_arvalid && s_arready) reads_open++;
+      if (s_rvalid && s_rready && s_rlast) reads_open--;
+      if (s_awvalid && s_awready) writes_open++;
+      if (s_bvalid && s_bready) writes_open--;
+    end
+  end
+
+  assign port_busy = s_arvalid || s_awvalid || s_wvalid || key_valid || reads_open != 0 ||
+      writes_open != 0 || u_dram.outstanding != 0 || m_arvalid || m_awvalid || m_wvalid;
+
+  // A cycle with traffic at the ports is never idle
+  assert property (@(posedge clk) disable iff (!dut_rst_n) $past(
+      dut_rst_n
+  ) && port_busy |=> qactive)
+  else begin
+    tb_errors++;
+    assert_hits[5]++;
+    if (assert_hits[5] <= REPORT_LIMIT)
+      $error("QACTIVE low after a cycle with traffic at the ports");
+  end
+
+  // Enables after 16 idle cycles, counted from QACTIVE
+  always @(posedge clk) begin
+    idle_run = dut_rst_n && !qactive ? idle_run + 1 : 0;
+    if (gate_measuring && idle_run > idle_longest) idle_longest = idle_run;
+`ifdef UME_TB_GATE_PATHS
+    if (gate_measuring && idle_run > GATE_IDLE_LIMIT &&
+        (`UME_TB_AES_EN || `UME_TB_GHASH_EN || `UME_TB_WALKER_EN)) begin
+      if (!gate_failed) begin
+        $error("idle gating: enables AES %b GHASH %b walker %b after %0d idle cycles, limit %0d",
+               `UME_TB_AES_EN, `UME_TB_GHASH_EN, `UME_TB_WALKER_EN, idle_run, GATE_IDLE_LIMIT);
+      end
+      gate_failed = 1'b1;
+    end
+`endif
+  end
+
+  // Finish with the verdict
+  function automatic int unsigned assertion_failures();
+    return u_check_s_ar.failures + u_check_s_aw.failures + u_check_s_w.failures +
+        u_check_s_r.failures + u_check_s_b.failures + u_check_m_ar.failures +
+        u_check_m_aw.failures + u_check_m_w.failures + u_check_m_r.failures +
+        u_check_m_b.failures + u_check_key.failures + u_check_apb.failures;
+  endfunction
+
+  task automatic finish_test(input bit aborted);
+    int unsigned total;
+    total = tb_errors + u_master.errors + u_dram.errors + assertion_failures() + (aborted ? 1 : 0);
+    $display("[%0d] %0d transactions issued, %0d completed, %0d errors", cycle, u_master.issued,
+             u_master.completed, total);
+    if (total == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endtask
+
+  // APB transfers
+  task automatic apb_transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                              input logic [APB_DATA_W-1:0] data, input logic [3:0] strobes,
+                              output logic [APB_DATA_W-1:0] rdata, output logic slverr);
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= data;
+    pstrb <= write ? strobes : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+    end
+    rdata  = prdata;
+    slverr = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    tb_progress = cycle;
+  endtask
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                           input logic [3:0] strobes, input logic expected_error);
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    apb_transfer(1'b1, addr, data, strobes, rdata, slverr);
+    if (slverr !== expected_error) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("APB write %h = %h: PSLVERR %b, expected %b", addr, data, slverr, expected_error);
+    end
+  endtask
+
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
+                          input logic expected_error);
+    logic slverr;
+    apb_transfer(1'b0, addr, '0, 4'h0, data, slverr);
+    if (slverr !== expected_error) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("APB read %h: PSLVERR %b, expected %b", addr, slverr, expected_error);
+    end
+  endtask
+
+  // Key load, held until taken
+  task automatic load_key(input logic [KEY_ID_W-1:0] slot, input logic tree,
+                          input logic [KEY_W-1:0] value);
+    @(posedge clk);
+    key_valid <= 1'b1;
+    key_id <= slot;
+    key_tree <= tree;
+    key_value <= value;
+    forever begin
+      @(posedge clk);
+      if (key_ready) break;
+    end
+    key_valid <= 1'b0;
+    tb_progress = cycle;
+  endtask
+
+  // Scenario file
+  int scenario;
+  string scenario_name;
+  axi_txn last_txn;
+  axi_txn last_write;
+  bit ordered_next = 1'b0;
+  axi_txn window_reads[$];
+
+  function automatic string token();
+    string word;
+    if ($fscanf(scenario, "%s", word) != 1) return "";
+    return word;
+  endfunction
+
+  function automatic logic [511:0] number();
+    logic [511:0] value;
+    if ($fscanf(scenario, "%h", value) != 1) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5) $error("scenario %s: number expected", scenario_name);
+      return '0;
+    end
+    return value;
+  endfunction
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) begin
+      @(posedge clk);
+      tb_progress = cycle;
+    end
+  endtask
+
+  task automatic wait_all();
+    while (u_master.outstanding != 0) @(posedge clk);
+  endtask
+
+  task automatic wait_accept(input axi_txn txn);
+    while (txn != null && !txn.accepted && master_rst_n) @(posedge clk);
+  endtask
+
+  task automatic send(input axi_txn txn);
+    if (ordered_next) wait_accept(last_txn);
+    ordered_next = 1'b0;
+    u_master.send(txn);
+    last_txn = txn;
+    if (txn.write) last_write = txn;
+    else window_reads.push_back(txn);
+  endtask
+
+  // Read or write burst with its beats from the file, a racing read with both outcomes
+  task automatic burst(input bit write, input bit race);
+    axi_txn txn = new();
+    txn.write = write;
+    txn.id = 6'(number());
+    txn.addr = 40'(number());
+    txn.len = 8'(number());
+    txn.size = 3'(number());
+    txn.burst = 2'(number());
+    txn.user = 6'(number());
+    txn.lock = 1'(number());
+    if (write) txn.resp.push_back(2'(number()));
+    for (int n = 0; n <= int'(txn.len); n++) begin
+      txn.data.push_back(beat_t'(number()));
+      txn.lanes.push_back(lanes_t'(number()));
+      if (!write) txn.resp.push_back(2'(number()));
+    end
+    if (race) begin
+      txn.race_write = last_write;
+      for (int n = 0; n <= int'(txn.len); n++) begin
+        txn.old_data.push_back(beat_t'(number()));
+        txn.old_resp.push_back(2'(number()));
+      end
+    end
+    send(txn);
+  endtask
+
+  // Full-size INCR bursts at a fixed stride, data from a pattern
+  task automatic stream();
+    bit write;
+    int unsigned ids;
+    logic [39:0] addr;
+    int unsigned lines;
+    int unsigned beats;
+    logic [5:0] user;
+    bit zero;
+    logic [31:0] seed;
+    logic [1:0] resp;
+    logic [39:0] stride;
+    int unsigned total;
+    int unsigned sent;
+    write = 1'(number());
+    ids = int'(number());
+    addr = 40'(number());
+    lines = int'(number());
+    beats = int'(number());
+    user = 6'(number());
+    zero = 1'(number());
+    seed = 32'(number());
+    resp = 2'(number());
+    stride = 40'(number());
+    total = lines * 2;
+    sent = 0;
+    while (sent < total) begin
+      axi_txn txn = new();
+      int unsigned count;
+      count = total - sent < beats ? total - sent : beats;
+      txn.write = write;
+      txn.id = 6'((sent / beats) % ids);
+      txn.addr = addr + 40'(sent / beats) * stride;
+      txn.len = 8'(count - 1);
+      txn.size = 3'd5;
+      txn.burst = 2'b01;
+      txn.user = user;
+      txn.lock = 1'b0;
+      if (write) txn.resp.push_back(resp);
+      for (int n = 0; n < int'(count); n++) begin
+        txn.data.push_back(zero ? '0 : pattern_beat(txn.addr + 40'(32 * n), seed));
+        txn.lanes.push_back('1);
+        if (!write) txn.resp.push_back(resp);
+      end
+      send(txn);
+      sent += count;
+    end
+  endtask
+
+  // Cold, warm or both resets at once, in the middle of whatever runs
+  // Resets change on the falling edge, away from the edge that samples them
+  task automatic reset_assert(input bit cold, input bit warm);
+    @(negedge clk);
+    if (cold) rst_n = 1'b0;
+    if (warm) warm_rst_n = 1'b0;
+    master_rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    key_valid = 1'b0;
+    @(posedge clk);
+    u_master.flush();
+    last_txn   = null;
+    last_write = null;
+  endtask
+
+  // The drivers leave reset a cycle ahead, so that queued requests meet the first cycle after it
+  task automatic reset_release(input bit side_ports, input logic [KEY_ID_W-1:0] slot,
+                               input logic [KEY_W-1:0] value);
+    logic [APB_DATA_W-1:0] id;
+    @(negedge clk);
+    master_rst_n = 1'b1;
+    if (side_ports) begin
+      fork
+        apb_read(REG_ID, id, 1'b0);
+        load_key(slot, 1'b0, value);
+      join_none
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    warm_rst_n = 1'b1;
+    if (side_ports) begin
+      wait fork;
+      if (id !== ID_VALUE) begin
+        tb_errors++;
+        $error("APB read of ID in the first cycle after reset: %h", id);
+      end
+    end
+    tb_progress = cycle;
+  endtask
+
+  task automatic quiesce(input bit expect_grant);
+    @(posedge clk);
+    qreq_n <= 1'b0;
+    forever begin
+      @(posedge clk);
+      if (!qaccept_n || qdeny) break;
+    end
+    if (!qaccept_n !== expect_grant) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error(
+            "quiesce %s, expected %s", qdeny ? "denied" : "granted", expect_grant ? "grant" : "deny"
+        );
+    end else begin
+      $display("[%0d] quiesce %s", cycle, qdeny ? "denied" : "granted");
+    end
+    qreq_n <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (qaccept_n && !qdeny) break;
+    end
+    tb_progress = cycle;
+  endtask
+
+  // Throughput over the read beats between thr_begin and thr_end
+  task automatic throughput_check(input int unsigned min_permille);
+    longint cycles;
+    real beats_per_cycle;
+    wait_all();
+    cycles = u_master.last_read_beat - u_master.first_read_beat + 1;
+    if (u_master.read_beats == 0 || cycles <= 0) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5) $error("throughput: no read beats measured");
+      return;
+    end
+    beats_per_cycle = real'(u_master.read_beats) / real'(cycles);
+    $display(
+        "[%0d] throughput: %0d beats in %0d cycles, %0.3f beats per cycle (%0.2f GB/s at 384 MHz), required %0.3f",
+        cycle, u_master.read_beats, cycles, beats_per_cycle, beats_per_cycle * BEAT_BYTES * 0.384,
+        real'(min_permille) / 1000.0);
+    if (beats_per_cycle * 1000.0 < real'(min_permille)) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5) $error("throughput below the requirement");
+    end
+  endtask
+
+  // Last DRAM beat to first response beat of each read since lat_begin
+  task automatic latency_check(input int unsigned max_cycles);
+    longint worst = -1;
+    wait_all();
+    foreach (window_reads[i]) begin
+      axi_txn txn;
+      longint dram_beat;
+      txn = window_reads[i];
+      if (!u_dram.last_beat_cycle.exists(txn.addr[39:6])) begin
+        tb_errors++;
+        if (tb_errors <= REPORT_LIMIT * 5)
+          $error("latency: read %0d at %h made no DRAM read", txn.number, txn.addr);
+        continue;
+      end
+      dram_beat = u_dram.last_beat_cycle[txn.addr[39:6]];
+      if (dram_beat < txn.issue_cycle) begin
+        tb_errors++;
+        if (tb_errors <= REPORT_LIMIT * 5)
+          $error("latency: read %0d at %h was not served from DRAM", txn.number, txn.addr);
+        continue;
+      end
+      $display(
+          "[%0d] latency: read %0d at %h, %0d cycles from last DRAM beat to first response beat",
+          cycle, txn.number, txn.addr, txn.first_cycle - dram_beat);
+      if (txn.first_cycle - dram_beat > worst) worst = txn.first_cycle - dram_beat;
+    end
+    $display("[%0d] latency: worst %0d cycles, limit %0d", cycle, worst, max_cycles);
+    if (worst < 0 || worst > longint'(max_cycles)) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("read latency above the requirement or not measured");
+    end
+  endtask
+
+  task automatic traffic_check(input bit write, input int unsigned limit_pct);
+    longint data_bytes;
+    longint meta_bytes;
+    real percent;
+    data_bytes = write ? u_dram.data_write_bytes : u_dram.data_read_bytes;
+    meta_bytes = u_dram.meta_read_bytes + u_dram.meta_write_bytes;
+    percent = data_bytes == 0 ? 100.0 : 100.0 * real'(meta_bytes) / real'(data_bytes);
+    $display(
+        "[%0d] metadata traffic: %0d data bytes %s, metadata %0d read and %0d written, %0.2f%%, limit %0d%%",
+        cycle, data_bytes, write ? "written" : "read", u_dram.meta_read_bytes,
+        u_dram.meta_write_bytes, percent, limit_pct);
+    if (data_bytes == 0 || percent > real'(limit_pct)) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("metadata traffic above the requirement or not measured");
+    end
+  endtask
+
+  task automatic gate_check(input int unsigned cycles);
+    gate_failed = 1'b0;
+    idle_longest = 0;
+    gate_measuring = 1'b1;
+    wait_cycles(cycles);
+    gate_measuring = 1'b0;
+    $display("[%0d] idle gating: longest idle run %0d cycles, enables %s after %0d, limit %0d",
+             cycle, idle_longest, gate_failed ? "still high" : "low", GATE_IDLE_LIMIT,
+             GATE_IDLE_LIMIT);
+    if (idle_longest <= GATE_IDLE_LIMIT) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error(
+            "idle gating: QACTIVE never showed %0d idle cycles, so the enables were not measured",
+            GATE_IDLE_LIMIT
+        );
+    end
+    if (gate_failed) tb_errors++;
+`ifndef UME_TB_GATE_PATHS
+    tb_errors++;
+    if (tb_errors <= REPORT_LIMIT * 5)
+      $error(
+          "idle gating: the clock-gate enables of the AES pool, GHASH unit and walker are not named, so they cannot be probed"
+      );
+`endif
+  endtask
+
+  // Scenario interpreter
+  initial begin
+    string op;
+    automatic int unsigned ops = 0;
+    if (!$value$plusargs("scenario=%s", scenario_name)) begin
+      $error("no +scenario= given");
+      finish_test(1'b1);
+    end
+    scenario = $fopen(scenario_name, "r");
+    if (scenario == 0) begin
+      $error("cannot open %s", scenario_name);
+      finish_test(1'b1);
+    end
+    $display("[%0d] scenario %s", cycle, scenario_name);
+
+    // Leave reset with both resets together
+    repeat (8) @(posedge clk);
+    reset_release(1'b0, '0, '0);
+    repeat (2) @(posedge clk);
+
+    forever begin
+      op = token();
+      ops++;
+      if (op.substr(0, 0) == "#" || op.substr(0, 1) == "//") begin
+        string text;
+        void'($fgets(text, scenario));
+        continue;
+      end
+      case (op)
+        "", "end": break;
+        "note": begin
+          string text;
+          void'($fgets(text, scenario));
+          $write("[%0d] %s", cycle, text);
+        end
+        "apb_wr": begin
+          logic [APB_ADDR_W-1:0] addr;
+          logic [APB_DATA_W-1:0] data;
+          logic [3:0] strobes;
+          addr = APB_ADDR_W'(number());
+          data = APB_DATA_W'(number());
+          strobes = 4'(number());
+          apb_write(addr, data, strobes, 1'(number()));
+        end
+        "apb_rd": begin
+          logic [APB_ADDR_W-1:0] addr;
+          logic [APB_DATA_W-1:0] mask, expected, data;
+          addr = APB_ADDR_W'(number());
+          mask = APB_DATA_W'(number());
+          expected = APB_DATA_W'(number());
+          apb_read(addr, data, 1'(number()));
+          if ((data & mask) !== expected) begin
+            tb_errors++;
+            if (tb_errors <= REPORT_LIMIT * 5)
+              $error(
+                  "APB read %h: %h under mask %h, expected %h", addr, data & mask, mask, expected
+              );
+          end
+        end
+        "apb_poll": begin
+          logic [APB_ADDR_W-1:0] addr;
+          logic [APB_DATA_W-1:0] mask, expected, data;
+          longint limit, start;
+          addr = APB_ADDR_W'(number());
+          mask = APB_DATA_W'(number());
+          expected = APB_DATA_W'(number());
+          limit = longint'(number());
+          start = cycle;
+          do begin
+            apb_read(addr, data, 1'b0);
+          end while ((data & mask) !== expected && cycle - start < limit);
+          if ((data & mask) !== expected) begin
+            tb_errors++;
+            if (tb_errors <= REPORT_LIMIT * 5)
+              $error(
+                  "APB poll %h: %h under mask %h after %0d cycles, expected %h",
+                  addr,
+                  data & mask,
+                  mask,
+                  limit,
+                  expected
+              );
+          end else begin
+            $display("[%0d] APB %h reached %h after %0d cycles", cycle, addr, expected,
+                     cycle - start);
+          end
+        end
+        "key": begin
+          logic [KEY_ID_W-1:0] slot;
+          logic tree;
+          slot = KEY_ID_W'(number());
+          tree = 1'(number());
+          load_key(slot, tree, KEY_W'(number()));
+        end
+        "bp": begin
+          u_master.valid_gap_pct = int'(number());
+          u_master.ready_gap_pct = int'(number());
+          u_dram.ready_gap_pct   = int'(number());
+          u_dram.valid_gap_pct   = int'(number());
+        end
+        "dram_timing": begin
+          u_dram.read_latency = int'(number());
+          u_dram.write_latency = int'(number());
+          u_dram.latency_jitter = int'(number());
+          u_dram.reorder_pct = int'(number());
+          u_dram.interleave_pct = int'(number());
+        end
+        "meta": begin
+          u_dram.meta_lo = 40'(number());
+          u_dram.meta_hi = 40'(number());
+        end
+        "watchdog": watchdog_limit = int'(number());
+        "rd": burst(1'b0, 1'b0);
+        "rd_race": burst(1'b0, 1'b1);
+        "wr": burst(1'b1, 1'b0);
+        "w_hold": u_master.w_hold_until = cycle + longint'(number());
+        "w_release": u_master.w_hold_until = 0;
+        "wait_reads": while (u_master.reads_open != 0) @(posedge clk);
+        "stream": stream();
+        "ordered": ordered_next = 1'b1;
+        "sync": wait_all();
+        "accepted": while (u_master.unaccepted != 0) @(posedge clk);
+        "idle": wait_cycles(int'(number()));
+        "dram_poke": begin
+          logic [39:0] addr;
+          addr = 40'(number());
+          u_dram.poke(addr, line_data_t'(number()));
+        end
+        "dram_expect": begin
+          logic [39:0] addr;
+          line_data_t expected;
+          addr = 40'(number());
+          expected = line_data_t'(number());
+          if (u_dram.peek(addr) !== expected) begin
+            tb_errors++;
+            if (tb_errors <= REPORT_LIMIT * 5)
+              $error("DRAM line %h: %h, expected %h", addr, u_dram.peek(addr), expected);
+          end
+        end
+        "dram_snap": begin
+          string name;
+          name = token();
+          u_dram.snapshot(name, 40'(number()));
+        end
+        "dram_restore": begin
+          string name;
+          logic [39:0] addr;
+          name = token();
+          addr = 40'(number());
+          if (!u_dram.restore(name, addr)) begin
+            tb_errors++;
+            if (tb_errors <= REPORT_LIMIT * 5) $error("no snapshot %s", name);
+          end
+        end
+        "dram_flip": begin
+          logic [39:0] addr;
+          addr = 40'(number());
+          u_dram.flip(addr, int'(number()));
+        end
+        "dram_error": begin
+          bit write;
+          logic [39:0] addr;
+          logic [1:0] resp;
+          write = 1'(number());
+          addr  = 40'(number());
+          resp  = 2'(number());
+          u_dram.add_error(write, addr, resp, int'(number()));
+        end
+        "dram_delay": begin
+          logic [39:0] addr;
+          addr = 40'(number());
+          u_dram.extra_delay[addr[39:6]] = int'(number());
+        end
+        "dram_quiet": begin
+          longint span;
+          span = longint'(number());
+          while (u_dram.outstanding != 0 || cycle - u_dram.last_progress < span) @(posedge clk);
+        end
+        "dram_watch": begin
+          int slot;
+          slot = int'(number());
+          u_dram.watch_lo[slot] = 40'(number());
+          u_dram.watch_hi[slot] = 40'(number());
+          u_dram.watch_reads[slot] = 0;
+          u_dram.watch_writes[slot] = 0;
+        end
+        "dram_watch_check": begin
+          int slot;
+          longint max_reads, max_writes;
+          slot = int'(number());
+          max_reads = longint'(number());
+          max_writes = longint'(number());
+          if (u_dram.watch_reads[slot] > max_reads || u_dram.watch_writes[slot] > max_writes) begin
+            tb_errors++;
+            if (tb_errors <= REPORT_LIMIT * 5)
+              $error(
+                  "%0d DRAM reads and %0d writes in %h..%h, at most %0d and %0d expected",
+                  u_dram.watch_reads[slot],
+                  u_dram.watch_writes[slot],
+                  u_dram.watch_lo[slot],
+                  u_dram.watch_hi[slot],
+                  max_reads,
+                  max_writes
+              );
+          end
+        end
+        "dram_watch_least": begin
+          int slot;
+          longint min_reads, min_writes;
+          slot = int'(number());
+          min_reads = longint'(number());
+          min_writes = longint'(number());
+          if (u_dram.watch_reads[slot] < min_reads || u_dram.watch_writes[slot] < min_writes) begin
+            tb_errors++;
+            $error("%0d DRAM reads and %0d writes in %h..%h, at least %0d and %0d expected",
+                   u_dram.watch_reads[slot], u_dram.watch_writes[slot], u_dram.watch_lo[slot],
+                   u_dram.watch_hi[slot], min_reads, min_writes);
+          end
+        end
+        "count_clear": u_dram.clear_counts();
+        "count_check": begin
+          bit write;
+          write = 1'(number());
+          traffic_check(write, int'(number()));
+        end
+        "reset_assert": begin
+          logic [1:0] which;
+          which = 2'(number());
+          reset_assert(which[0], which[1]);
+        end
+        "reset_release": begin
+          bit side_ports;
+          logic [KEY_ID_W-1:0] slot;
+          side_ports = 1'(number());
+          slot = KEY_ID_W'(number());
+          reset_release(side_ports, slot, KEY_W'(number()));
+        end
+        "quiesce": quiesce(1'(number()));
+        "irq": begin
+          logic expected;
+          expected = 1'(number());
+          if (irq !== expected) begin
+            tb_errors++;
+            if (tb_errors <= REPORT_LIMIT * 5) $error("interrupt %b, expected %b", irq, expected);
+          end
+        end
+        "thr_begin": begin
+          u_master.read_beats = 0;
+          u_master.first_read_beat = -1;
+          u_master.last_read_beat = -1;
+        end
+        "thr_end": throughput_check(int'(number()));
+        "lat_begin": window_reads.delete();
+        "lat_end": latency_check(int'(number()));
+        "gate_check": gate_check(int'(number()));
+        default: begin
+          $error("scenario %s: unknown operation '%s'", scenario_name, op);
+          finish_test(1'b1);
+        end
+      endcase
+      tb_progress = cycle;
+    end
+    wait_all();
+    $display("[%0d] scenario done after %0d operations", cycle, ops);
+    finish_test(1'b0);
+  end
+
+endmodule

@@ -6,6 +6,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 include tools/flow.mk
+include tools/synth.mk
 
 RTL_F := rtl/ume.f
 MODELS_F := rtl/models.f

@@ -3,4 +3,5 @@
 -f rtl/regs/ume_regs.f
 -f rtl/init/ume_init.f
 -f rtl/meta/meta.f
+-f rtl/crypto/crypto.f
 rtl/ume_top.sv

@@ -1,0 +1,5 @@
+-f rtl/base.f
+-f rtl/models.f
+-f rtl/crypto/crypto.f
+dv/unit/crypto/tb_crypto_vectors_pkg.sv
+dv/unit/crypto/tb_aes_pool.sv

@@ -4,4 +4,5 @@
 -f rtl/init/ume_init.f
 -f rtl/meta/meta.f
 -f rtl/crypto/crypto.f
+-f rtl/reenc/reenc.f
 rtl/ume_top.sv

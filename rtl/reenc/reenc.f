@@ -1,0 +1,2 @@
+rtl/reenc/ume_reenc_slot.sv
+rtl/reenc/ume_reenc.sv

@@ -14,6 +14,7 @@ module ume_dn_arbiter
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
+    input logic i_locked,
 
     // Masters inside the engine
     input  logic    [SOURCES-1:0] i_req_valid,
@@ -100,10 +101,9 @@ module ume_dn_arbiter
     axi_resp_e resp;
   } b_entry_t;
 
+  // Port state, set further down
   logic active_r;
-  logic unused_cfg;
-
-  assign unused_cfg = ^{i_cfg.win_base, i_cfg.win_pages, i_cfg.meta_base};
+  logic [SOURCES-1:0] drop_want;
 
   // Round-robin pick after the last winner
   function automatic logic [SOURCES-1:0] rr_pick(input logic [SOURCES-1:0] request,
@@ -160,8 +160,8 @@ module ume_dn_arbiter
       open = active_r && i_req_valid[s];
       want_data_rd[s] = open && !hold_r[s] && (i_req[s].cls == DN_DATA_RD);
       want_meta_rd[s] = open && !hold_r[s] && (i_req[s].cls == DN_META_RD);
-      want_data_wr[s] = open && (i_req[s].cls == DN_DATA_WR);
-      want_meta_wr[s] = open && (i_req[s].cls == DN_META_WR);
+      want_data_wr[s] = open && !drop_want[s] && (i_req[s].cls == DN_DATA_WR);
+      want_meta_wr[s] = open && !drop_want[s] && (i_req[s].cls == DN_META_WR);
     end
   end
 
@@ -268,6 +268,7 @@ module ume_dn_arbiter
   logic [SOURCES-1:0] wr_meta_cand;
   logic wr_pick_meta;
   logic [SOURCES-1:0] wr_grant;
+  logic [SOURCES-1:0] drop_grant;
   logic [SRC_W-1:0] wr_grant_src;
   logic [SRC_W-1:0] wr_last_data_r;
   logic [SRC_W-1:0] wr_last_meta_r;
@@ -292,7 +293,6 @@ module ume_dn_arbiter
   end
 
   assign wr_grant_src = onehot_index(wr_grant);
-  assign o_req_ready  = rd_grant | wr_grant;
 
   // Weighted share between data and metadata
   logic rd_contended;
@@ -578,6 +578,55 @@ module ume_dn_arbiter
     end
   end
 
+  // Writes dropped under the lock
+  // Once locked, a write into the window or the metadata region is taken and
+  // answered SLVERR without going downstream. Its master handles it as any
+  // failed write, so nothing waits for a grant that never comes.
+  logic [PAGE_ADDR_W-1:0] win_end_r;
+  logic [PAGE_ADDR_W-1:0] meta_end_r;
+  logic regions_on_r;
+  logic [SOURCES-1:0] drop_pending_r;
+  logic [SOURCES-1:0][JOB_W-1:0] drop_tag_r;
+  logic [SOURCES-1:0] drop_sent;
+
+  always_ff @(posedge i_clk) begin
+    win_end_r <= i_cfg.win_base + PAGE_ADDR_W'(i_cfg.win_pages);
+    meta_end_r <= i_cfg.meta_base + PAGE_ADDR_W'(META_SPAN >> PAGE_OFS_W);
+    regions_on_r <= (i_cfg.win_pages != '0);
+  end
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      logic [PAGE_ADDR_W-1:0] page;
+      logic in_window;
+      logic in_meta;
+      page = i_req[s].line_addr[LINE_ADDR_W-1:PAGE_OFS_W-LINE_OFS_W];
+      in_window = (page >= i_cfg.win_base) && (page < win_end_r);
+      in_meta = (page >= i_cfg.meta_base) && (page < meta_end_r);
+      drop_want[s] = i_locked && regions_on_r && (in_window || in_meta) &&
+          ((i_req[s].cls == DN_DATA_WR) || (i_req[s].cls == DN_META_WR));
+    end
+  end
+
+  assign drop_grant  = active_r ? (i_req_valid & drop_want & ~drop_pending_r) : '0;
+  assign o_req_ready = rd_grant | wr_grant | drop_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_pending_r <= '0;
+    end else begin
+      drop_pending_r <= (drop_pending_r & ~drop_sent) | drop_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (drop_grant[s]) begin
+        drop_tag_r[s] <= i_req[s].tag;
+      end
+    end
+  end
+
   // Response ports
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
@@ -600,7 +649,13 @@ module ume_dn_arbiter
         };
       end else if (b_pop && (b_src == SRC_W'(s))) begin
         o_rsp_valid[s] = 1'b1;
+      end else if (drop_pending_r[s]) begin
+        o_rsp_valid[s] = 1'b1;
+        o_rsp[s].tag   = drop_tag_r[s];
+        o_rsp[s].resp  = RESP_SLVERR;
       end
+      drop_sent[s] = drop_pending_r[s] && !(r_valid_r && (r_src == SRC_W'(s))) &&
+          !(b_pop && (b_src == SRC_W'(s)));
     end
   end
 
@@ -678,6 +733,8 @@ module ume_dn_arbiter
       rd_free_count_r > RD_COUNT_W'(meta_credits_r));
   a_b_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !b_full || b_pop);
+  a_no_write_while_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_grant & drop_want) == '0);
   a_grant_while_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_ready & ~i_req_valid) == '0);
 

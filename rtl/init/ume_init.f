@@ -1,2 +1,3 @@
 rtl/init/ume_init_tree.sv
+rtl/init/ume_init_retry.sv
 rtl/init/ume_init.sv

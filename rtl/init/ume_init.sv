@@ -5,6 +5,7 @@ module ume_init
 #(
     parameter int unsigned DATA_SLOTS = 8,
     parameter int unsigned CTR_SLOTS = 4,
+    parameter int unsigned WRITE_SLOTS = 16,
     localparam int unsigned SLOT_W = $clog2(DATA_SLOTS),
     localparam int unsigned TOP_IDX_W = $clog2(L6_NODES)
 ) (
@@ -77,7 +78,11 @@ module ume_init
     input  logic    i_dn_req_ready,
     output dn_req_t o_dn_req,
     input  logic    i_dn_rsp_valid,
-    input  dn_rsp_t i_dn_rsp
+    input  dn_rsp_t i_dn_rsp,
+
+    // Downstream-fatal error report
+    output logic     o_err_valid,
+    output err_evt_t o_err
 );
 
   localparam int unsigned LINE_CNT_W = WIN_LINE_W + 1;
@@ -128,14 +133,7 @@ module ume_init
   major_t major_r;
   logic failed_r;
 
-  assign unused_inputs = ^{
-      i_cfg.arb_data_weight,
-      i_cfg.arb_meta_weight,
-      i_cfg.arb_meta_credits,
-      i_dn_rsp.tag,
-      i_dn_rsp.beat,
-      i_dn_rsp.data
-  };
+  assign unused_inputs = ^{i_cfg.arb_data_weight, i_cfg.arb_meta_weight, i_cfg.arb_meta_credits};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,6 +147,7 @@ module ume_init
   logic aes_fire;
   logic gh_fire;
   logic dn_fire;
+  logic port_fire;
   logic [SEL_W-1:0] aes_sel;
   logic [SEL_W-1:0] gh_sel;
   logic [SEL_W-1:0] dn_sel;
@@ -169,15 +168,17 @@ module ume_init
       (cmd_pages_r > MAX_PAGES) || !i_slot_valid[key_id_r] || i_slot_hold[key_id_r] ||
       !i_tree_key_valid || i_locked || i_quiesce_req;
 
-  // A lock stops the command, and results still in flight are awaited
+  // Stop on a lock or on a write out of retries
   logic abort;
   logic aborted_r;
+  logic dn_fatal;
+  logic writes_idle;
   logic [OUTSTANDING_W-1:0] aes_pending_r;
   logic [OUTSTANDING_W-1:0] gh_pending_r;
   logic drained;
 
-  assign abort = i_locked && ((state_r == ST_DRAIN) || (state_r == ST_CLEAR) || (state_r == ST_RUN));
-  assign drained = (outstanding_r == '0) && (aes_pending_r == '0) && (gh_pending_r == '0);
+  // Abort from the drain, clear and run steps
+  assign abort = (i_locked || dn_fatal) && (state_r inside {ST_DRAIN, ST_CLEAR, ST_RUN});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,8 +241,7 @@ module ume_init
     end
   end
 
-  // Build the new major over two cycles, low half first, so no wide carry
-  // chain sits in one cycle
+  // Build the new major over two cycles, low half first, to keep the carry short
   localparam int unsigned MAJOR_LO_W = MAJOR_W / 2;
 
   major_t hwm_r;
@@ -311,12 +311,12 @@ module ume_init
     end else begin
       if (state_r == ST_CHECK) begin
         failed_r <= 1'b0;
-      end else if (i_dn_rsp_valid && (i_dn_rsp.resp != RESP_OKAY)) begin
+      end else if (dn_fatal || (i_locked && (state_r == ST_FLUSH))) begin
         failed_r <= 1'b1;
       end
-      if (dn_fire && !i_dn_rsp_valid) begin
+      if (port_fire && !i_dn_rsp_valid) begin
         outstanding_r <= outstanding_r + 1'b1;
-      end else if (!dn_fire && i_dn_rsp_valid) begin
+      end else if (!port_fire && i_dn_rsp_valid) begin
         outstanding_r <= outstanding_r - 1'b1;
       end
     end
@@ -675,10 +675,13 @@ module ume_init
   assign dn_sel = (dn_held_r != SEL_NONE) ? dn_held_r : dn_pick;
   assign aes_fire = o_aes_req_valid && i_aes_req_ready;
   assign gh_fire = o_gh_req_valid && i_gh_req_ready;
-  assign dn_fire = o_dn_req_valid && i_dn_req_ready;
   assign tree_aes_ready = i_aes_req_ready && (aes_sel == SEL_TREE);
   assign tree_gh_ready = i_gh_req_ready && (gh_sel == SEL_TREE);
-  assign tree_dn_ready = i_dn_req_ready && (dn_sel == SEL_TREE);
+
+  // Writes pass through the retry buffer
+  logic write_valid;
+  logic write_ready;
+  dn_req_t write_req;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -688,7 +691,7 @@ module ume_init
     end else begin
       aes_held_r <= (o_aes_req_valid && !i_aes_req_ready) ? aes_sel : SEL_NONE;
       gh_held_r  <= (o_gh_req_valid && !i_gh_req_ready) ? gh_sel : SEL_NONE;
-      dn_held_r  <= (o_dn_req_valid && !i_dn_req_ready) ? dn_sel : SEL_NONE;
+      dn_held_r  <= (write_valid && !write_ready) ? dn_sel : SEL_NONE;
     end
   end
 
@@ -729,25 +732,56 @@ module ume_init
   assign o_gh_rsp_ready = active_r;
 
   // Downstream writes
+  assign dn_fire = write_valid && write_ready;
+  assign tree_dn_ready = write_ready && (dn_sel == SEL_TREE);
+
   always_comb begin
-    o_dn_req_valid = (dn_sel != SEL_NONE);
-    o_dn_req = tree_dn_req;
+    write_valid = (dn_sel != SEL_NONE);
+    write_req   = tree_dn_req;
     if (dn_sel != SEL_TREE) begin
-      o_dn_req.cls = DN_META_WR;
-      o_dn_req.tag = '0;
-      o_dn_req.strb = '1;
-      o_dn_req.line_addr = ctr_write_addr_r[ADDR_W-1:LINE_OFS_W];
-      o_dn_req.data = ctr_block;
+      write_req.cls = DN_META_WR;
+      write_req.tag = '0;
+      write_req.strb = '1;
+      write_req.line_addr = ctr_write_addr_r[ADDR_W-1:LINE_OFS_W];
+      write_req.data = ctr_block;
     end
     if (dn_sel == SEL_DATA) begin
-      o_dn_req.cls = DN_DATA_WR;
-      o_dn_req.line_addr = write_line_r;
-      o_dn_req.data = mid_line;
+      write_req.cls = DN_DATA_WR;
+      write_req.line_addr = write_line_r;
+      write_req.data = mid_line;
     end else if (dn_sel == SEL_MAC) begin
-      o_dn_req.line_addr = mac_addr_r[ADDR_W-1:LINE_OFS_W];
-      o_dn_req.data = mac_line_r;
+      write_req.line_addr = mac_addr_r[ADDR_W-1:LINE_OFS_W];
+      write_req.data = mac_line_r;
     end
   end
+
+  // Retry failed writes, then report the line as fatal
+  ume_init_retry #(
+      .SLOTS(WRITE_SLOTS)
+  ) u_retry (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stop        (aborted_r || failed_r || i_locked),
+      .i_req_valid   (write_valid),
+      .o_req_ready   (write_ready),
+      .i_req         (write_req),
+      .o_dn_req_valid(o_dn_req_valid),
+      .i_dn_req_ready(i_dn_req_ready),
+      .o_dn_req      (o_dn_req),
+      .i_dn_rsp_valid(i_dn_rsp_valid),
+      .i_dn_rsp      (i_dn_rsp),
+      .o_idle        (writes_idle),
+      .o_fatal       (dn_fatal),
+      .o_err_valid   (o_err_valid),
+      .o_err         (o_err)
+  );
+
+  assign port_fire = o_dn_req_valid && i_dn_req_ready;
+
+  // An aborted command may still offer requests it made before the stop, and
+  // those must be taken before the command ends.
+  assign drained = writes_idle && !write_valid && !o_aes_req_valid && !o_gh_req_valid &&
+      (aes_pending_r == '0) && (gh_pending_r == '0);
 
   // Tree top writes
   always_comb begin
@@ -787,6 +821,11 @@ module ume_init
       o_dn_req_valid && !i_dn_req_ready |=> o_dn_req_valid && $stable(
       o_dn_req
   ));
+  a_write_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_valid && !write_ready |=> write_valid && $stable(
+      write_req
+  ));
   a_cmd_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_ready |-> !o_busy);
 
@@ -797,7 +836,7 @@ module ume_init
       tag_busy_r[rsp_tag_slot] && !tag_valid_r[rsp_tag_slot]);
   a_no_write_response_leak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dn_rsp_valid |-> i_dn_rsp.write && (outstanding_r != '0 || dn_fire));
+      i_dn_rsp_valid |-> i_dn_rsp.write && (outstanding_r != '0 || port_fire));
   a_writes_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dn_fire |-> running || (dn_held_r != SEL_NONE));

@@ -415,8 +415,10 @@ module ume_init_tree
   assign gh_fire  = o_gh_req_valid && i_gh_req_ready;
   assign dn_fire  = o_dn_req_valid && i_dn_req_ready;
 
+  // Drop a request that an aborted command never took, so it cannot leak
+  // into the next one
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_start) begin
       aes_held_r <= SEL_NONE;
       gh_held_r  <= SEL_NONE;
       dn_held_r  <= SEL_NONE;
@@ -507,17 +509,17 @@ module ume_init_tree
   // Request handshakes
   a_aes_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(
+      !i_start && o_aes_req_valid && !i_aes_req_ready |=> o_aes_req_valid && $stable(
       o_aes_req
   ));
   a_gh_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_gh_req_valid && !i_gh_req_ready |=> o_gh_req_valid && $stable(
+      !i_start && o_gh_req_valid && !i_gh_req_ready |=> o_gh_req_valid && $stable(
       o_gh_req
   ));
   a_dn_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dn_req_valid && !i_dn_req_ready |=> o_dn_req_valid && $stable(
+      !i_start && o_dn_req_valid && !i_dn_req_ready |=> o_dn_req_valid && $stable(
       o_dn_req
   ));
   a_ctr_mac_known :

@@ -153,14 +153,14 @@ module ume_regs
   end
 
   // Transfer phases
-  // Decode, error and write permission are taken in the setup phase and the
-  // write lands in the access phase. A transfer whose setup phase fell in
-  // reset is taken in its first access cycle and gets one wait state.
+  // Decode and write permission are taken in the setup phase and the write
+  // lands in the access phase. A setup phase in reset costs one wait state.
   logic capture;
   logic taken_r;
   logic write_ok_r;
   logic write;
   logic write_error;
+  logic write_drop;
   logic [APB_DATA_W-1:0] byte_mask;
 
   assign capture = active_r && i_psel && !taken_r;
@@ -179,8 +179,7 @@ module ume_regs
   endfunction
 
   // Retained configuration
-  // Window and metadata writes are dropped while a tree is valid or being
-  // built, because the tree is bound to both.
+  // Layout writes are dropped while a tree is valid or being built.
   logic [PAGE_ADDR_W-1:0] win_base_r;
   logic [WIN_PAGES_W-1:0] win_pages_r;
   logic [PAGE_ADDR_W-1:0] meta_base_r;
@@ -275,12 +274,11 @@ module ume_regs
 
   // Initialization command
   // A start is checked here, so a refused one never shows as busy. The engine
-  // checks again and may still refuse, for example on a lock that arrives in
-  // between.
+  // checks again, because a lock can arrive in between.
   page_idx_t init_page_r;
   logic [WIN_PAGES_W-1:0] init_pages_r;
   key_id_t init_key_id_r;
-  logic init_failed_r;
+  logic [2:0] init_result_r;
   logic init_start;
   logic init_start_ok;
   logic init_refuse;
@@ -292,7 +290,9 @@ module ume_regs
   page_idx_t init_page_merged;
   logic [WIN_PAGES_W-1:0] init_pages_merged;
   logic qreq_n_sync;
+  logic init_busy;
 
+  assign init_busy = i_init_busy || init_pending_r;
   assign init_page_word = APB_DATA_W'(init_page_r);
   assign init_pages_word = APB_DATA_W'(init_pages_r);
   assign init_page_merged = PAGE_IDX_W'(merge(init_page_word, i_pwdata, byte_mask));
@@ -319,7 +319,7 @@ module ume_regs
         init_pages_r <= init_pages_merged;
       end
       if (decode == DEC_INIT_CMD) begin
-        init_key_id_r <= start_key_id;
+        init_key_id_r <= init_start ? start_key_id : init_key_id_r;
       end
     end
   end
@@ -327,17 +327,17 @@ module ume_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_pending_r <= 1'b0;
-      init_failed_r  <= 1'b0;
+      init_result_r  <= '0;
     end else begin
       if (init_start && init_start_ok) begin
         init_pending_r <= 1'b1;
       end else if (o_init_valid && i_init_ready) begin
         init_pending_r <= 1'b0;
       end
-      if (init_refuse || i_init_refused || i_init_failed) begin
-        init_failed_r <= 1'b1;
-      end else if (init_start) begin
-        init_failed_r <= 1'b0;
+      if (init_start) begin
+        init_result_r <= {1'b0, init_refuse, 1'b0};
+      end else begin
+        init_result_r <= init_result_r | {i_init_failed, i_init_refused, i_init_done};
       end
     end
   end
@@ -346,7 +346,7 @@ module ume_regs
   assign o_init_page   = init_page_r;
   assign o_init_pages  = init_pages_r;
   assign o_init_key_id = init_key_id_r;
-  assign init_cmd_word = APB_DATA_W'({init_failed_r, 2'd0, init_key_id_r, 8'd0});
+  assign init_cmd_word = APB_DATA_W'({init_key_id_r, 4'd0, init_result_r, init_busy});
 
   // Error log clear
   always_ff @(posedge i_clk) begin
@@ -405,6 +405,7 @@ module ume_regs
   // Read data, sampled in the setup phase
   logic [APB_DATA_W-1:0] read_word;
   logic [APB_DATA_W-1:0] status_word;
+  logic err_logged;
   logic [APB_DATA_W-1:0] prdata_r;
   logic pslverr_r;
 
@@ -412,13 +413,16 @@ module ume_regs
     status_word = '0;
     status_word[ST_TREE_VALID] = i_tree_valid;
     status_word[ST_LOCKED] = i_locked;
-    status_word[ST_INIT_BUSY] = i_init_busy || init_pending_r;
+    status_word[ST_INIT_BUSY] = init_busy;
     status_word[ST_CLEAN] = i_clean;
     status_word[ST_TREE_KEY_VALID] = i_tree_key_valid;
     status_word[ST_KEY_LOAD_BUSY] = i_key_load_busy;
     status_word[ST_REENC_BUSY] = i_reenc_busy;
     status_word[ST_QUIESCED] = 1'b0;
   end
+
+  // The log view reads CAUSE_NONE while the log is empty
+  assign err_logged = (i_err_cause != CAUSE_NONE);
 
   always_comb begin
     case (decode)
@@ -432,7 +436,7 @@ module ume_regs
       DEC_INIT_PAGE: read_word = init_page_word;
       DEC_INIT_PAGES: read_word = init_pages_word;
       DEC_INIT_CMD: read_word = init_cmd_word;
-      DEC_ERR_INFO: read_word = APB_DATA_W'({i_err_level, 4'd0, i_err_cause});
+      DEC_ERR_INFO: read_word = APB_DATA_W'({i_err_level, i_err_cause, 3'd0, err_logged});
       DEC_ERR_ADDR_LO: read_word = i_err_addr[31:0];
       DEC_ERR_ADDR_HI: read_word = APB_DATA_W'(i_err_addr[ADDR_W-1:32]);
       DEC_INT_STATUS: read_word = APB_DATA_W'(int_status_r);
@@ -443,18 +447,18 @@ module ume_regs
     endcase
   end
 
-  // Writes that are refused with an error
+  // Writes that are dropped without an error
+  // Only an unmapped offset answers with an error. A window size above
+  // 16 GiB is dropped because it would wrap the page index.
+  assign write_error = (decode == DEC_NONE);
+
   always_comb begin
     case (decode)
-      DEC_NONE, DEC_ID, DEC_STATUS, DEC_ERR_INFO, DEC_ERR_ADDR_LO, DEC_ERR_ADDR_HI:
-      write_error = 1'b1;
-      DEC_WIN_BASE_LO, DEC_WIN_BASE_HI, DEC_META_BASE_LO, DEC_META_BASE_HI:
-      write_error = layout_locked;
       DEC_WIN_PAGES:
-      write_error = layout_locked || (merged[WIN_PAGES_W-1:0] > MAX_PAGES) ||
+      write_drop = (merged[WIN_PAGES_W-1:0] > MAX_PAGES) ||
           (merged[APB_DATA_W-1:WIN_PAGES_W] != '0);
-      DEC_INIT_CMD: write_error = i_pstrb[0] && i_pwdata[0] && (init_pending_r || i_init_busy);
-      default: write_error = 1'b0;
+      DEC_INIT_CMD: write_drop = i_pstrb[0] && i_pwdata[0] && init_busy;
+      default: write_drop = 1'b0;
     endcase
   end
 
@@ -467,9 +471,9 @@ module ume_regs
     end else begin
       if (capture) begin
         taken_r <= 1'b1;
-        write_ok_r <= i_pwrite && !write_error;
+        write_ok_r <= i_pwrite && !write_error && !write_drop;
         prdata_r <= i_pwrite ? '0 : read_word;
-        pslverr_r <= i_pwrite ? write_error : (decode == DEC_NONE);
+        pslverr_r <= write_error;
       end else if (i_psel && i_penable) begin
         taken_r <= 1'b0;
         write_ok_r <= 1'b0;

@@ -25,6 +25,10 @@ module tb_dn_arbiter;
   always @(posedge clk) cycle++;
 
   cfg_t cfg;
+  logic locked = 1'b0;
+  longint lock_cycle = 0;
+  int unsigned dropped = 0;
+  int unsigned pass_after_lock = 0;
   logic [SOURCES-1:0] req_valid;
   logic [SOURCES-1:0] req_ready;
   dn_req_t [SOURCES-1:0] req;
@@ -53,6 +57,7 @@ module tb_dn_arbiter;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
+      .i_locked        (locked),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
       .i_req           (req),
@@ -113,6 +118,15 @@ module tb_dn_arbiter;
     return dn_class_e'(line[30:29]);
   endfunction
 
+  // Window and metadata region, where the lock stops writes
+  function automatic bit guarded(input line_addr_t line);
+    logic [PAGE_ADDR_W-1:0] page;
+    page = line[LINE_ADDR_W-1:PAGE_OFS_W-LINE_OFS_W];
+    if (cfg.win_pages == '0) return 1'b0;
+    return (page >= cfg.win_base && page < cfg.win_base + PAGE_ADDR_W'(cfg.win_pages)) ||
+        (page >= cfg.meta_base && page < cfg.meta_base + PAGE_ADDR_W'(META_SPAN >> PAGE_OFS_W));
+  endfunction
+
   task automatic fail(input string text);
     errors++;
     $error("%0d: %s", cycle, text);
@@ -132,6 +146,7 @@ module tb_dn_arbiter;
   // Source state
   typedef struct {
     bit read;
+    bit dropped;
     line_addr_t line;
     int beats;
   } pending_t;
@@ -142,6 +157,8 @@ module tb_dn_arbiter;
   int unsigned sent[SOURCES];
   int unsigned done_count[SOURCES];
   int unsigned grants_by_class[4];
+  bit log_grants = 1'b0;
+  dn_class_e grant_log[$];
   line_t exp_data[line_addr_t];
   logic [LINE_BYTES-1:0] exp_strb[line_addr_t];
 
@@ -174,9 +191,11 @@ module tb_dn_arbiter;
         // Record accepted requests
         if (req_valid[s] && req_ready[s]) begin
           pending_t entry;
-          entry.read  = (req[s].cls == DN_DATA_RD || req[s].cls == DN_META_RD);
-          entry.line  = req[s].line_addr;
+          entry.read = (req[s].cls == DN_DATA_RD || req[s].cls == DN_META_RD);
+          entry.line = req[s].line_addr;
           entry.beats = 0;
+          entry.dropped = locked && !entry.read && guarded(req[s].line_addr);
+          if (entry.dropped) dropped++;
           if (pending[s].exists(req[s].tag))
             fail($sformatf("source %0d tag %0d reused", s, req[s].tag));
           pending[s][req[s].tag] = entry;
@@ -185,6 +204,7 @@ module tb_dn_arbiter;
             exp_strb[req[s].line_addr] = req[s].strb;
           end
           grants_by_class[req[s].cls]++;
+          if (log_grants) grant_log.push_back(req[s].cls);
           next_tag[s] = next_tag[s] + 1'b1;
           seq[s]++;
           sent[s]++;
@@ -224,7 +244,9 @@ module tb_dn_arbiter;
                 done_count[s]++;
               end
             end else begin
-              if (check_data && rsp[s].resp != axi_resp_e'(resp_for(entry.line, 1'b0)))
+              axi_resp_e expected;
+              expected = entry.dropped ? RESP_SLVERR : axi_resp_e'(resp_for(entry.line, 1'b0));
+              if ((entry.dropped || check_data) && rsp[s].resp != expected)
                 fail($sformatf("source %0d: write response of line %h", s, entry.line));
               pending[s].delete(rsp[s].tag);
               done_count[s]++;
@@ -294,6 +316,12 @@ module tb_dn_arbiter;
           fail("write burst shape");
         aw_ids.push_back(awid);
         aw_lines.push_back(awaddr[ADDR_W-1:LINE_OFS_W]);
+        if (locked && guarded(awaddr[ADDR_W-1:LINE_OFS_W])) begin
+          if (cycle > lock_cycle + 8)
+            fail($sformatf("write to %h presented after the lock", awaddr));
+        end else if (locked) begin
+          pass_after_lock++;
+        end
       end
       if (wvalid && wready) begin
         w_beats.push_back(wdata);
@@ -427,6 +455,34 @@ module tb_dn_arbiter;
     #0.1 rst_n = 1'b1;
   endtask
 
+  task automatic wait_sent(input int source, input int unsigned count);
+    int waited = 0;
+    while (sent[source] < count && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (sent[source] < count)
+      fail($sformatf("source %0d sent only %0d requests", source, sent[source]));
+  endtask
+
+  // Compare the first grants with rounds of data_run data and meta_run metadata writes
+  task automatic check_grant_pattern(input string what, input int count, input int data_run,
+                                     input int meta_run);
+    string seen = "";
+    bit mismatch = 1'b0;
+    if (grant_log.size() < count) fail($sformatf("%s: only %0d grants", what, grant_log.size()));
+    for (int i = 0; i < count && i < grant_log.size(); i++) begin
+      dn_class_e expected;
+      expected = ((i % (data_run + meta_run)) < data_run) ? DN_DATA_WR : DN_META_WR;
+      seen = {seen, (grant_log[i] == DN_DATA_WR) ? "D" : (grant_log[i] == DN_META_WR) ? "M" : "?"};
+      if (grant_log[i] != expected) mismatch = 1'b1;
+    end
+    $display("tb_dn_arbiter: %s, grant order %s", what, seen);
+    if (mismatch)
+      fail($sformatf(
+           "%s: grant order %s breaks rounds of %0d and %0d", what, seen, data_run, meta_run));
+  endtask
+
   initial begin
     int unsigned data_share, meta_share;
     cfg = '0;
@@ -480,6 +536,61 @@ module tb_dn_arbiter;
     if (data_share < 2 * meta_share + meta_share * 8 / 10 || data_share > 3 * meta_share + meta_share / 5)
       fail("write share differs from the weights");
     run_until_done("write share", 200000);
+
+    // Grants while one class waits alone do not count towards a round
+    $display("tb_dn_arbiter: write share after data writes waited alone");
+    reset_dut(2);
+    cfg.arb_data_weight = 4'd4;
+    cfg.arb_meta_weight = 4'd2;
+    class_mask[0] = 4'b0010;
+    class_mask[1] = 4'b1000;
+    grant_log.delete();
+    log_grants = 1'b1;
+    @(negedge clk);
+    req_budget[0] = 3;
+    wait_sent(0, 3);
+    check_grant_pattern("data alone", 3, 3, 0);
+    grant_log.delete();
+    @(negedge clk);
+    req_budget[0] = 3 + 24;
+    req_budget[1] = 12;
+    wait_sent(1, 12);
+    check_grant_pattern("both waiting", 18, 4, 2);
+    log_grants = 1'b0;
+    run_until_done("write share after a lone class", 200000);
+
+    // Under the lock, writes into the window and the metadata region are
+    // answered SLVERR without going downstream, and the rest pass
+    $display("tb_dn_arbiter: lock with writes to every region");
+    reset_dut(2);
+    cfg.win_base = {3'd2, 2'(DN_DATA_WR), 23'd0};
+    cfg.win_pages = 23'h40_0000;
+    cfg.meta_base = {3'd3, 2'(DN_META_WR), 23'd0};
+    valid_pct = 60;
+    aw_ready_pct = 100;
+    lat_min = 1;
+    lat_max = 20;
+    class_mask[0] = 4'b0010;
+    class_mask[1] = 4'b0001;
+    class_mask[2] = 4'b0010;
+    class_mask[3] = 4'b1000;
+    class_mask[4] = 4'b1111;
+    class_mask[5] = 4'b1111;
+    dropped = 0;
+    pass_after_lock = 0;
+    set_budget(150);
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    locked = 1'b1;
+    lock_cycle = cycle;
+    run_until_done("lock", 200000);
+    $display("tb_dn_arbiter: %0d writes dropped, %0d passthrough writes sent after the lock",
+             dropped, pass_after_lock);
+    if (dropped == 0 || pass_after_lock == 0) fail("lock phase did not drop and pass writes");
+    @(negedge clk);
+    locked = 1'b0;
+    cfg.win_pages = '0;
+    aw_ready_pct = 70;
 
     // Reset in mid-traffic, then a request in the first cycle after it
     $display("tb_dn_arbiter: reset under traffic");

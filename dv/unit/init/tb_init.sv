@@ -41,6 +41,8 @@ module tb_init;
   logic dn_req_valid, dn_req_ready, dn_rsp_valid;
   dn_req_t dn_req;
   dn_rsp_t dn_rsp;
+  logic err_valid;
+  err_evt_t err;
 
   ume_init u_dut (
       .i_clk           (clk),
@@ -96,7 +98,9 @@ module tb_init;
       .i_dn_req_ready  (dn_req_ready),
       .o_dn_req        (dn_req),
       .i_dn_rsp_valid  (dn_rsp_valid),
-      .i_dn_rsp        (dn_rsp)
+      .i_dn_rsp        (dn_rsp),
+      .o_err_valid     (err_valid),
+      .o_err           (err)
   );
 
   task automatic fail(input string text);
@@ -337,11 +341,22 @@ module tb_init;
   line_t dram[logic [ADDR_W-1:0]];
   longint b_due[$];
   logic [1:0] b_resp[$];
-  int dn_error_at = -1;
+  int fail_left[logic [ADDR_W-1:0]];
+  int sends[logic [ADDR_W-1:0]];
   int dn_writes = 0;
   int data_writes = 0;
   int aw_count = 0;
   int meta_writes = 0;
+
+  // Answer SLVERR while the line has failures left
+  function automatic logic [1:0] write_resp(input logic [ADDR_W-1:0] addr);
+    sends[addr] = sends.exists(addr) ? sends[addr] + 1 : 1;
+    if (fail_left.exists(addr) && fail_left[addr] > 0) begin
+      fail_left[addr]--;
+      return RESP_SLVERR;
+    end
+    return RESP_OKAY;
+  endfunction
 
   // Check and count every accepted write
   always @(posedge clk) begin
@@ -393,6 +408,7 @@ module tb_init;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
+      .i_locked        (locked),
       .i_req_valid     (arb_valid),
       .o_req_ready     (arb_ready),
       .i_req           (arb_req),
@@ -465,13 +481,13 @@ module tb_init;
         w_beats.push_back(wdata);
       end
       if (aw_addrs.size() > 0 && w_beats.size() >= 2) begin
+        b_resp.push_back(write_resp(aw_addrs[0]));
         dram[aw_addrs.pop_front()] = {w_beats[1], w_beats[0]};
         void'(w_beats.pop_front());
         void'(w_beats.pop_front());
         aw_count++;
         b_ids.push_back(aw_ids.pop_front());
         b_due.push_back(cycle + $urandom_range(dn_lat_max, 3));
-        b_resp.push_back((aw_count == dn_error_at) ? RESP_SLVERR : RESP_OKAY);
       end
       bvalid <= 1'b0;
       if (b_due.size() > 0 && b_due[0] <= cycle) begin
@@ -485,39 +501,68 @@ module tb_init;
     end
   end
 `else
-  // Downstream stand-in that takes whole lines
+  // Downstream stand-in that takes whole lines and answers in any order
+  logic [JOB_W-1:0] b_tag[$];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       dn_req_ready <= 1'b0;
       dn_rsp_valid <= 1'b0;
       b_due.delete();
       b_resp.delete();
+      b_tag.delete();
     end else begin
       if (dn_req_valid && dn_req_ready) begin
         dram[{dn_req.line_addr, {LINE_OFS_W{1'b0}}}] = dn_req.data;
+        foreach (b_tag[i]) begin
+          if (b_tag[i] == dn_req.tag) fail($sformatf("tag %0d reused", dn_req.tag));
+        end
         b_due.push_back(cycle + $urandom_range(dn_lat_max, 3));
-        b_resp.push_back((dn_writes + 1 == dn_error_at) ? RESP_SLVERR : RESP_OKAY);
+        b_resp.push_back(write_resp({dn_req.line_addr, {LINE_OFS_W{1'b0}}}));
+        b_tag.push_back(dn_req.tag);
       end
       dn_rsp_valid <= 1'b0;
-      if (b_due.size() > 0 && b_due[0] <= cycle) begin
-        dn_rsp_valid <= 1'b1;
-        dn_rsp <= '{tag: '0, write: 1'b1, beat: 1'b0, data: '0, resp: axi_resp_e'(b_resp[0])};
-        void'(b_due.pop_front());
-        void'(b_resp.pop_front());
+      begin
+        automatic int due[$];
+        foreach (b_due[i]) if (b_due[i] <= cycle) due.push_back(i);
+        if (due.size() > 0) begin
+          automatic int pick = due[$urandom_range(due.size()-1)];
+          dn_rsp_valid <= 1'b1;
+          dn_rsp <= '{
+              tag: b_tag[pick],
+              write: 1'b1,
+              beat: 1'b0,
+              data: '0,
+              resp: axi_resp_e'(b_resp[pick])
+          };
+          b_due.delete(pick);
+          b_resp.delete(pick);
+          b_tag.delete(pick);
+        end
       end
       dn_req_ready <= ($urandom_range(99) < dn_ready_pct);
     end
   end
 `endif
 
-  // Tree top stand-in
+  // Tree top stand-in, which locks on a logged error when asked to
   tree_node_t top_nodes[int];
   int hwm_writes = 0;
   int valid_sets = 0;
   int clean_clears = 0;
+  int err_events = 0;
+  err_evt_t last_err;
+  bit lock_on_error = 1'b0;
+  bit lock_on_slverr = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (lock_on_slverr && dn_rsp_valid && dn_rsp.resp != RESP_OKAY) locked <= 1'b1;
+      if (err_valid) begin
+        err_events++;
+        last_err = err;
+        if (lock_on_error) locked <= 1'b1;
+      end
       if (top_valid) top_nodes[top_key(int'(top_level), int'(top_index))] = top_node;
       if (hwm_valid) begin
         hwm_writes++;
@@ -631,9 +676,12 @@ module tb_init;
     hwm = case_hwm;
     dram.delete();
     top_nodes.delete();
-    hwm_writes = 0;
-    valid_sets = 0;
+    hwm_writes   = 0;
+    valid_sets   = 0;
     clean_clears = 0;
+    err_events   = 0;
+    fail_left.delete();
+    sends.delete();
     dn_writes = 0;
     data_writes = 0;
     aw_count = 0;
@@ -673,6 +721,7 @@ module tb_init;
 `endif
     if (hwm_writes != 1 || valid_sets != 1 || clean_clears != 1)
       fail("high-water mark, tree-valid or clean flag not written once");
+    if (err_events != 0) fail("error event without a failed write");
     $display("tb_init: %s took %0d cycles for %0d line writes (%0.3f lines per cycle)%s", name,
              cycles, dn_writes, real'(dn_writes) / real'(cycles), fast ? ", open ports" : "");
     if (fast && real'(dn_writes) / real'(cycles) < 0.45)
@@ -721,19 +770,119 @@ module tb_init;
     // A lock aborts a running command
     abort_case("init_w9");
 
-    // A failed downstream write ends the command without a tree
-    $display("tb_init: downstream write error");
+    // Failed writes are sent again and land
+    $display("tb_init: transient downstream write errors");
     setup_case("init_w9");
-    dn_error_at = 100;
-    send_command('0, case_pages, case_key_id);
     begin
-      longint start = cycle;
-      while (!done && !failed && cycle - start < 100000) @(posedge clk);
-      if (!failed || done) fail("write error not reported as a failure");
-      @(posedge clk);
-      if (valid_sets != 0) fail("tree-valid set after a write error");
+      automatic logic [ADDR_W-1:0] data_fault;
+      automatic logic [ADDR_W-1:0] ctr_fault;
+      data_fault = page_base(case_win_base) + ADDR_W'(3 * 4096 + 5 * LINE_BYTES);
+      ctr_fault = ctr_block_addr(case_meta_base, 22'd2);
+      fail_left[data_fault] = DN_RETRIES;
+      fail_left[ctr_fault] = 1;
+      send_command('0, case_pages, case_key_id);
+      wait_done("transient errors", 4000000, cycles);
+      compare_image("transient errors");
+      $display("tb_init: data line %h sent %0d times, counter block %h sent %0d times", data_fault,
+               sends[data_fault], ctr_fault, sends[ctr_fault]);
+      if (sends[data_fault] != 1 + DN_RETRIES || sends[ctr_fault] != 2)
+        fail("failed writes not sent again the expected number of times");
+      if (err_events != 0 || failed || valid_sets != 1)
+        fail("errors that a retry cleared were reported");
     end
-    dn_error_at = -1;
+
+    // A write that keeps failing is logged as DN_FATAL and ends the command
+    $display("tb_init: persistent downstream write error");
+    setup_case("init_w9");
+    lock_on_error = 1'b1;
+    begin
+      automatic logic [ADDR_W-1:0] mac_fault = mac_line_addr(case_meta_base, 28'd200);
+      automatic bit seen_failed = 1'b0;
+      automatic longint start;
+      fail_left[mac_fault] = 1000;
+      send_command('0, case_pages, case_key_id);
+      start = cycle;
+      while (!done && !failed && cycle - start < 4000000) @(posedge clk);
+      seen_failed = failed;
+      repeat (200) begin
+        @(posedge clk);
+        if (done || tree_valid_set) fail("command with a fatal write reported done");
+      end
+      $display(
+          "tb_init: MAC line %h sent %0d times, %0d error events, cause %0d level %0d addr %h",
+          mac_fault, sends[mac_fault], err_events, last_err.cause, last_err.level, last_err.addr);
+      if (!seen_failed || busy) fail("fatal write did not fail the command");
+      if (sends[mac_fault] != 1 + DN_RETRIES)
+        fail($sformatf("failing line sent %0d times", sends[mac_fault]));
+      if (err_events != 1 || last_err.cause != CAUSE_DN_FATAL || last_err.level != '0 ||
+          last_err.addr != mac_fault)
+        fail("fatal write not reported once as DN_FATAL with its line address");
+      if (valid_sets != 0) fail("tree-valid set after a fatal write");
+      if (b_due.size() != 0) fail("failed command left writes outstanding");
+    end
+    lock_on_error = 1'b0;
+    locked = 1'b0;
+
+    // A lock between retries stops them and fails the command
+    $display("tb_init: lock while a write waits for its retry");
+    setup_case("init_w9");
+    lock_on_slverr = 1'b1;
+    begin
+      automatic logic [ADDR_W-1:0] node_fault = node_addr(case_meta_base, 3'd1, '0);
+      automatic longint start;
+      fail_left[node_fault] = 1000;
+      send_command('0, case_pages, case_key_id);
+      start = cycle;
+      while (!done && !failed && cycle - start < 4000000) @(posedge clk);
+      if (!failed || done) fail("lock between retries did not fail the command");
+      repeat (100) @(posedge clk);
+      $display("tb_init: level-1 node %h sent %0d times before the lock took effect", node_fault,
+               sends[node_fault]);
+      if (sends[node_fault] > 2) fail("retries went on after the lock");
+      if (busy || err_events != 0 || valid_sets != 0 || b_due.size() != 0)
+        fail("locked command left work behind or reported an error");
+    end
+    lock_on_slverr = 1'b0;
+    locked = 1'b0;
+
+    // Random lines fail up to the retry limit
+    $display("tb_init: random transient downstream write errors");
+    setup_case("init_w9");
+    begin
+      automatic int faults = 0;
+      foreach (exp_dram[addr]) begin
+        if ($urandom_range(9) == 0) begin
+          fail_left[addr] = $urandom_range(DN_RETRIES, 1);
+          faults++;
+        end
+      end
+      send_command('0, case_pages, case_key_id);
+      wait_done("random transient errors", 4000000, cycles);
+      compare_image("random transient errors");
+      foreach (fail_left[addr]) begin
+        if (fail_left[addr] != 0) fail($sformatf("line %h not sent again", addr));
+      end
+      $display("tb_init: %0d lines failed and were sent again", faults);
+      if (err_events != 0 || valid_sets != 1) fail("errors that a retry cleared were reported");
+    end
+
+    // A lock once every write has been issued still fails the command
+    $display("tb_init: lock while the last writes are answered");
+    setup_case("init_w9");
+    begin
+      automatic longint start;
+      send_command('0, case_pages, case_key_id);
+      start = cycle;
+      while (dn_writes < exp_dram.size() && cycle - start < 4000000) @(posedge clk);
+      @(negedge clk);
+      locked = 1'b1;
+      start  = cycle;
+      while (!done && !failed && cycle - start < 10000) @(posedge clk);
+      if (!failed || done) fail("lock during the last writes did not fail the command");
+      repeat (5) @(posedge clk);
+      if (busy || valid_sets != 0) fail("command locked at its end left busy or tree-valid set");
+      locked = 1'b0;
+    end
 
     // Whole window under random stalls
     run_case("init_w9", 1'b0);

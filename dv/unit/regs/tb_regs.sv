@@ -82,6 +82,27 @@ module tb_regs;
       .o_quiesce_req   (quiesce_req)
   );
 
+  // Error log clear pulses only after an accepted write of 1 to ERR_CLEAR
+  logic clear_expected;
+  int   clear_pulses = 0;
+
+  always @(posedge clk) begin
+    clear_expected <= rst_n && psel && penable && pwrite && pready && !pslverr &&
+        (paddr == REG_ERR_CLEAR) && pstrb[0] && pwdata[0];
+  end
+
+  always @(negedge clk) begin
+    if (err_clear !== clear_expected) begin
+      fail($sformatf(
+           "error clear %b while %0s, expected %b",
+           err_clear,
+           rst_n ? "running" : "in reset",
+           clear_expected
+           ));
+    end
+    if (err_clear === 1'b1) clear_pulses++;
+  end
+
   // Narrow counters to reach saturation quickly
   ume_regs #(
       .STAT_W(SMALL_STAT_W)
@@ -261,6 +282,7 @@ module tb_regs;
     write_reg(REG_INT_ENABLE, 32'hFFFF_FFFF);
     write_reg(REG_ARB_SHARE, 32'hFFFF_FFFF);
     write_reg(REG_INIT_CMD, 32'hFFFF_FFFE);
+    write_reg(REG_ERR_CLEAR, 32'hFFFF_FFFE);
     check_reg(REG_WIN_BASE_LO, 32'hFFFF_F000);
     check_reg(REG_WIN_BASE_HI, 32'h0000_00FF);
     check_reg(REG_WIN_PAGES, 32'h0040_0000);
@@ -270,12 +292,12 @@ module tb_regs;
     check_reg(REG_INIT_PAGES, 32'h007F_FFFF);
     check_reg(REG_INT_ENABLE, 32'h0000_001F);
     check_reg(REG_ARB_SHARE, 32'h0000_1FFF);
-    check_reg(REG_INIT_CMD, 32'h0000_3F00);
+    check_reg(REG_INIT_CMD, 32'h0000_0000);
     check_reg(REG_ERR_CLEAR, 32'h0);
 
-    // Window sizes above 16 GiB are refused
-    write_reg(REG_WIN_PAGES, 32'h0040_0001, 4'hF, 1'b1);
-    write_reg(REG_WIN_PAGES, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    // Window sizes above 16 GiB are dropped without an error
+    write_reg(REG_WIN_PAGES, 32'h0040_0001);
+    write_reg(REG_WIN_PAGES, 32'hFFFF_FFFF);
     check_reg(REG_WIN_PAGES, 32'h0040_0000);
 
     // Byte strobes
@@ -291,8 +313,8 @@ module tb_regs;
         cfg.arb_data_weight != 4'd1 || cfg.arb_meta_weight != 4'd3 || cfg.arb_meta_credits != 5'd5)
       fail("configuration outputs");
 
-    // Read-only registers answer writes with an error
-    foreach (read_only[i]) write_reg(read_only[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    // Writes to read-only registers are ignored without an error
+    foreach (read_only[i]) write_reg(read_only[i], 32'hFFFF_FFFF);
     check_reg(REG_ID, ID_VALUE);
     check_reg(REG_STATUS, 32'h0);
 
@@ -309,9 +331,12 @@ module tb_regs;
     err_cause = CAUSE_TREE_MAC;
     err_level = 3'd3;
     err_addr = 40'hAB_CDEF_1240;
-    check_reg(REG_ERR_INFO, 32'h0000_0302);
+    check_reg(REG_ERR_INFO, 32'h0000_0321);
     check_reg(REG_ERR_ADDR_LO, 32'hCDEF_1240);
     check_reg(REG_ERR_ADDR_HI, 32'h0000_00AB);
+    err_cause = CAUSE_DN_FATAL;
+    err_level = '0;
+    check_reg(REG_ERR_INFO, 32'h0000_0041);
     fork
       write_reg(REG_ERR_CLEAR, 32'h1);
       begin
@@ -326,14 +351,28 @@ module tb_regs;
     write_reg(REG_ERR_CLEAR, 32'h1, 4'b0010);
     repeat (3) @(posedge clk);
     if (err_clear) fail("error clear without its strobe");
+
+    // Writes that must not clear the log
+    begin
+      automatic int pulses_before = clear_pulses;
+      write_reg(REG_ERR_CLEAR, 32'h0);
+      write_reg(REG_ERR_CLEAR, 32'hFFFF_FFFE);
+      write_reg(REG_ERR_CLEAR, 32'h0000_0100, 4'b0010);
+      write_reg(REG_INT_STATUS, 32'h1);
+      check_reg(REG_ERR_CLEAR, 32'h0);
+      repeat (2) @(posedge clk);
+      if (clear_pulses != pulses_before)
+        fail($sformatf(
+             "%0d error clears from writes that do not clear", clear_pulses - pulses_before));
+    end
     err_cause = CAUSE_NONE;
     err_level = '0;
     err_addr  = '0;
 
     // Layout registers are frozen while a tree is valid or being built
-    write_reg(REG_WIN_BASE_LO, 32'h0000_0000, 4'hF, 1'b1);
-    write_reg(REG_WIN_PAGES, 32'h0000_0001, 4'hF, 1'b1);
-    write_reg(REG_META_BASE_HI, 32'h0000_0000, 4'hF, 1'b1);
+    write_reg(REG_WIN_BASE_LO, 32'h0000_0000);
+    write_reg(REG_WIN_PAGES, 32'h0000_0001);
+    write_reg(REG_META_BASE_HI, 32'h0000_0000);
     write_reg(REG_ARB_SHARE, 32'h0000_0142);
     check_reg(REG_WIN_BASE_LO, 32'h0004_0000);
     check_reg(REG_WIN_PAGES, 32'h0000_0040);
@@ -341,7 +380,7 @@ module tb_regs;
     check_reg(REG_ARB_SHARE, 32'h0000_0142);
     tree_valid = 1'b0;
     init_busy  = 1'b1;
-    write_reg(REG_WIN_PAGES, 32'h0000_0001, 4'hF, 1'b1);
+    write_reg(REG_WIN_PAGES, 32'h0000_0001);
     check_reg(REG_WIN_PAGES, 32'h0000_0040);
     check_reg(REG_STATUS, 32'h0000_0004);
     init_busy = 1'b0;
@@ -350,9 +389,14 @@ module tb_regs;
     int_event = 5'b10000;
     @(negedge clk);
     int_event = '0;
-    rst_n = 1'b0;
-    repeat (2) @(posedge clk);
-    #0.1 rst_n = 1'b1;
+    begin
+      automatic int pulses_before = clear_pulses;
+      rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+      #0.1 rst_n = 1'b1;
+      repeat (2) @(negedge clk);
+      if (clear_pulses != pulses_before) fail("error log cleared by a warm reset");
+    end
     check_reg(REG_WIN_BASE_LO, 32'h0004_0000);
     check_reg(REG_WIN_PAGES, 32'h0000_0040);
     check_reg(REG_ARB_SHARE, 32'h0000_0142);
@@ -402,41 +446,41 @@ module tb_regs;
 
     // Refused starts
     write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2504);
     check_reg(REG_INT_STATUS, 32'h0000_0004);
     check_reg(REG_STATUS, 32'h0000_0000);
     if (init_valid) fail("refused start offered to the engine");
     tree_key_valid = 1'b1;
     write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2504);
     slot_valid[6'h25] = 1'b1;
     slot_hold[6'h25]  = 1'b1;
     write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2504);
     slot_hold = '0;
     locked = 1'b1;
     write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2504);
     locked = 1'b0;
     qreq_n = 1'b0;
     repeat (3) @(negedge clk);
     if (!quiesce_req) fail("quiesce request not passed on");
     write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2504);
     qreq_n = 1'b1;
     repeat (3) @(negedge clk);
     write_reg(REG_INIT_PAGE, 32'h0000_0001);
     write_reg(REG_INIT_PAGES, 32'h0000_003F);
     write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2504);
     tree_valid = 1'b1;
     write_reg(REG_INIT_PAGES, 32'h0000_0040);
     write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2504);
     write_reg(REG_INIT_PAGE, 32'h0000_0000);
     write_reg(REG_INIT_PAGES, 32'h0000_0000);
     write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2504);
     tree_valid = 1'b0;
     write_reg(REG_INT_STATUS, 32'h0000_001F);
 
@@ -446,42 +490,52 @@ module tb_regs;
     write_reg(REG_INIT_CMD, 32'h0000_2501);
     if (!init_valid || init_page != 22'd0 || init_pages != 23'd64 || init_key_id != 6'h25)
       fail("initialization command outputs");
-    check_reg(REG_INIT_CMD, 32'h0000_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2501);
     check_reg(REG_STATUS, 32'h0000_0014);
-    write_reg(REG_INIT_CMD, 32'h0000_0101, 4'hF, 1'b1);
-    check_reg(REG_INIT_CMD, 32'h0000_2500);
+
+    // A start while busy is ignored without an error and keeps the key ID
+    write_reg(REG_INIT_CMD, 32'h0000_0101);
+    check_reg(REG_INIT_CMD, 32'h0000_2501);
     init_ready = 1'b1;
     @(negedge clk);
     init_ready = 1'b0;
     init_busy  = 1'b1;
     @(negedge clk);
     if (init_valid) fail("command still offered after acceptance");
-    write_reg(REG_INIT_CMD, 32'h0000_0101, 4'hF, 1'b1);
+    write_reg(REG_INIT_CMD, 32'h0000_0101);
+    if (init_valid) fail("start while busy offered to the engine");
+    check_reg(REG_INIT_CMD, 32'h0000_2501);
     init_busy = 1'b0;
     init_done = 1'b1;
     @(negedge clk);
     init_done = 1'b0;
-    check_reg(REG_INIT_CMD, 32'h0000_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2502);
     check_reg(REG_INT_STATUS, 32'h0000_0004);
 
     // The engine may still refuse or fail a command
     write_reg(REG_INIT_CMD, 32'h0000_2501);
+    check_reg(REG_INIT_CMD, 32'h0000_2501);
     init_ready = 1'b1;
     @(negedge clk);
     init_ready   = 1'b0;
     init_refused = 1'b1;
     @(negedge clk);
     init_refused = 1'b0;
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2504);
     write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0000_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2501);
     init_ready = 1'b1;
     @(negedge clk);
     init_ready  = 1'b0;
     init_failed = 1'b1;
     @(negedge clk);
     init_failed = 1'b0;
-    check_reg(REG_INIT_CMD, 32'h0001_2500);
+    check_reg(REG_INIT_CMD, 32'h0000_2508);
+
+    // A refused start clears the last result and takes its key ID
+    write_reg(REG_INIT_PAGES, 32'h0000_0000);
+    write_reg(REG_INIT_CMD, 32'h0000_3F01);
+    check_reg(REG_INIT_CMD, 32'h0000_3F04);
     write_reg(REG_INT_STATUS, 32'h0000_001F);
 
     $display("tb_regs: statistics");

@@ -5,4 +5,5 @@
 -f rtl/meta/meta.f
 -f rtl/crypto/crypto.f
 -f rtl/reenc/reenc.f
+-f rtl/front/front.f
 rtl/ume_top.sv

@@ -1,0 +1,877 @@
+// Front-end testbench
+
+module tb_front_end;
+  import ume_pkg::*;
+
+  localparam int unsigned READS = 32;
+  localparam int unsigned WRITES = 16;
+  localparam logic [PAGE_ADDR_W-1:0] WIN_BASE = 28'h100;
+  localparam logic [WIN_PAGES_W-1:0] WIN_PAGES = 64;
+  localparam logic [PAGE_ADDR_W-1:0] META_BASE = 28'h1000;
+  localparam int unsigned TIMEOUT = 400000;
+  localparam logic [1:0] FIXED = 2'b00;
+  localparam logic [1:0] INCR = 2'b01;
+  localparam logic [1:0] WRAP = 2'b10;
+  localparam int unsigned NUM_IDS = 1 << ID_W;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // -------------------------------------------------------------------------
+  // DUT
+  // -------------------------------------------------------------------------
+
+  logic awvalid = 1'b0;
+  logic awready;
+  logic [ID_W-1:0] awid;
+  logic [ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  key_id_t awuser;
+  logic wvalid = 1'b0;
+  logic wready;
+  logic [DATA_W-1:0] wdata;
+  logic [STRB_W-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready = 1'b0;
+  logic [ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic arvalid = 1'b0;
+  logic arready;
+  logic [ID_W-1:0] arid;
+  logic [ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  key_id_t aruser;
+  logic rvalid;
+  logic rready = 1'b0;
+  logic [ID_W-1:0] rid;
+  logic [DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+
+  cfg_t cfg;
+  logic locked = 1'b0;
+  logic tree_valid = 1'b1;
+  logic [NUM_KEYS-1:0] slot_valid = '1;
+  logic [NUM_KEYS-1:0] slot_hold = '0;
+  logic init_active = 1'b0;
+  page_idx_t init_page = '0;
+  logic [WIN_PAGES_W-1:0] init_pages = '0;
+
+  logic rd_alloc_valid;
+  logic rd_alloc_ready = 1'b0;
+  trk_alloc_t rd_alloc;
+  logic wr_alloc_valid;
+  logic wr_alloc_ready = 1'b0;
+  trk_alloc_t wr_alloc;
+  line_t wr_data;
+  logic [LINE_BYTES-1:0] wr_strb;
+  logic rd_rsp_valid = 1'b0;
+  logic rd_rsp_ready;
+  line_t rd_rsp_data;
+  axi_resp_e rd_rsp_resp;
+  logic wr_rsp_valid = 1'b0;
+  logic wr_rsp_ready;
+  axi_resp_e wr_rsp_resp;
+  logic rd_refuse_valid;
+  refuse_e rd_refuse_reason;
+  logic wr_refuse_valid;
+  refuse_e wr_refuse_reason;
+  logic [NUM_KEYS-1:0] slot_busy;
+  logic busy;
+
+  assign cfg = '{
+          win_base: WIN_BASE,
+          win_pages: WIN_PAGES,
+          meta_base: META_BASE,
+          arb_data_weight: 4'd0,
+          arb_meta_weight: 4'd0,
+          arb_meta_credits: 5'd0
+      };
+
+  ume_front_end #(
+      .READ_ENTRIES (READS),
+      .WRITE_ENTRIES(WRITES)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_s_awvalid       (awvalid),
+      .o_s_awready       (awready),
+      .i_s_awid          (awid),
+      .i_s_awaddr        (awaddr),
+      .i_s_awlen         (awlen),
+      .i_s_awsize        (awsize),
+      .i_s_awburst       (awburst),
+      .i_s_awlock        (1'b0),
+      .i_s_awcache       (4'd0),
+      .i_s_awprot        (3'd0),
+      .i_s_awqos         (4'd0),
+      .i_s_awuser        (awuser),
+      .i_s_wvalid        (wvalid),
+      .o_s_wready        (wready),
+      .i_s_wdata         (wdata),
+      .i_s_wstrb         (wstrb),
+      .i_s_wlast         (wlast),
+      .o_s_bvalid        (bvalid),
+      .i_s_bready        (bready),
+      .o_s_bid           (bid),
+      .o_s_bresp         (bresp),
+      .i_s_arvalid       (arvalid),
+      .o_s_arready       (arready),
+      .i_s_arid          (arid),
+      .i_s_araddr        (araddr),
+      .i_s_arlen         (arlen),
+      .i_s_arsize        (arsize),
+      .i_s_arburst       (arburst),
+      .i_s_arlock        (1'b1),
+      .i_s_arcache       (4'd0),
+      .i_s_arprot        (3'd0),
+      .i_s_arqos         (4'd0),
+      .i_s_aruser        (aruser),
+      .o_s_rvalid        (rvalid),
+      .i_s_rready        (rready),
+      .o_s_rid           (rid),
+      .o_s_rdata         (rdata),
+      .o_s_rresp         (rresp),
+      .o_s_rlast         (rlast),
+      .i_cfg             (cfg),
+      .i_locked          (locked),
+      .i_tree_valid      (tree_valid),
+      .i_slot_valid      (slot_valid),
+      .i_slot_hold       (slot_hold),
+      .i_init_active     (init_active),
+      .i_init_page       (init_page),
+      .i_init_pages      (init_pages),
+      .o_rd_alloc_valid  (rd_alloc_valid),
+      .i_rd_alloc_ready  (rd_alloc_ready),
+      .o_rd_alloc        (rd_alloc),
+      .o_wr_alloc_valid  (wr_alloc_valid),
+      .i_wr_alloc_ready  (wr_alloc_ready),
+      .o_wr_alloc        (wr_alloc),
+      .o_wr_data         (wr_data),
+      .o_wr_strb         (wr_strb),
+      .i_rd_rsp_valid    (rd_rsp_valid),
+      .o_rd_rsp_ready    (rd_rsp_ready),
+      .i_rd_rsp_data     (rd_rsp_data),
+      .i_rd_rsp_resp     (rd_rsp_resp),
+      .i_wr_rsp_valid    (wr_rsp_valid),
+      .o_wr_rsp_ready    (wr_rsp_ready),
+      .i_wr_rsp_resp     (wr_rsp_resp),
+      .o_rd_refuse_valid (rd_refuse_valid),
+      .o_rd_refuse_reason(rd_refuse_reason),
+      .o_wr_refuse_valid (wr_refuse_valid),
+      .o_wr_refuse_reason(wr_refuse_reason),
+      .o_slot_busy       (slot_busy),
+      .o_busy            (busy)
+  );
+
+  // -------------------------------------------------------------------------
+  // Reference model of bursts and lines
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    key_id_t key_id;
+  } burst_t;
+
+  // One expected line operation
+  typedef struct {
+    line_addr_t line_addr;
+    key_id_t key_id;
+    trk_cls_e cls;
+    refuse_e reason;
+    int unsigned seq;
+    line_t data;
+    logic [LINE_BYTES-1:0] strb;
+  } line_op_t;
+
+  // One expected response beat
+  typedef struct {
+    int unsigned op;
+    bit half;
+    bit last;
+  } beat_t;
+
+  int stall_pct = 20;
+  int rsp_lat_max = 8;
+  int unsigned acc_seq = 0;
+
+  function automatic bit stall();
+    return ($urandom_range(99) < stall_pct);
+  endfunction
+
+  function automatic bit is_bad(input burst_t b);
+    if (b.burst == FIXED || b.burst == 2'b11 || b.size > 3'd5) return 1'b1;
+    if (b.burst == WRAP) begin
+      if (!(b.len inside {8'd1, 8'd3, 8'd7, 8'd15})) return 1'b1;
+      if ((b.addr & ((ADDR_W'(1) << b.size) - 1)) != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Beat addresses as the AXI rules give them
+  function automatic void beat_addrs(input burst_t b, ref logic [ADDR_W-1:0] addrs[$]);
+    logic [ADDR_W-1:0] bytes = ADDR_W'(1) << b.size;
+    logic [ADDR_W-1:0] aligned = b.addr & ~(bytes - 1);
+    logic [ADDR_W-1:0] wrap_size = bytes * (ADDR_W'(b.len) + 1);
+    logic [ADDR_W-1:0] wrap_low = b.addr & ~(wrap_size - 1);
+    addrs.delete();
+    for (int n = 0; n <= b.len; n++) begin
+      if (is_bad(b)) addrs.push_back(b.addr);
+      else if (b.burst == INCR) addrs.push_back((n == 0) ? b.addr : aligned + n * bytes);
+      else addrs.push_back(wrap_low + ((aligned - wrap_low + n * bytes) % wrap_size));
+    end
+  endfunction
+
+  function automatic bit in_window(input logic [ADDR_W-1:0] addr);
+    logic [PAGE_ADDR_W-1:0] page = addr[ADDR_W-1:PAGE_OFS_W];
+    return page >= WIN_BASE && page < WIN_BASE + WIN_PAGES;
+  endfunction
+
+  function automatic refuse_e reason_of(input burst_t b, input logic [ADDR_W-1:0] addr,
+                                        input bit partial);
+    logic [PAGE_ADDR_W-1:0] page = addr[ADDR_W-1:PAGE_OFS_W];
+    if (in_window(addr)) begin
+      automatic int unsigned index = page - WIN_BASE;
+      if (locked) return REFUSE_LOCKED;
+      if (!tree_valid) return REFUSE_NO_TREE;
+      if (!slot_valid[b.key_id]) return REFUSE_NO_KEY;
+      if (init_active && index >= init_page && index < init_page + init_pages) return REFUSE_INIT;
+      if (is_bad(b) || partial) return REFUSE_UNSUPPORTED;
+    end else begin
+      if (page >= META_BASE && page < META_BASE + (META_SPAN >> PAGE_OFS_W)) return REFUSE_META;
+      if (is_bad(b)) return REFUSE_UNSUPPORTED;
+    end
+    return REFUSE_NONE;
+  endfunction
+
+  // Expected traffic
+  line_op_t rd_ops[$];
+  line_op_t wr_ops[$];
+  int unsigned rd_ops_base = 0;
+  int unsigned wr_ops_base = 0;
+  beat_t r_expect[NUM_IDS][$];
+  int b_expect[NUM_IDS][$];
+
+  // What the tracker stand-in handed back, by operation number
+  line_t rd_data_given[int unsigned];
+  axi_resp_e rd_resp_given[int unsigned];
+  axi_resp_e wr_resp_given[int unsigned];
+  int unsigned wr_first_op[$];
+  int unsigned wr_burst_ops[$];
+  int unsigned refusals_expected = 0;
+  int unsigned refusals_seen = 0;
+
+  // Split an accepted read burst into its expected lines and beats
+  task automatic expect_read(input burst_t b, input int unsigned seq);
+    logic [ADDR_W-1:0] addrs[$];
+    int unsigned op = rd_ops_base + rd_ops.size();
+    beat_addrs(b, addrs);
+    foreach (addrs[n]) begin
+      if (n == 0 || addrs[n][ADDR_W-1:LINE_OFS_W] != addrs[n-1][ADDR_W-1:LINE_OFS_W]) begin
+        line_op_t line_op;
+        if (n != 0) op++;
+        line_op.line_addr = addrs[n][ADDR_W-1:LINE_OFS_W];
+        line_op.key_id = b.key_id;
+        line_op.reason = reason_of(b, addrs[n], 1'b0);
+        line_op.cls = (line_op.reason != REFUSE_NONE) ? TRK_REFUSED :
+            in_window(addrs[n]) ? TRK_PROT : TRK_PASS;
+        line_op.seq = seq;
+        rd_ops.push_back(line_op);
+      end
+      r_expect[b.id].push_back('{op, addrs[n][LINE_OFS_W-1], n == b.len});
+    end
+  endtask
+
+  // Split an accepted write burst, with the data it will carry
+  task automatic expect_write(input burst_t b, input int unsigned seq,
+                              input logic [DATA_W-1:0] data[$], input logic [STRB_W-1:0] strb[$]);
+    logic [ADDR_W-1:0] addrs[$];
+    int unsigned first = wr_ops_base + wr_ops.size();
+    beat_addrs(b, addrs);
+    foreach (addrs[n]) begin
+      if (n == 0 || addrs[n][ADDR_W-1:LINE_OFS_W] != addrs[n-1][ADDR_W-1:LINE_OFS_W]) begin
+        line_op_t line_op;
+        line_op.line_addr = addrs[n][ADDR_W-1:LINE_OFS_W];
+        line_op.key_id = b.key_id;
+        line_op.seq = seq;
+        line_op.data = '0;
+        line_op.strb = '0;
+        wr_ops.push_back(line_op);
+      end
+      for (int k = 0; k < STRB_W; k++) begin
+        if (strb[n][k]) begin
+          wr_ops[$].data[DATA_W*addrs[n][LINE_OFS_W-1]+8*k+:8] = data[n][8*k+:8];
+          wr_ops[$].strb[STRB_W*addrs[n][LINE_OFS_W-1]+k] = 1'b1;
+        end
+      end
+      if (n == b.len || addrs[n+1][ADDR_W-1:LINE_OFS_W] != addrs[n][ADDR_W-1:LINE_OFS_W]) begin
+        wr_ops[$].reason = reason_of(b, addrs[n], !(&wr_ops[$].strb));
+        wr_ops[$].cls = (wr_ops[$].reason != REFUSE_NONE) ? TRK_REFUSED :
+            in_window(addrs[n]) ? TRK_PROT : TRK_PASS;
+      end
+    end
+    wr_first_op.push_back(first);
+    wr_burst_ops.push_back(wr_ops_base + wr_ops.size() - first);
+    b_expect[b.id].push_back(int'(first));
+  endtask
+
+  // -------------------------------------------------------------------------
+  // AXI master
+  // -------------------------------------------------------------------------
+
+  burst_t ar_todo[$];
+  burst_t aw_todo[$];
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    bit last;
+  } w_beat_t;
+  w_beat_t w_todo[$];
+  logic [DATA_W-1:0] aw_data[$][$];
+  logic [STRB_W-1:0] aw_strb[$][$];
+  bit hold_w = 1'b0;
+  int unsigned r_beats = 0;
+  int unsigned b_count = 0;
+
+  task automatic queue_burst(input bit write, input logic [ID_W-1:0] id,
+                             input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                             input logic [2:0] size, input logic [1:0] kind,
+                             input key_id_t key_id = 6'd1, input bit partial = 1'b0);
+    burst_t b = '{id, addr, len, size, kind, key_id};
+    if (!write) begin
+      ar_todo.push_back(b);
+    end else begin
+      logic [ADDR_W-1:0] addrs[$];
+      logic [DATA_W-1:0] data [$];
+      logic [STRB_W-1:0] strb [$];
+      beat_addrs(b, addrs);
+      foreach (addrs[n]) begin
+        logic [DATA_W-1:0] value;
+        logic [STRB_W-1:0] lanes = '0;
+        logic [ADDR_W-1:0] bytes = ADDR_W'(1) << ((size > 3'd5) ? 3'd5 : size);
+        logic [ADDR_W-1:0] aligned = addrs[n] & ~(bytes - 1);
+        for (int w = 0; w < DATA_W / 32; w++) value[32*w+:32] = $urandom();
+        for (int k = 0; k < STRB_W; k++) begin
+          logic [ADDR_W-1:0] lane_addr = {addrs[n][ADDR_W-1:5], 5'(k)};
+          if (lane_addr >= addrs[n] && lane_addr < aligned + bytes) lanes[k] = 1'b1;
+        end
+        if (partial && n == 0) lanes &= {$urandom()} | 32'h1;
+        data.push_back(value);
+        strb.push_back(lanes);
+        w_todo.push_back('{value, lanes, n == len});
+      end
+      aw_todo.push_back(b);
+      aw_data.push_back(data);
+      aw_strb.push_back(strb);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Handshakes of this edge, AW before AR
+      if (awvalid && awready) begin
+        expect_write(aw_todo.pop_front(), acc_seq++, aw_data.pop_front(), aw_strb.pop_front());
+      end
+      if (arvalid && arready) begin
+        expect_read(ar_todo.pop_front(), acc_seq++);
+      end
+      if (wvalid && wready) begin
+        void'(w_todo.pop_front());
+      end
+
+      // Read beats in per-ID order
+      if (rvalid && rready) begin
+        beat_t exp;
+        if (r_expect[rid].size() == 0) begin
+          errors++;
+          $error("R beat on ID %0d with nothing expected", rid);
+        end else begin
+          exp = r_expect[rid].pop_front();
+          if (!rd_data_given.exists(exp.op)) begin
+            errors++;
+            $error("R beat on ID %0d before its line %0d was answered", rid, exp.op);
+          end else if (rdata !== rd_data_given[exp.op][DATA_W*exp.half+:DATA_W] ||
+                       rresp != rd_resp_given[exp.op] || rlast != exp.last) begin
+            errors++;
+            $error("R beat on ID %0d of line %0d: data or resp %0d or last %0d wrong", rid, exp.op,
+                   rresp, rlast);
+          end
+        end
+        r_beats++;
+      end
+
+      // One write response per burst
+      if (bvalid && bready) begin
+        if (b_expect[bid].size() == 0) begin
+          errors++;
+          $error("B on ID %0d with nothing expected", bid);
+        end else begin
+          automatic int unsigned first = b_expect[bid].pop_front();
+          automatic int unsigned count = 0;
+          automatic bit failed = 1'b0;
+          foreach (wr_first_op[i]) begin
+            if (wr_first_op[i] == first) count = wr_burst_ops[i];
+          end
+          for (int unsigned op = first; op < first + count; op++) begin
+            if (!wr_resp_given.exists(op)) begin
+              errors++;
+              $error("B on ID %0d before line %0d was answered", bid, op);
+            end else if (wr_resp_given[op] != RESP_OKAY) begin
+              failed = 1'b1;
+            end
+          end
+          if (bresp != (failed ? RESP_SLVERR : RESP_OKAY)) begin
+            errors++;
+            $error("B on ID %0d: resp %0d, expected %0d", bid, bresp, failed ? 2 : 0);
+          end
+        end
+        b_count++;
+      end
+
+      // Next transfers
+      if (!arvalid || arready) begin
+        arvalid <= 1'b0;
+        if (ar_todo.size() > 0 && !stall()) begin
+          arvalid <= 1'b1;
+          {arid, araddr, arlen, arsize, arburst, aruser} <= {
+            ar_todo[0].id,
+            ar_todo[0].addr,
+            ar_todo[0].len,
+            ar_todo[0].size,
+            ar_todo[0].burst,
+            ar_todo[0].key_id
+          };
+        end
+      end
+      if (!awvalid || awready) begin
+        awvalid <= 1'b0;
+        if (aw_todo.size() > 0 && !stall()) begin
+          awvalid <= 1'b1;
+          {awid, awaddr, awlen, awsize, awburst, awuser} <= {
+            aw_todo[0].id,
+            aw_todo[0].addr,
+            aw_todo[0].len,
+            aw_todo[0].size,
+            aw_todo[0].burst,
+            aw_todo[0].key_id
+          };
+        end
+      end
+      if (!wvalid || wready) begin
+        wvalid <= 1'b0;
+        if (w_todo.size() > 0 && !stall() && !hold_w) begin
+          wvalid <= 1'b1;
+          wdata  <= w_todo[0].data;
+          wstrb  <= w_todo[0].strb;
+          wlast  <= w_todo[0].last;
+        end
+      end
+      rready <= !stall();
+      bready <= !stall();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Tracker stand-in
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    line_t data;
+    axi_resp_e resp;
+    int unsigned due;
+  } done_t;
+  done_t rd_done[$];
+  done_t wr_done[$];
+  int unsigned rd_allocs = 0;
+  int unsigned wr_allocs = 0;
+  int unsigned rd_answered = 0;
+  int unsigned wr_answered = 0;
+  bit rd_alloc_block = 1'b0;
+  bit wr_alloc_block = 1'b0;
+  bit fail_pass_writes = 1'b0;
+
+  // Allocation history of each line, for the order check
+  typedef struct {
+    bit write;
+    int unsigned seq;
+  } alloc_rec_t;
+  alloc_rec_t history[line_addr_t][$];
+
+  task automatic check_order(input bit write, input line_addr_t line_addr, input int unsigned seq);
+    if (history.exists(line_addr)) begin
+      for (int i = 0; i < history[line_addr].size(); i++) begin
+        if (history[line_addr][i].write != write && history[line_addr][i].seq > seq) begin
+          errors++;
+          $error("line %h: %s of burst %0d allocated after a younger %s of burst %0d", line_addr,
+                 write ? "write" : "read", seq, write ? "read" : "write",
+                 history[line_addr][i].seq);
+        end
+      end
+    end
+    history[line_addr].push_back('{write, seq});
+  endtask
+
+  task automatic check_op(input string what, input line_op_t exp, input trk_alloc_t got);
+    if (got.line_addr != exp.line_addr || got.cls != exp.cls ||
+        (exp.cls == TRK_PROT && (got.key_id != exp.key_id ||
+        {got.page, got.line} != WIN_LINE_W'(exp.line_addr - {WIN_BASE, 6'd0})))) begin
+      errors++;
+      $error("%s: line %h class %0d, expected line %h class %0d", what, got.line_addr, got.cls,
+             exp.line_addr, exp.cls);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    rd_rsp_valid <= rd_rsp_valid && !rd_rsp_ready;
+    wr_rsp_valid <= wr_rsp_valid && !wr_rsp_ready;
+    if (rst_n) begin
+      if (wr_alloc_valid && wr_alloc_ready) begin
+        automatic line_op_t  exp = wr_ops.pop_front();
+        automatic axi_resp_e resp = (exp.cls == TRK_REFUSED) ? RESP_SLVERR : RESP_OKAY;
+        check_op("write line", exp, wr_alloc);
+        for (int k = 0; k < LINE_BYTES; k++) begin
+          if (exp.cls != TRK_REFUSED && (wr_strb[k] != exp.strb[k] ||
+                                         (exp.strb[k] && wr_data[8*k+:8] != exp.data[8*k+:8]))) begin
+            errors++;
+            $error("write line %h: byte %0d data or strobe wrong", exp.line_addr, k);
+            break;
+          end
+        end
+        if (exp.cls == TRK_REFUSED) refusals_expected++;
+        check_order(1'b1, exp.line_addr, exp.seq);
+        if (fail_pass_writes && exp.cls == TRK_PASS) resp = RESP_SLVERR;
+        wr_done.push_back('{'0, resp, cycle + $urandom_range(rsp_lat_max)});
+        wr_ops_base++;
+        wr_allocs++;
+      end
+      if (rd_alloc_valid && rd_alloc_ready) begin
+        automatic line_op_t exp = rd_ops.pop_front();
+        line_t value;
+        check_op("read line", exp, rd_alloc);
+        if (exp.cls == TRK_REFUSED) refusals_expected++;
+        check_order(1'b0, exp.line_addr, exp.seq);
+        for (int w = 0; w < LINE_BITS / 32; w++) value[32*w+:32] = $urandom();
+        rd_done.push_back('{value, (exp.cls == TRK_REFUSED) ? RESP_SLVERR : RESP_OKAY,
+                          cycle + $urandom_range(rsp_lat_max)});
+        rd_ops_base++;
+        rd_allocs++;
+      end
+      if (rd_refuse_valid) refusals_seen++;
+      if (wr_refuse_valid) refusals_seen++;
+
+      // Answer in allocation order
+      if (rd_rsp_valid && rd_rsp_ready) begin
+        rd_data_given[rd_answered] = rd_rsp_data;
+        rd_resp_given[rd_answered] = rd_rsp_resp;
+        rd_answered++;
+      end
+      if (wr_rsp_valid && wr_rsp_ready) begin
+        wr_resp_given[wr_answered] = wr_rsp_resp;
+        wr_answered++;
+      end
+      if ((!rd_rsp_valid || rd_rsp_ready) && rd_done.size() > 0 && rd_done[0].due <= cycle) begin
+        automatic done_t done = rd_done.pop_front();
+        rd_rsp_valid <= 1'b1;
+        rd_rsp_data  <= done.data;
+        rd_rsp_resp  <= done.resp;
+      end
+      if ((!wr_rsp_valid || wr_rsp_ready) && wr_done.size() > 0 && wr_done[0].due <= cycle) begin
+        automatic done_t done = wr_done.pop_front();
+        wr_rsp_valid <= 1'b1;
+        wr_rsp_resp  <= done.resp;
+      end
+      rd_alloc_ready <= !stall() && !rd_alloc_block && (rd_allocs - rd_answered < READS);
+      wr_alloc_ready <= !stall() && !wr_alloc_block && (wr_allocs - wr_answered < WRITES);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Test sequence
+  // -------------------------------------------------------------------------
+
+  task automatic drain(input string what);
+    int unsigned start = cycle;
+    while (ar_todo.size() > 0 || aw_todo.size() > 0 || w_todo.size() > 0 || busy ||
+           rd_done.size() > 0 || wr_done.size() > 0 || rd_rsp_valid || wr_rsp_valid) begin
+      @(posedge clk);
+      if (cycle - start > 50000) begin
+        errors++;
+        $error("%s: no progress", what);
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+    foreach (r_expect[id]) begin
+      if (r_expect[id].size() != 0) begin
+        errors++;
+        $error("%s: ID %0d still waits for %0d R beats", what, id, r_expect[id].size());
+      end
+      if (b_expect[id].size() != 0) begin
+        errors++;
+        $error("%s: ID %0d still waits for %0d B", what, id, b_expect[id].size());
+      end
+    end
+    if (refusals_seen != refusals_expected) begin
+      errors++;
+      $error("%s: %0d refusals reported, %0d expected", what, refusals_seen, refusals_expected);
+    end
+    $display("[%0d] %s done: %0d read lines, %0d write lines, %0d R beats, %0d B, %0d errors",
+             cycle, what, rd_allocs, wr_allocs, r_beats, b_count, errors);
+  endtask
+
+  function automatic logic [ADDR_W-1:0] prot_addr(input int unsigned page, input int unsigned ofs);
+    return {WIN_BASE + PAGE_ADDR_W'(page), 12'(ofs)};
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] pass_addr(input int unsigned page, input int unsigned ofs);
+    return {PAGE_ADDR_W'(28'h20 + page), 12'(ofs)};
+  endfunction
+
+  task automatic phase_directed();
+    // Whole lines, inside and outside the window
+    queue_burst(1'b1, 6'd1, prot_addr(0, 0), 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd1, prot_addr(0, 0), 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd2, pass_addr(0, 64), 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd2, pass_addr(0, 64), 8'd1, 3'd5, INCR);
+
+    // Several lines, wrapping and narrow bursts
+    queue_burst(1'b0, 6'd3, prot_addr(1, 128), 8'd15, 3'd5, INCR);
+    queue_burst(1'b0, 6'd3, prot_addr(1, 32), 8'd1, 3'd5, WRAP);
+    queue_burst(1'b0, 6'd4, prot_addr(1, 96), 8'd3, 3'd5, WRAP);
+    queue_burst(1'b0, 6'd4, prot_addr(1, 200), 8'd15, 3'd4, WRAP);
+    queue_burst(1'b0, 6'd5, pass_addr(1, 7), 8'd100, 3'd0, INCR);
+    queue_burst(1'b0, 6'd5, pass_addr(1, 62), 8'd9, 3'd2, INCR);
+    queue_burst(1'b1, 6'd6, pass_addr(2, 13), 8'd40, 3'd1, INCR);
+    queue_burst(1'b1, 6'd6, pass_addr(2, 256), 8'd7, 3'd3, WRAP);
+    queue_burst(1'b1, 6'd7, prot_addr(2, 192), 8'd5, 3'd5, INCR);
+    queue_burst(1'b0, 6'd7, prot_addr(2, 192), 8'd5, 3'd5, INCR);
+
+    // Refused shapes: fixed bursts, a bus-wide size, a bad wrap, a partial protected write
+    queue_burst(1'b0, 6'd8, prot_addr(3, 0), 8'd3, 3'd5, FIXED);
+    queue_burst(1'b1, 6'd8, pass_addr(3, 0), 8'd2, 3'd5, FIXED);
+    queue_burst(1'b0, 6'd9, pass_addr(3, 0), 8'd1, 3'd6, INCR);
+    queue_burst(1'b0, 6'd9, prot_addr(3, 64), 8'd2, 3'd5, WRAP);
+    queue_burst(1'b1, 6'd10, prot_addr(3, 128), 8'd1, 3'd5, INCR, 6'd1, 1'b1);
+    queue_burst(1'b1, 6'd10, pass_addr(3, 128), 8'd1, 3'd5, INCR, 6'd1, 1'b1);
+    drain("directed bursts");
+  endtask
+
+  task automatic phase_refusals();
+    // Metadata region, lock, no tree, unloaded slot and initialization
+    queue_burst(1'b0, 6'd11, {META_BASE + 28'd5, 12'h40}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd11, {META_BASE + 28'd5, 12'h40}, 8'd1, 3'd5, INCR);
+    drain("metadata region");
+    locked = 1'b1;
+    queue_burst(1'b0, 6'd12, prot_addr(4, 0), 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd12, prot_addr(4, 0), 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd12, pass_addr(4, 0), 8'd1, 3'd5, INCR);
+    drain("locked");
+    locked = 1'b0;
+    tree_valid = 1'b0;
+    queue_burst(1'b0, 6'd13, prot_addr(4, 0), 8'd1, 3'd5, INCR);
+    drain("no tree");
+    tree_valid = 1'b1;
+    slot_valid[9] = 1'b0;
+    queue_burst(1'b0, 6'd14, prot_addr(4, 0), 8'd1, 3'd5, INCR, 6'd9);
+    queue_burst(1'b1, 6'd14, prot_addr(4, 0), 8'd1, 3'd5, INCR, 6'd9);
+    queue_burst(1'b0, 6'd14, prot_addr(4, 0), 8'd1, 3'd5, INCR, 6'd10);
+    drain("unloaded slot");
+    slot_valid[9] = 1'b1;
+    init_active = 1'b1;
+    init_page = 22'd5;
+    init_pages = 23'd2;
+    for (int p = 4; p < 8; p++) queue_burst(1'b0, 6'd15, prot_addr(p, 64), 8'd1, 3'd5, INCR);
+    drain("region under initialization");
+    init_active = 1'b0;
+
+    // Passthrough write errors reach B
+    fail_pass_writes = 1'b1;
+    queue_burst(1'b1, 6'd16, pass_addr(5, 0), 8'd3, 3'd5, INCR);
+    drain("failed passthrough write");
+    fail_pass_writes = 1'b0;
+  endtask
+
+  // A slot on hold keeps its requests waiting
+  task automatic phase_hold();
+    int unsigned allocs_before = rd_allocs;
+    slot_hold[7] = 1'b1;
+    queue_burst(1'b0, 6'd17, prot_addr(6, 0), 8'd1, 3'd5, INCR, 6'd7);
+    repeat (60) @(posedge clk);
+    if (rd_allocs != allocs_before) begin
+      errors++;
+      $error("a request with a held key was allocated");
+    end
+    slot_hold[7] = 1'b0;
+    drain("key slot on hold");
+
+    // A request taken before the reload goes on, and keeps the slot busy
+    rd_alloc_block = 1'b1;
+    allocs_before  = rd_allocs;
+    queue_burst(1'b0, 6'd18, prot_addr(6, 64), 8'd1, 3'd5, INCR, 6'd7);
+    while (ar_todo.size() != 0) @(posedge clk);
+    slot_hold[7] = 1'b1;
+    repeat (10) @(posedge clk);
+    if (!slot_busy[7]) begin
+      errors++;
+      $error("a request taken before the reload does not keep its slot busy");
+    end
+    rd_alloc_block = 1'b0;
+    repeat (20) @(posedge clk);
+    if (rd_allocs == allocs_before || slot_busy[7]) begin
+      errors++;
+      $error("a request taken before the reload was held");
+    end
+    slot_hold[7] = 1'b0;
+    drain("request taken before a reload");
+  endtask
+
+  // Reads and writes to one line keep the order they were accepted in
+  task automatic phase_order();
+    wr_alloc_block = 1'b1;
+    queue_burst(1'b1, 6'd20, prot_addr(7, 0), 8'd3, 3'd5, INCR);
+    queue_burst(1'b0, 6'd21, prot_addr(7, 64), 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd22, prot_addr(8, 0), 8'd1, 3'd5, INCR);
+    repeat (40) @(posedge clk);
+    wr_alloc_block = 1'b0;
+    drain("read held behind an unallocated write");
+
+    rd_alloc_block = 1'b1;
+    queue_burst(1'b0, 6'd23, prot_addr(9, 0), 8'd7, 3'd5, INCR);
+    queue_burst(1'b1, 6'd24, prot_addr(9, 128), 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd25, prot_addr(10, 0), 8'd1, 3'd5, INCR);
+    repeat (40) @(posedge clk);
+    rd_alloc_block = 1'b0;
+    drain("write held behind an unallocated read");
+
+    hold_w = 1'b1;
+    queue_burst(1'b1, 6'd26, prot_addr(11, 0), 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd27, prot_addr(11, 32), 8'd0, 3'd5, INCR);
+    repeat (40) @(posedge clk);
+    hold_w = 1'b0;
+    drain("read held behind a write without data");
+  endtask
+
+  task automatic phase_random(input int bursts);
+    for (int i = 0; i < bursts; i++) begin
+      automatic bit write = $urandom_range(1);
+      logic [2:0] size = 3'($urandom_range(5));
+      logic [1:0] kind = ($urandom_range(9) < 7) ? INCR : ($urandom_range(9) < 8) ? WRAP : FIXED;
+      logic [7:0] len;
+      logic [ADDR_W-1:0] addr;
+      automatic int unsigned ofs = $urandom_range(511);
+      if (kind == WRAP) begin
+        len = 8'((2 << $urandom_range(3)) - 1);
+        ofs = ofs & ~((1 << size) - 1);
+      end else begin
+        len = 8'($urandom_range(15));
+        if (($urandom_range(7) == 0)) len = 8'($urandom_range(255));
+        // Keep INCR inside the page
+        while ((ofs & ~((1 << size) - 1)) + (int'(len) + 1) * (1 << size) > 4096) len = len >> 1;
+      end
+      addr = ($urandom_range(1)) ? prot_addr($urandom_range(1), ofs) :
+          pass_addr($urandom_range(1), ofs);
+      queue_burst(write, 6'($urandom_range(3)), addr, len, size, kind, 6'($urandom_range(1, 3)),
+                  write && $urandom_range(9) == 0);
+    end
+    drain("random bursts");
+  endtask
+
+  // Reset in mid-traffic, then a request in the first cycle after it
+  task automatic phase_reset();
+    for (int i = 0; i < 30; i++) begin
+      queue_burst(i % 2, 6'(i % 4), (i % 3) ? prot_addr(i % 4, 64 * i) : pass_addr(i % 4, 64 * i),
+                  8'd3, 3'd5, INCR);
+    end
+    repeat (25) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    ar_todo.delete();
+    aw_todo.delete();
+    w_todo.delete();
+    aw_data.delete();
+    aw_strb.delete();
+    rd_ops.delete();
+    wr_ops.delete();
+    rd_done.delete();
+    wr_done.delete();
+    history.delete();
+    foreach (r_expect[id]) r_expect[id].delete();
+    foreach (b_expect[id]) b_expect[id].delete();
+    rd_ops_base = rd_allocs;
+    rd_answered = rd_allocs;
+    wr_ops_base = wr_allocs;
+    wr_answered = wr_allocs;
+    refusals_expected = refusals_seen;
+    arvalid <= 1'b0;
+    awvalid <= 1'b0;
+    wvalid <= 1'b0;
+    rd_rsp_valid <= 1'b0;
+    wr_rsp_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (busy || rvalid || bvalid || rd_alloc_valid || wr_alloc_valid) begin
+      errors++;
+      $error("reset: front end not idle");
+    end
+    queue_burst(1'b0, 6'd30, prot_addr(12, 0), 8'd1, 3'd5, INCR);
+    arvalid <= 1'b1;
+    {arid, araddr, arlen, arsize, arburst, aruser} <= {
+      ar_todo[0].id,
+      ar_todo[0].addr,
+      ar_todo[0].len,
+      ar_todo[0].size,
+      ar_todo[0].burst,
+      ar_todo[0].key_id
+    };
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!arready) begin
+      errors++;
+      $error("reset: first request after reset not taken");
+    end
+    drain("reset in mid-traffic");
+  endtask
+
+  initial begin
+    $display("tb_front_end: window pages %0h..%0h", WIN_BASE, WIN_BASE + WIN_PAGES - 1);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    phase_directed();
+    phase_refusals();
+    phase_hold();
+    phase_order();
+    stall_pct = 40;
+    phase_random(400);
+    stall_pct   = 0;
+    rsp_lat_max = 0;
+    phase_random(200);
+    stall_pct   = 20;
+    rsp_lat_max = 8;
+    phase_reset();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    #(2 * TIMEOUT);
+    $display("tb_front_end: timeout");
+    $display("TEST FAILED");
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+-f rtl/base.f
+-f rtl/models.f
+-f rtl/front/front.f
+dv/common/ume_tb_crypto_pkg.sv
+dv/unit/tracker/tb_tracker.sv

@@ -1,0 +1,1230 @@
+// Tracker testbench
+
+module tb_tracker;
+  import ume_pkg::*;
+  import ume_tb_crypto_pkg::aes128_encrypt;
+  import ume_tb_crypto_pkg::ghash4;
+
+  localparam int unsigned READS = 32;
+  localparam int unsigned WRITES = 16;
+  localparam logic [PAGE_ADDR_W-1:0] WIN_BASE = 28'h100;
+  localparam int unsigned WIN_PAGES = 64;
+  localparam int unsigned IMAGE_LINES = 64;
+  localparam int unsigned FRESH_PAGE = 8;
+  localparam int unsigned TIMEOUT = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // -------------------------------------------------------------------------
+  // DUT
+  // -------------------------------------------------------------------------
+
+  logic rd_alloc_valid = 1'b0;
+  logic rd_alloc_ready;
+  trk_alloc_t rd_alloc;
+  logic wr_alloc_valid = 1'b0;
+  logic wr_alloc_ready;
+  trk_alloc_t wr_alloc;
+  line_t wr_data;
+  logic [LINE_BYTES-1:0] wr_strb;
+  logic rd_rsp_valid;
+  logic rd_rsp_ready = 1'b1;
+  line_t rd_rsp_data;
+  axi_resp_e rd_rsp_resp;
+  logic wr_rsp_valid;
+  logic wr_rsp_ready = 1'b1;
+  axi_resp_e wr_rsp_resp;
+  logic ctr_req_valid;
+  logic ctr_req_ready = 1'b0;
+  ctr_req_t ctr_req;
+  logic ctr_rsp_valid = 1'b0;
+  logic ctr_rsp_ready;
+  ctr_rsp_t ctr_rsp;
+  logic mac_req_valid;
+  logic mac_req_ready = 1'b0;
+  mac_req_t mac_req;
+  logic mac_rsp_valid = 1'b0;
+  logic mac_rsp_ready;
+  mac_rsp_t mac_rsp;
+  logic aes_req_valid;
+  logic aes_req_ready = 1'b0;
+  aes_req_t aes_req;
+  logic [AES_LANES-1:0] aes_rsp_valid = '0;
+  logic [AES_LANES-1:0] aes_rsp_ready;
+  aes_rsp_t [AES_LANES-1:0] aes_rsp;
+  logic gh_req_valid;
+  logic gh_req_ready = 1'b0;
+  gh_req_t gh_req;
+  logic gh_rsp_valid = 1'b0;
+  logic gh_rsp_ready;
+  gh_rsp_t gh_rsp;
+  logic dn_req_valid;
+  logic dn_req_ready = 1'b0;
+  dn_req_t dn_req;
+  logic dn_rsp_valid = 1'b0;
+  dn_rsp_t dn_rsp;
+  logic err_valid;
+  err_evt_t err;
+  logic refuse_valid;
+  refuse_e refuse_reason;
+  logic [NUM_KEYS-1:0] slot_busy;
+  logic locked = 1'b0;
+  logic reenc_active = 1'b0;
+  page_idx_t reenc_page = '0;
+  logic reenc_hold;
+  logic busy;
+
+  ume_tracker #(
+      .READ_ENTRIES (READS),
+      .WRITE_ENTRIES(WRITES)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_locked        (locked),
+      .i_rd_alloc_valid(rd_alloc_valid),
+      .o_rd_alloc_ready(rd_alloc_ready),
+      .i_rd_alloc      (rd_alloc),
+      .i_wr_alloc_valid(wr_alloc_valid),
+      .o_wr_alloc_ready(wr_alloc_ready),
+      .i_wr_alloc      (wr_alloc),
+      .i_wr_data       (wr_data),
+      .i_wr_strb       (wr_strb),
+      .o_rd_rsp_valid  (rd_rsp_valid),
+      .i_rd_rsp_ready  (rd_rsp_ready),
+      .o_rd_rsp_data   (rd_rsp_data),
+      .o_rd_rsp_resp   (rd_rsp_resp),
+      .o_wr_rsp_valid  (wr_rsp_valid),
+      .i_wr_rsp_ready  (wr_rsp_ready),
+      .o_wr_rsp_resp   (wr_rsp_resp),
+      .o_ctr_req_valid (ctr_req_valid),
+      .i_ctr_req_ready (ctr_req_ready),
+      .o_ctr_req       (ctr_req),
+      .i_ctr_rsp_valid (ctr_rsp_valid),
+      .o_ctr_rsp_ready (ctr_rsp_ready),
+      .i_ctr_rsp       (ctr_rsp),
+      .o_mac_req_valid (mac_req_valid),
+      .i_mac_req_ready (mac_req_ready),
+      .o_mac_req       (mac_req),
+      .i_mac_rsp_valid (mac_rsp_valid),
+      .o_mac_rsp_ready (mac_rsp_ready),
+      .i_mac_rsp       (mac_rsp),
+      .o_aes_req_valid (aes_req_valid),
+      .i_aes_req_ready (aes_req_ready),
+      .o_aes_req       (aes_req),
+      .i_aes_rsp_valid (aes_rsp_valid),
+      .o_aes_rsp_ready (aes_rsp_ready),
+      .i_aes_rsp       (aes_rsp),
+      .o_gh_req_valid  (gh_req_valid),
+      .i_gh_req_ready  (gh_req_ready),
+      .o_gh_req        (gh_req),
+      .i_gh_rsp_valid  (gh_rsp_valid),
+      .o_gh_rsp_ready  (gh_rsp_ready),
+      .i_gh_rsp        (gh_rsp),
+      .o_dn_req_valid  (dn_req_valid),
+      .i_dn_req_ready  (dn_req_ready),
+      .o_dn_req        (dn_req),
+      .i_dn_rsp_valid  (dn_rsp_valid),
+      .i_dn_rsp        (dn_rsp),
+      .o_err_valid     (err_valid),
+      .o_err           (err),
+      .o_refuse_valid  (refuse_valid),
+      .o_refuse_reason (refuse_reason),
+      .o_slot_busy     (slot_busy),
+      .i_reenc_active  (reenc_active),
+      .i_reenc_page    (reenc_page),
+      .o_reenc_hold    (reenc_hold),
+      .o_busy          (busy)
+  );
+
+  // -------------------------------------------------------------------------
+  // Knobs of the stand-ins
+  // -------------------------------------------------------------------------
+
+  int stall_pct = 0;
+  int ctr_lat_max = 0;
+  int mac_lat_max = 0;
+  int aes_lat_max = 0;
+  int gh_lat_extra = 0;
+  int dn_lat_min = 4;
+  int dn_lat_max = 4;
+  bit dn_in_order = 1'b0;
+
+  function automatic bit stall();
+    return ($urandom_range(99) < stall_pct);
+  endfunction
+
+  function automatic int lat(input int max);
+    return (max == 0) ? 0 : $urandom_range(max);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Reference state
+  // -------------------------------------------------------------------------
+
+  block_t keys[NUM_KEYS];
+  line_t plain_ref[line_addr_t];
+  line_t dram[line_addr_t];
+  mac_t mac_store[logic [WIN_LINE_W-1:0]];
+  int dn_fail[line_addr_t];
+  bit mac_fail[logic [WIN_LINE_W-1:0]];
+  bit ctr_fail_page[page_idx_t];
+
+  typedef struct {
+    major_t major;
+    key_id_t key_id;
+    minor_t minor[LINES_PER_PAGE];
+    bit busy;
+  } page_t;
+  page_t pages[page_idx_t];
+
+  function automatic line_addr_t line_of(input int unsigned page, input int unsigned line);
+    return {WIN_BASE + PAGE_ADDR_W'(page), LINE_IN_PAGE_W'(line)};
+  endfunction
+
+  function automatic page_idx_t page_of(input line_addr_t line_addr);
+    return page_idx_t'(line_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W] - WIN_BASE);
+  endfunction
+
+  function automatic logic [WIN_LINE_W-1:0] win_line_of(input line_addr_t line_addr);
+    return {page_of(line_addr), line_addr[LINE_IN_PAGE_W-1:0]};
+  endfunction
+
+  function automatic logic [IV_W-1:0] iv_of(input line_addr_t line_addr, input major_t major,
+                                            input minor_t minor);
+    return {line_addr, major, minor};
+  endfunction
+
+  // Seal a line as the contract defines it
+  task automatic seal(input block_t key, input logic [IV_W-1:0] iv, input line_t plain,
+                      output line_t cipher, output mac_t tag);
+    logic [BLOCKS_PER_LINE-1:0][BLOCK_W-1:0] blocks;
+    block_t h;
+    block_t x;
+    for (int j = 0; j < BLOCKS_PER_LINE; j++) begin
+      blocks[j] = line_block(plain, j) ^ aes128_encrypt(key, {iv, 32'(j + 2)});
+    end
+    cipher = blocks_to_line(blocks);
+    h = aes128_encrypt(key, '0);
+    x = ghash4(h, blocks[0], blocks[1], blocks[2], blocks[3], {64'd0, 64'd512});
+    tag = (x ^ aes128_encrypt(key, {iv, 32'd1})) >> 64;
+  endtask
+
+  // Open a sealed line, failing when the tag does not match
+  task automatic unseal(input block_t key, input logic [IV_W-1:0] iv, input line_t cipher,
+                        input mac_t tag, output line_t plain, output bit ok);
+    line_t resealed;
+    mac_t expected;
+    logic [BLOCKS_PER_LINE-1:0][BLOCK_W-1:0] blocks;
+    for (int j = 0; j < BLOCKS_PER_LINE; j++) begin
+      blocks[j] = line_block(cipher, j) ^ aes128_encrypt(key, {iv, 32'(j + 2)});
+    end
+    plain = blocks_to_line(blocks);
+    seal(key, iv, plain, resealed, expected);
+    ok = (expected == tag);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Front-end driver and scoreboard
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    trk_alloc_t alloc;
+    line_t data;
+    logic [LINE_BYTES-1:0] strb;
+    axi_resp_e resp;
+    bit check_data;
+    int unsigned seq;
+  } op_t;
+
+  typedef struct {
+    line_addr_t line_addr;
+    line_t data;
+    axi_resp_e resp;
+    bit check_data;
+  } expect_t;
+
+  op_t rd_todo[$];
+  op_t wr_todo[$];
+  expect_t rd_expect[$];
+  expect_t wr_expect[$];
+  int unsigned op_seq = 0;
+  int unsigned rd_done_count = 0;
+  int unsigned last_done = 0;
+  int unsigned wr_done_count = 0;
+  int unsigned err_count = 0;
+  err_evt_t err_seen[$];
+  int unsigned refuse_count = 0;
+
+  function automatic line_t merge(input line_t old, input line_t data,
+                                  input logic [LINE_BYTES-1:0] strb);
+    automatic line_t result = old;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (strb[b]) result[8*b+:8] = data[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Writes allocated in the same cycle count as older
+      if (wr_alloc_valid && wr_alloc_ready) begin
+        automatic op_t op = wr_todo.pop_front();
+        if (op.alloc.cls != TRK_REFUSED && op.resp == RESP_OKAY) begin
+          plain_ref[op.alloc.line_addr] = merge(
+            plain_ref.exists(
+              op.alloc.line_addr
+            ) ? plain_ref[op.alloc.line_addr] : '0,
+            op.data,
+            op.strb
+          );
+        end
+        wr_expect.push_back('{op.alloc.line_addr, '0, op.resp, 1'b0});
+      end
+      if (rd_alloc_valid && rd_alloc_ready) begin
+        automatic op_t op = rd_todo.pop_front();
+        automatic
+        line_t
+        value = plain_ref.exists(
+            op.alloc.line_addr
+        ) ? plain_ref[op.alloc.line_addr] : '0;
+        rd_expect.push_back('{op.alloc.line_addr, value, op.resp, op.check_data});
+      end
+
+      // Completions
+      if (rd_rsp_valid && rd_rsp_ready) begin
+        automatic expect_t exp = rd_expect.pop_front();
+        if (rd_rsp_resp != exp.resp) begin
+          errors++;
+          $error("read of line %h: resp %0d, expected %0d", exp.line_addr, rd_rsp_resp, exp.resp);
+        end else if (exp.check_data && exp.resp == RESP_OKAY && rd_rsp_data !== exp.data) begin
+          errors++;
+          $error("read of line %h: data %h, expected %h", exp.line_addr, rd_rsp_data, exp.data);
+        end
+        rd_done_count++;
+        last_done = cycle;
+      end
+      if (wr_rsp_valid && wr_rsp_ready) begin
+        automatic expect_t exp = wr_expect.pop_front();
+        if (wr_rsp_resp != exp.resp) begin
+          errors++;
+          $error("write of line %h: resp %0d, expected %0d", exp.line_addr, wr_rsp_resp, exp.resp);
+        end
+        wr_done_count++;
+      end
+      if (err_valid) begin
+        err_seen.push_back(err);
+        err_count++;
+      end
+      if (refuse_valid) begin
+        refuse_count++;
+      end
+
+      // Next operations, each after every older one of the other kind
+      if (!rd_alloc_valid || rd_alloc_ready) begin
+        rd_alloc_valid <= 1'b0;
+        if (rd_todo.size() > 0 && !stall() &&
+            (wr_todo.size() == 0 || wr_todo[0].seq > rd_todo[0].seq)) begin
+          rd_alloc_valid <= 1'b1;
+          rd_alloc <= rd_todo[0].alloc;
+        end
+      end
+      if (!wr_alloc_valid || wr_alloc_ready) begin
+        wr_alloc_valid <= 1'b0;
+        if (wr_todo.size() > 0 && !stall() &&
+            (rd_todo.size() == 0 || rd_todo[0].seq > wr_todo[0].seq)) begin
+          wr_alloc_valid <= 1'b1;
+          wr_alloc <= wr_todo[0].alloc;
+          wr_data <= wr_todo[0].data;
+          wr_strb <= wr_todo[0].strb;
+        end
+      end
+      rd_rsp_ready <= !stall() && !hold_rsp;
+      wr_rsp_ready <= !stall();
+    end
+  end
+
+  function automatic trk_alloc_t make_alloc(input line_addr_t line_addr, input trk_cls_e cls,
+                                            input key_id_t key_id);
+    trk_alloc_t alloc;
+    alloc.cls = cls;
+    alloc.line_addr = line_addr;
+    alloc.page = page_of(line_addr);
+    alloc.line = line_addr[LINE_IN_PAGE_W-1:0];
+    alloc.key_id = key_id;
+    return alloc;
+  endfunction
+
+  function automatic key_id_t key_of(input line_addr_t line_addr);
+    automatic page_idx_t page = page_of(line_addr);
+    return pages.exists(page) ? pages[page].key_id : '0;
+  endfunction
+
+  function automatic bit in_window(input line_addr_t line_addr);
+    automatic logic [PAGE_ADDR_W-1:0] page_addr = line_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W];
+    return page_addr >= WIN_BASE && page_addr < WIN_BASE + WIN_PAGES;
+  endfunction
+
+  task automatic queue_read(input line_addr_t line_addr, input axi_resp_e resp = RESP_OKAY,
+                            input bit check_data = 1'b1, input trk_cls_e cls_force = TRK_PROT,
+                            input bit force_cls = 1'b0, input int key_force = -1);
+    op_t op;
+    trk_cls_e cls = in_window(line_addr) ? TRK_PROT : TRK_PASS;
+    if (force_cls) cls = cls_force;
+    op.alloc =
+        make_alloc(line_addr, cls, (key_force >= 0) ? key_id_t'(key_force) : key_of(line_addr));
+    op.data = '0;
+    op.strb = '0;
+    op.resp = (cls == TRK_REFUSED) ? RESP_SLVERR : resp;
+    op.check_data = check_data;
+    op.seq = op_seq++;
+    rd_todo.push_back(op);
+  endtask
+
+  task automatic queue_write(
+      input line_addr_t line_addr, input line_t data, input logic [LINE_BYTES-1:0] strb = '1,
+      input axi_resp_e resp = RESP_OKAY, input bit refused = 1'b0, input int key_force = -1);
+    op_t op;
+    trk_cls_e cls = in_window(line_addr) ? TRK_PROT : TRK_PASS;
+    if (refused) cls = TRK_REFUSED;
+    op.alloc =
+        make_alloc(line_addr, cls, (key_force >= 0) ? key_id_t'(key_force) : key_of(line_addr));
+    op.data = data;
+    op.strb = strb;
+    op.resp = refused ? RESP_SLVERR : resp;
+    op.check_data = 1'b0;
+    op.seq = op_seq++;
+    wr_todo.push_back(op);
+  endtask
+
+  function automatic line_t random_line();
+    line_t value;
+    for (int w = 0; w < LINE_BITS / 32; w++) value[32*w+:32] = $urandom();
+    return value;
+  endfunction
+
+  task automatic drain(input string what);
+    automatic int unsigned start = cycle;
+    while (rd_todo.size() > 0 || wr_todo.size() > 0 || rd_expect.size() > 0 ||
+           wr_expect.size() > 0 || rd_alloc_valid || wr_alloc_valid) begin
+      @(posedge clk);
+      if (cycle - start > 100000) begin
+        errors++;
+        $error("%s: no progress, %0d reads and %0d writes outstanding", what,
+               rd_expect.size() + rd_todo.size(), wr_expect.size() + wr_todo.size());
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+    $display("[%0d] %s done: %0d reads, %0d writes answered, %0d errors so far", cycle, what,
+             rd_done_count, wr_done_count, errors);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Counter cache stand-in
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    ctr_req_t req;
+    int unsigned due;
+  } ctr_job_t;
+  ctr_job_t ctr_jobs[$];
+  int unsigned busy_answers = 0;
+  bit reenc_running = 1'b0;
+  bit hold_rsp = 1'b0;
+  bit ctr_block = 1'b0;
+
+  typedef struct {
+    page_idx_t page;
+    page_t old_block;
+    int unsigned line;
+  } reenc_job_t;
+  reenc_job_t reenc_jobs[$];
+
+  always @(posedge clk) begin
+    ctr_rsp_valid <= 1'b0;
+    if (rst_n) begin
+      if (ctr_req_valid && ctr_req_ready) begin
+        ctr_jobs.push_back('{ctr_req, cycle + lat(ctr_lat_max)});
+      end
+      if (ctr_jobs.size() > 0 && ctr_jobs[0].due <= cycle) begin
+        automatic ctr_job_t job = ctr_jobs.pop_front();
+        ctr_rsp_t rsp;
+        rsp = '0;
+        rsp.tag = job.req.tag;
+        if (!pages.exists(job.req.page) || ctr_fail_page.exists(job.req.page)) begin
+          rsp.status = CTR_ST_ERROR;
+        end else if (pages[job.req.page].busy) begin
+          rsp.status = CTR_ST_BUSY;
+          busy_answers++;
+        end else if (pages[job.req.page].key_id != job.req.key_id) begin
+          rsp.status = CTR_ST_KEY_MISMATCH;
+        end else begin
+          rsp.status = CTR_ST_OK;
+          rsp.major = pages[job.req.page].major;
+          rsp.minor_old = pages[job.req.page].minor[job.req.line];
+          rsp.minor_new = rsp.minor_old;
+          if (job.req.op == CTR_OP_INC) begin
+            if (rsp.minor_old == '1) begin
+              reenc_jobs.push_back('{job.req.page, pages[job.req.page], job.req.line});
+              pages[job.req.page].major++;
+              foreach (pages[job.req.page].minor[l]) pages[job.req.page].minor[l] = '0;
+              pages[job.req.page].busy = 1'b1;
+              rsp.major = pages[job.req.page].major;
+              rsp.minor_new = '0;
+              rsp.overflow = 1'b1;
+              $display("[%0d] counter stand-in: page %0d overflows to major %h", cycle,
+                       job.req.page, rsp.major);
+            end else begin
+              rsp.minor_new = rsp.minor_old + 1'b1;
+              pages[job.req.page].minor[job.req.line] = rsp.minor_new;
+            end
+          end
+        end
+        ctr_rsp_valid <= 1'b1;
+        ctr_rsp <= rsp;
+      end
+      ctr_req_ready <= !stall() && !ctr_block;
+    end
+  end
+
+  // Re-encrypt the other lines of an overflowed page once no entry holds an
+  // old copy of its counters
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (reenc_jobs.size() > 0) begin
+        automatic reenc_job_t job = reenc_jobs[0];
+        reenc_active <= 1'b1;
+        reenc_page   <= job.page;
+        repeat (2) @(posedge clk);
+        while (reenc_hold) @(posedge clk);
+        reenc_running = 1'b1;
+        for (int l = 0; l < LINES_PER_PAGE; l++) begin
+          automatic line_addr_t line_addr = line_of(int'(job.page), l);
+          if (l != int'(job.line) && dram.exists(line_addr)) begin
+            line_t plain;
+            line_t cipher;
+            mac_t tag;
+            bit ok;
+            unseal(keys[job.old_block.key_id], iv_of(
+                   line_addr, job.old_block.major, job.old_block.minor[l]), dram[line_addr],
+                   mac_store[win_line_of(line_addr)], plain, ok);
+            if (!ok) begin
+              errors++;
+              $error("re-encryption: line %h does not open under its old counter", line_addr);
+            end
+            seal(keys[job.old_block.key_id], iv_of(line_addr, pages[job.page].major, '0), plain,
+                 cipher, tag);
+            dram[line_addr] = cipher;
+            mac_store[win_line_of(line_addr)] = tag;
+          end
+          @(posedge clk);
+        end
+        pages[job.page].busy = 1'b0;
+        reenc_running = 1'b0;
+        reenc_active <= 1'b0;
+        void'(reenc_jobs.pop_front());
+        $display("[%0d] re-encryption stand-in: page %0d done", cycle, job.page);
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // MAC cache stand-in
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    mac_req_t req;
+    int unsigned due;
+  } mac_job_t;
+  mac_job_t mac_jobs[$];
+
+  always @(posedge clk) begin
+    mac_rsp_valid <= 1'b0;
+    if (rst_n) begin
+      if (mac_req_valid && mac_req_ready) begin
+        if (mac_req.write) begin
+          mac_store[mac_req.line] = mac_req.mac;
+        end else begin
+          mac_jobs.push_back('{mac_req, cycle + lat(mac_lat_max)});
+        end
+      end
+      if (mac_jobs.size() > 0 && mac_jobs[0].due <= cycle) begin
+        automatic mac_job_t job = mac_jobs.pop_front();
+        mac_rsp_valid <= 1'b1;
+        mac_rsp.src   <= MAC_SRC_TRACKER;
+        mac_rsp.tag   <= job.req.tag;
+        mac_rsp.error <= mac_fail.exists(job.req.line);
+        mac_rsp.mac   <= mac_store.exists(job.req.line) ? mac_store[job.req.line] : '0;
+      end
+      mac_req_ready <= !stall();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // AES pool stand-in
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    aes_rsp_t rsp;
+    int unsigned due;
+  } aes_job_t;
+  aes_job_t aes_jobs[$];
+  int aes_lane_job[AES_LANES];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aes_rsp_valid <= '0;
+    end else begin
+      // Drop the results taken at this edge, highest position first
+      begin
+        automatic int taken[$];
+        for (int l = 0; l < AES_LANES; l++) begin
+          if (aes_rsp_valid[l] && aes_rsp_ready[l]) taken.push_back(aes_lane_job[l]);
+        end
+        taken.rsort();
+        foreach (taken[i]) aes_jobs.delete(taken[i]);
+      end
+      if (aes_req_valid && aes_req_ready) begin
+        for (int n = 0; n <= BLOCKS_PER_LINE; n++) begin
+          if (aes_req.mask[n]) begin
+            aes_job_t job;
+            job.rsp.job = aes_req.job;
+            job.rsp.counter = 3'(n + 1);
+            job.rsp.result =
+                aes128_encrypt(keys[aes_req.key.slot], {aes_req.data[127:32], 32'(n + 1)});
+            job.due = cycle + 1 + lat(aes_lat_max);
+            aes_jobs.push_back(job);
+          end
+        end
+      end
+
+      // Present up to one result per lane, in random order
+      aes_rsp_valid <= '0;
+      begin
+        automatic int lane = 0;
+        aes_jobs.shuffle();
+        for (int i = 0; i < aes_jobs.size() && lane < AES_LANES; i++) begin
+          if (aes_jobs[i].due <= cycle) begin
+            aes_rsp_valid[lane] <= 1'b1;
+            aes_rsp[lane] <= aes_jobs[i].rsp;
+            aes_lane_job[lane] = i;
+            lane++;
+          end
+        end
+      end
+      aes_req_ready <= !stall();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // GHASH stand-in, two stages when not stalled
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    gh_rsp_t rsp;
+    int unsigned due;
+  } gh_job_t;
+  gh_job_t gh_jobs[$];
+
+  always @(posedge clk) begin
+    gh_rsp_valid <= 1'b0;
+    if (rst_n) begin
+      if (gh_req_valid && gh_req_ready) begin
+        gh_job_t job;
+        automatic block_t h = aes128_encrypt(keys[gh_req.key.slot], '0);
+        job.rsp.job = gh_req.job;
+        job.rsp.hash = ghash4(
+          h,
+          line_block(
+            gh_req.data, 0
+          ),
+          line_block(
+            gh_req.data, 1
+          ),
+          line_block(
+            gh_req.data, 2
+          ),
+          line_block(
+            gh_req.data, 3
+          ),
+          {
+            64'd0, 64'd512
+          }
+        );
+        job.due = cycle + 1 + lat(gh_lat_extra);
+        gh_jobs.push_back(job);
+      end
+      if (gh_jobs.size() > 0 && gh_jobs[0].due <= cycle) begin
+        automatic gh_job_t job = gh_jobs.pop_front();
+        gh_rsp_valid <= 1'b1;
+        gh_rsp <= job.rsp;
+      end
+      gh_req_ready <= !stall();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Downstream and DRAM stand-in
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    dn_rsp_t rsp;
+    int unsigned due;
+  } dn_job_t;
+  dn_job_t dn_jobs[$];
+  int unsigned dn_reads = 0;
+  int unsigned dn_writes = 0;
+  int unsigned last_beat_cycle[READS];
+
+  always @(posedge clk) begin
+    dn_rsp_valid <= 1'b0;
+    if (rst_n) begin
+      if (dn_req_valid && dn_req_ready) begin
+        dn_job_t job;
+        automatic bit fail = dn_fail.exists(dn_req.line_addr) && dn_fail[dn_req.line_addr] > 0;
+        if (fail) dn_fail[dn_req.line_addr]--;
+        job.rsp.tag = dn_req.tag;
+        job.rsp.resp = fail ? RESP_SLVERR : RESP_OKAY;
+        job.due = cycle + dn_lat_min + $urandom_range(dn_lat_max - dn_lat_min);
+        if (dn_req.cls == DN_DATA_WR) begin
+          dn_writes++;
+          if (!fail) begin
+            dram[dn_req.line_addr] = merge(dram.exists(dn_req.line_addr) ? dram[dn_req.line_addr] :
+                                           '0, dn_req.data, dn_req.strb);
+          end
+          job.rsp.write = 1'b1;
+          job.rsp.beat  = 1'b0;
+          job.rsp.data  = '0;
+          dn_jobs.push_back(job);
+        end else begin
+          automatic line_t value = dram.exists(dn_req.line_addr) ? dram[dn_req.line_addr] : '0;
+          dn_reads++;
+          // Nothing on a page is fetched once its re-encryption runs
+          if (reenc_running && in_window(
+                  dn_req.line_addr
+              ) && page_of(
+                  dn_req.line_addr
+              ) == reenc_page) begin
+            errors++;
+            $error("line %h fetched while its page is re-encrypted", dn_req.line_addr);
+          end
+          job.rsp.write = 1'b0;
+          for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+            job.rsp.beat = 1'(beat);
+            job.rsp.data = value[DATA_W*beat+:DATA_W];
+            dn_jobs.push_back(job);
+            job.due++;
+          end
+        end
+      end
+
+      // One answer per cycle, beats of one line in order
+      begin
+        automatic int pick = -1;
+        for (int i = 0; i < dn_jobs.size(); i++) begin
+          if (dn_jobs[i].due <= cycle) begin
+            automatic bit earlier_beat = 1'b0;
+            for (int k = 0; k < i; k++) begin
+              if (dn_jobs[k].rsp.tag == dn_jobs[i].rsp.tag && !dn_jobs[k].rsp.write) begin
+                earlier_beat = 1'b1;
+              end
+            end
+            if (!earlier_beat && (pick < 0 || (!dn_in_order && $urandom_range(1)))) pick = i;
+          end
+        end
+        if (pick >= 0) begin
+          dn_rsp_valid <= 1'b1;
+          dn_rsp <= dn_jobs[pick].rsp;
+          if (!dn_jobs[pick].rsp.write && dn_jobs[pick].rsp.beat) begin
+            last_beat_cycle[dn_jobs[pick].rsp.tag[$clog2(READS)-1:0]] = cycle + 1;
+          end
+          dn_jobs.delete(pick);
+        end
+      end
+      dn_req_ready <= !stall();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Latency from the last DRAM beat to the completion
+  // -------------------------------------------------------------------------
+
+  int unsigned rd_head = 0;
+  int unsigned worst_latency = 0;
+  bit measure = 1'b0;
+  logic rd_rsp_valid_q = 1'b0;
+
+  always @(posedge clk) begin
+    rd_rsp_valid_q <= rd_rsp_valid && !(rd_rsp_valid && rd_rsp_ready);
+    if (rst_n && rd_rsp_valid && !rd_rsp_valid_q && measure) begin
+      automatic int unsigned latency = cycle - last_beat_cycle[rd_head];
+      if (latency > worst_latency) worst_latency = latency;
+    end
+    if (!rst_n) begin
+      rd_head = 0;
+    end else if (rd_rsp_valid && rd_rsp_ready) begin
+      rd_head = (rd_head + 1) % READS;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Test sequence
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    line_addr_t line_addr;
+    line_t plain;
+  } image_t;
+  image_t image[IMAGE_LINES];
+
+  task automatic load_image();
+    int file;
+    string kind;
+    string comment;
+    automatic int count = 0;
+    file = $fopen("dv/tests/cases/front_lines.hex", "r");
+    if (file == 0) $fatal(1, "cannot open dv/tests/cases/front_lines.hex");
+    void'($fgets(comment, file));
+    while ($fscanf(
+        file, "%s", kind
+    ) == 1) begin
+      if (kind == "K") begin
+        int slot;
+        block_t key;
+        void'($fscanf(file, "%h %h", slot, key));
+        keys[slot] = key;
+      end else begin
+        int slot;
+        line_addr_t line_addr;
+        major_t major;
+        minor_t minor;
+        line_t plain;
+        line_t cipher;
+        mac_t tag;
+        page_idx_t page;
+        void'($fscanf(
+            file, "%h %h %h %h %h %h %h", slot, line_addr, major, minor, plain, cipher, tag
+        ));
+        page = page_of(line_addr);
+        if (!pages.exists(page)) begin
+          page_t fresh;
+          fresh.major  = major;
+          fresh.key_id = key_id_t'(slot);
+          foreach (fresh.minor[l]) fresh.minor[l] = '0;
+          fresh.busy  = 1'b0;
+          pages[page] = fresh;
+        end
+        pages[page].minor[line_addr[LINE_IN_PAGE_W-1:0]] = minor;
+        dram[line_addr] = cipher;
+        mac_store[win_line_of(line_addr)] = tag;
+        plain_ref[line_addr] = plain;
+        image[count] = '{line_addr, plain};
+        count++;
+      end
+    end
+    $fclose(file);
+    if (count != IMAGE_LINES) $fatal(1, "image holds %0d lines", count);
+
+    // Fresh pages for write tests, one key each
+    for (int p = FRESH_PAGE; p < WIN_PAGES; p++) begin
+      page_t fresh;
+      fresh.major  = {$urandom(), $urandom()};
+      fresh.key_id = key_id_t'(1 + p % 4);
+      foreach (fresh.minor[l]) fresh.minor[l] = '0;
+      fresh.busy = 1'b0;
+      pages[p]   = fresh;
+    end
+    $display("[%0d] loaded %0d sealed lines and %0d keys", cycle, count, 4);
+  endtask
+
+  // Every protected line in the DRAM stand-in must open to the reference
+  task automatic audit(input string what);
+    automatic int checked = 0;
+    foreach (dram[line_addr]) begin
+      if (in_window(line_addr) && plain_ref.exists(line_addr)) begin
+        automatic page_idx_t page = page_of(line_addr);
+        line_t plain;
+        bit ok;
+        unseal(keys[pages[page].key_id], iv_of(
+               line_addr, pages[page].major, pages[page].minor[line_addr[5:0]]), dram[line_addr],
+               mac_store[win_line_of(line_addr)], plain, ok);
+        if (!ok || plain !== plain_ref[line_addr]) begin
+          errors++;
+          $error("%s: line %h in DRAM does not open to the reference (tag ok %0d)", what,
+                 line_addr, ok);
+        end
+        checked++;
+      end
+    end
+    $display("[%0d] %s: %0d sealed lines open to the reference", cycle, what, checked);
+  endtask
+
+  task automatic phase_image_reads();
+    int order[IMAGE_LINES];
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    foreach (order[i]) queue_read(image[order[i]].line_addr);
+    drain("protected reads of sealed lines");
+  endtask
+
+  task automatic phase_passthrough();
+    for (int i = 0; i < 40; i++) begin
+      automatic line_addr_t line_addr = {28'h0_0020, 6'(i % 16)};
+      automatic logic [LINE_BYTES-1:0] strb = (i % 3 == 0) ? {$urandom(), $urandom()} : '1;
+      queue_write(line_addr, random_line(), strb);
+      queue_read(line_addr);
+    end
+    drain("passthrough writes and reads");
+  endtask
+
+  task automatic phase_protected_writes();
+    for (int i = 0; i < 48; i++) begin
+      automatic
+      line_addr_t
+      line_addr = (i % 2) ? image[$urandom_range(
+          IMAGE_LINES-1
+      )].line_addr : line_of(
+          FRESH_PAGE + $urandom_range(3), $urandom_range(63)
+      );
+      queue_write(line_addr, random_line());
+      queue_read(line_addr);
+    end
+    drain("protected writes with reads after them");
+    audit("after protected writes");
+  endtask
+
+  task automatic phase_random(input int ops);
+    line_addr_t pool[$];
+    for (int i = 0; i < 8; i++) pool.push_back(image[i].line_addr);
+    for (int i = 0; i < 8; i++) pool.push_back(line_of(FRESH_PAGE + 4, i));
+    for (int i = 0; i < 6; i++) pool.push_back({28'h0_0030, 6'(i)});
+    foreach (pool[i]) begin
+      if (!plain_ref.exists(pool[i])) queue_write(pool[i], random_line());
+    end
+    for (int i = 0; i < ops; i++) begin
+      automatic line_addr_t line_addr = pool[$urandom_range(pool.size()-1)];
+      automatic int kind = $urandom_range(99);
+      if (kind < 45) queue_read(line_addr);
+      else if (kind < 90)
+        queue_write(line_addr, random_line(), in_window(line_addr) ? '1 : {$urandom(), $urandom()});
+      else if (kind < 95) queue_read(line_addr, RESP_SLVERR, 1'b0, TRK_REFUSED, 1'b1);
+      else queue_write(line_addr, random_line(), '1, RESP_SLVERR, 1'b1);
+    end
+    drain("random traffic");
+    audit("after random traffic");
+  endtask
+
+  task automatic phase_errors();
+    automatic line_addr_t victim = image[9].line_addr;
+    line_addr_t line_addr;
+    automatic int err_before = err_count;
+    automatic int refuse_before = refuse_count;
+
+    // Flip one ciphertext bit: the tag check fails and the address is logged
+    dram[victim][100] = !dram[victim][100];
+    queue_read(victim, RESP_SLVERR, 1'b0);
+    drain("tampered line");
+    dram[victim][100] = !dram[victim][100];
+    if (err_count != err_before + 1 || err_seen[$].cause != CAUSE_DATA_TAG ||
+        err_seen[$].addr != {victim, 6'd0}) begin
+      errors++;
+      $error("tampered line: no data-tag error logged for %h", victim);
+    end
+
+    // A downstream read error is passed on
+    line_addr = image[10].line_addr;
+    dn_fail[line_addr] = 1;
+    queue_read(line_addr, RESP_SLVERR, 1'b0);
+    queue_read(line_addr);
+    drain("downstream read error");
+
+    // Two failed write attempts are retried without a trace
+    line_addr = line_of(FRESH_PAGE + 5, 1);
+    dn_fail[line_addr] = 2;
+    queue_write(line_addr, random_line());
+    queue_read(line_addr);
+    drain("downstream write retried");
+
+    // A write that never lands is fatal
+    line_addr = line_of(FRESH_PAGE + 5, 2);
+    err_before = err_count;
+    dn_fail[line_addr] = DN_RETRIES + 1;
+    queue_write(line_addr, random_line(), '1, RESP_SLVERR);
+    drain("downstream write fatal");
+    if (err_count != err_before + 1 || err_seen[$].cause != CAUSE_DN_FATAL) begin
+      errors++;
+      $error("fatal write: no downstream-fatal error logged");
+    end
+
+    // MAC fill error, counter error and key mismatch
+    line_addr = image[11].line_addr;
+    mac_fail[win_line_of(line_addr)] = 1'b1;
+    queue_read(line_addr, RESP_SLVERR, 1'b0);
+    drain("MAC fill error");
+    mac_fail.delete(win_line_of(line_addr));
+    ctr_fail_page[page_of(image[20].line_addr)] = 1'b1;
+    queue_read(image[20].line_addr, RESP_SLVERR, 1'b0);
+    queue_write(image[20].line_addr, random_line(), '1, RESP_SLVERR);
+    drain("counter error");
+    ctr_fail_page.delete(page_of(image[20].line_addr));
+    queue_read(image[12].line_addr, RESP_SLVERR, 1'b0, TRK_PROT, 1'b0, 63);
+    queue_write(image[12].line_addr, random_line(), '1, RESP_SLVERR, 1'b0, 63);
+    queue_read(image[12].line_addr);
+    drain("key mismatch");
+    if (refuse_count != refuse_before + 2) begin
+      errors++;
+      $error("key mismatch: %0d refusals reported, expected 2", refuse_count - refuse_before);
+    end
+  endtask
+
+  // An older read answered busy keeps its place ahead of a younger write
+  task automatic phase_overflow();
+    automatic int unsigned page = FRESH_PAGE + 6;
+    automatic line_addr_t hot = line_of(page, 3);
+    automatic line_addr_t other = line_of(page, 9);
+    automatic line_t first = random_line();
+    queue_write(other, first);
+    queue_write(hot, random_line());
+    drain("overflow setup");
+    pages[page].minor[3] = 7'd126;
+    dram.delete(hot);
+    plain_ref.delete(hot);
+    queue_write(hot, random_line());
+    queue_write(hot, random_line());
+    for (int i = 0; i < 4; i++) begin
+      queue_read(other);
+      queue_write(other, random_line());
+      queue_read(hot);
+    end
+    drain("minor overflow with traffic on the page");
+    audit("after re-encryption");
+    if (pages[page].minor[3] != 7'd0 || pages[page].minor[9] != 7'd4) begin
+      errors++;
+      $error("overflow: minors %0d and %0d after the overflow", pages[page].minor[3],
+             pages[page].minor[9]);
+    end
+  endtask
+
+  // Re-encryption waits for old copies to be verified, not for responses
+  task automatic phase_held_responses();
+    int unsigned page = FRESH_PAGE + 7;
+    line_addr_t  hot = line_of(page, 1);
+    line_addr_t  other = line_of(page, 2);
+    int unsigned start;
+    queue_write(other, random_line());
+    queue_write(hot, random_line());
+    drain("held-response setup");
+    pages[page].minor[1] = 7'd126;
+    dram.delete(hot);
+    plain_ref.delete(hot);
+    hold_rsp = 1'b1;
+    queue_read(other);
+    queue_write(hot, random_line());
+    queue_write(hot, random_line());
+    start = cycle;
+    while (reenc_jobs.size() == 0 && cycle - start < 2000) @(posedge clk);
+    while (reenc_jobs.size() != 0 && cycle - start < 4000) @(posedge clk);
+    if (reenc_jobs.size() != 0) begin
+      errors++;
+      $error("re-encryption waits for a response the front end does not take");
+    end else begin
+      $display("[%0d] re-encryption finished while a read of its page waited to be taken", cycle);
+    end
+    hold_rsp = 1'b0;
+    drain("responses released");
+    audit("after re-encryption with held responses");
+  endtask
+
+  // Requests to a page that arrive as its re-encryption ends stay behind the retries
+  task automatic phase_late_requests();
+    int unsigned page = FRESH_PAGE + 8;
+    line_addr_t  hot = line_of(page, 4);
+    line_addr_t  other = line_of(page, 5);
+    queue_write(other, random_line());
+    queue_write(hot, random_line());
+    drain("late-request setup");
+    pages[page].minor[4] = 7'd127;
+    dram.delete(hot);
+    plain_ref.delete(hot);
+    queue_write(hot, random_line());
+    for (int i = 0; i < 3; i++) begin
+      queue_read(other);
+      queue_write(other, random_line());
+    end
+    while (reenc_jobs.size() == 0) @(posedge clk);
+    while (reenc_jobs.size() != 0) @(posedge clk);
+    for (int i = 0; i < 3; i++) begin
+      queue_write(other, random_line());
+      queue_read(other);
+    end
+    drain("requests behind retries");
+    audit("after late requests");
+  endtask
+
+  // Protected writes that have not left when the lock is set are dropped
+  task automatic phase_lock();
+    int unsigned writes_before = dn_writes;
+    ctr_block = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      queue_write(line_of(FRESH_PAGE + 10, i), random_line(), '1, RESP_SLVERR);
+    end
+    queue_write({28'h0_0040, 6'd1}, random_line());
+    queue_read({28'h0_0040, 6'd1});
+    repeat (20) @(posedge clk);
+    locked = 1'b1;
+    repeat (2) @(posedge clk);
+    ctr_block = 1'b0;
+    drain("writes under lock");
+    for (int i = 0; i < 4; i++) begin
+      if (dram.exists(line_of(FRESH_PAGE + 10, i))) begin
+        errors++;
+        $error("lock: a protected write reached DRAM after the lock");
+      end
+    end
+    if (dn_writes != writes_before + 1) begin
+      errors++;
+      $error("lock: %0d writes left, only the passthrough one may", dn_writes - writes_before);
+    end
+    locked = 1'b0;
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after it
+  task automatic phase_reset();
+    for (int i = 0; i < 24; i++) begin
+      queue_write(line_of(FRESH_PAGE + 9, i), random_line());
+      queue_read(image[32+i].line_addr);
+    end
+    repeat (30) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rd_todo.delete();
+    wr_todo.delete();
+    rd_expect.delete();
+    wr_expect.delete();
+    ctr_jobs.delete();
+    mac_jobs.delete();
+    aes_jobs.delete();
+    gh_jobs.delete();
+    dn_jobs.delete();
+    rd_alloc_valid <= 1'b0;
+    wr_alloc_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (busy || rd_rsp_valid || wr_rsp_valid || ctr_req_valid || dn_req_valid || aes_req_valid ||
+        gh_req_valid || mac_req_valid || err_valid) begin
+      errors++;
+      $error("reset: tracker not idle");
+    end
+    queue_read(image[40].line_addr);
+    rd_alloc_valid <= 1'b1;
+    rd_alloc <= rd_todo[0].alloc;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!rd_alloc_ready) begin
+      errors++;
+      $error("reset: first request after reset not taken");
+    end
+    drain("reset in mid-traffic");
+  endtask
+
+  task automatic phase_latency();
+    int unsigned start;
+    automatic int unsigned lines = 512;
+    int unsigned first_done;
+    real rate;
+    stall_pct = 0;
+    ctr_lat_max = 0;
+    mac_lat_max = 0;
+    aes_lat_max = 0;
+    gh_lat_extra = 0;
+    dn_lat_min = 40;
+    dn_lat_max = 40;
+    dn_in_order = 1'b1;
+    measure = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      queue_read(image[i].line_addr);
+      drain("single read");
+    end
+    measure = 1'b0;
+    $display(
+        "[%0d] latency: %0d cycles from the last DRAM beat to the completion, %0d to the first R beat",
+        cycle, worst_latency, worst_latency + 1);
+    if (worst_latency + 1 > 10) begin
+      errors++;
+      $error("read latency %0d cycles exceeds 10", worst_latency + 1);
+    end
+    first_done = 0;
+    start = rd_done_count;
+    for (int i = 0; i < lines; i++) queue_read(image[i%IMAGE_LINES].line_addr);
+    while (rd_done_count == start) @(posedge clk);
+    first_done = cycle;
+    drain("streamed reads");
+    rate = real'(lines - 1) / real'(last_done - first_done);
+    $display(
+        "[%0d] throughput: %0d lines, %0.3f lines per cycle between the first and the last completion",
+        cycle, lines, rate);
+    if (rate < 0.475) begin
+      errors++;
+      $error("read throughput %0.3f lines per cycle is below 0.475", rate);
+    end
+  endtask
+
+  task automatic set_knobs(input int stalls);
+    stall_pct = stalls;
+    ctr_lat_max = 6;
+    mac_lat_max = 6;
+    aes_lat_max = 8;
+    gh_lat_extra = 3;
+    dn_lat_min = 2;
+    dn_lat_max = 30;
+  endtask
+
+  initial begin
+    $display("tb_tracker: %0d read and %0d write entries", READS, WRITES);
+    load_image();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    set_knobs(0);
+    phase_image_reads();
+    phase_passthrough();
+    phase_protected_writes();
+    set_knobs(30);
+    phase_image_reads();
+    phase_random(600);
+    phase_errors();
+    set_knobs(20);
+    phase_overflow();
+    $display("[%0d] %0d busy answers so far", cycle, busy_answers);
+    phase_held_responses();
+    phase_late_requests();
+    phase_lock();
+    phase_reset();
+    phase_latency();
+
+    if (slot_busy != '0 || busy) begin
+      errors++;
+      $error("tracker not idle at the end");
+    end
+    $display("tb_tracker: %0d downstream reads, %0d writes, %0d errors", dn_reads, dn_writes,
+             errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    #(2 * TIMEOUT);
+    $display("tb_tracker: timeout");
+    $display("TEST FAILED");
+    $fatal(1, "timeout");
+  end
+
+endmodule

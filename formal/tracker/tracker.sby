@@ -1,0 +1,42 @@
+[tasks]
+order
+data
+live
+reach
+
+[options]
+order: mode bmc
+order: depth 21
+data: mode bmc
+data: depth 16
+live: mode bmc
+live: depth 34
+reach: mode cover
+reach: depth 20
+
+[engines]
+order: abc bmc3
+live: abc bmc3
+data: smtbmc yices
+reach: smtbmc yices
+
+[script]
+order: read_slang --top tracker_formal -G DATA_CHECK=0 ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+data: read_slang --top tracker_formal -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+live: read_slang --top tracker_formal -G DATA_CHECK=0 -G FAIR=1 -G MAX_READS=2 -G MAX_WRITES=1 -G AGE_LIMIT=30 ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+reach: read_slang --top tracker_formal ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+prep -top tracker_formal
+memory_map
+opt -fast
+
+[files]
+../../rtl/ume_pkg.sv
+../../rtl/lib/ume_ram_1r1w.sv
+../../rtl/front/ume_front_fifo.sv
+../../rtl/front/ume_tracker_buffers.sv
+../../rtl/front/ume_tracker_reads.sv
+../../rtl/front/ume_tracker_writes.sv
+../../rtl/front/ume_tracker_ctr.sv
+../../rtl/front/ume_tracker.sv
+../../rtl/models/fakeregfile_64x64.sv
+tracker_formal.sv

@@ -1,0 +1,456 @@
+// Tracker proof harness
+
+module tracker_formal
+  import ume_pkg::*;
+#(
+    parameter bit FAIR = 1'b0,
+    parameter bit DATA_CHECK = 1'b1,
+    parameter int unsigned AGE_LIMIT = 28,
+    parameter int unsigned MAX_READS = 4,
+    parameter int unsigned MAX_WRITES = 3
+) (
+    input logic clk,
+    input logic any_rd_valid,
+    input logic any_rd_line,
+    input logic any_wr_valid,
+    input logic any_wr_line,
+    input logic [7:0] any_wr_byte,
+    input logic any_dn_ready,
+    input logic any_dn_answer,
+    input logic any_rsp_ready
+);
+
+  localparam int unsigned ENTRIES = 2;
+  localparam int unsigned PTR_W = 1;
+  localparam line_addr_t LINE_PROT = {28'h100, 6'd5};
+  localparam line_addr_t LINE_PASS = {28'h020, 6'd5};
+
+  line_t any_wr_data;
+  logic rst_n = 1'b0;
+  logic [7:0] now = '0;
+
+  // Written data differs in its low byte only, which the stand-in hash covers
+  assign any_wr_data = line_t'(any_wr_byte);
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+    now   <= now + 1'b1;
+  end
+
+  // The counter, MAC, AES and GHASH stand-ins answer at once. Downstream
+  // answers and the taking of completions stall freely unless FAIR is set.
+  logic ctr_ready_env;
+  logic ctr_answer_env;
+  logic mac_ready_env;
+  logic mac_answer_env;
+  logic aes_ready_env;
+  logic aes_answer_env;
+  logic gh_ready_env;
+  logic gh_answer_env;
+  logic dn_ready_env;
+  logic dn_answer_env;
+  logic rsp_ready_env;
+
+  assign ctr_ready_env  = 1'b1;
+  assign ctr_answer_env = 1'b1;
+  assign mac_ready_env  = 1'b1;
+  assign mac_answer_env = 1'b1;
+  assign aes_ready_env  = 1'b1;
+  assign aes_answer_env = 1'b1;
+  assign gh_ready_env   = 1'b1;
+  assign gh_answer_env  = 1'b1;
+  assign dn_ready_env   = FAIR || any_dn_ready;
+  assign dn_answer_env  = FAIR || any_dn_answer;
+  assign rsp_ready_env  = FAIR || any_rsp_ready;
+
+  // -------------------------------------------------------------------------
+  // Tracker under proof
+  // -------------------------------------------------------------------------
+
+  logic rd_alloc_ready;
+  trk_alloc_t rd_alloc;
+  logic wr_alloc_ready;
+  trk_alloc_t wr_alloc;
+  logic rd_rsp_valid;
+  line_t rd_rsp_data;
+  axi_resp_e rd_rsp_resp;
+  logic wr_rsp_valid;
+  axi_resp_e wr_rsp_resp;
+  logic ctr_req_valid;
+  ctr_req_t ctr_req;
+  logic ctr_rsp_valid;
+  ctr_rsp_t ctr_rsp;
+  logic mac_req_valid;
+  mac_req_t mac_req;
+  logic mac_rsp_valid;
+  mac_rsp_t mac_rsp;
+  logic aes_req_valid;
+  aes_req_t aes_req;
+  logic [AES_LANES-1:0] aes_rsp_valid;
+  logic [AES_LANES-1:0] aes_rsp_ready;
+  aes_rsp_t [AES_LANES-1:0] aes_rsp;
+  logic gh_req_valid;
+  gh_req_t gh_req;
+  logic gh_rsp_valid;
+  gh_rsp_t gh_rsp;
+  logic dn_req_valid;
+  dn_req_t dn_req;
+  logic dn_rsp_valid;
+  dn_rsp_t dn_rsp;
+
+  logic rd_valid;
+  logic wr_valid;
+  logic [3:0] rd_total_r;
+  logic [3:0] wr_total_r;
+
+  // Bound the number of operations so that the proof reaches useful depths
+  assign rd_valid = any_rd_valid && (rd_total_r < MAX_READS);
+  assign wr_valid = any_wr_valid && (wr_total_r < MAX_WRITES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_total_r <= '0;
+      wr_total_r <= '0;
+    end else begin
+      rd_total_r <= rd_total_r + 4'(rd_valid && rd_alloc_ready);
+      wr_total_r <= wr_total_r + 4'(wr_valid && wr_alloc_ready);
+    end
+  end
+
+  logic ctr_busy_r;
+  ctr_req_t ctr_held_r;
+  logic mac_busy_r;
+  mac_req_t mac_held_r;
+  mac_t mac_store_r;
+  logic aes_busy_r;
+  logic [JOB_W-1:0] aes_job_r;
+  logic [2:0] aes_count_r;
+  logic [2:0] aes_next;
+  logic gh_busy_r;
+  gh_rsp_t gh_held_r;
+  logic dn_busy_r;
+  dn_req_t dn_held_r;
+  logic dn_beat_r;
+  line_t dram_r[2];
+
+  assign rd_alloc = '{
+          cls: any_rd_line ? TRK_PASS : TRK_PROT,
+          line_addr: any_rd_line ? LINE_PASS : LINE_PROT,
+          page: '0,
+          line: 6'd5,
+          key_id: '0
+      };
+  assign wr_alloc = '{
+          cls: any_wr_line ? TRK_PASS : TRK_PROT,
+          line_addr: any_wr_line ? LINE_PASS : LINE_PROT,
+          page: '0,
+          line: 6'd5,
+          key_id: '0
+      };
+
+  ume_tracker #(
+      .READ_ENTRIES (ENTRIES),
+      .WRITE_ENTRIES(ENTRIES),
+      .RETRY_DELAY  (2)
+  ) u_tracker (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_locked        (1'b0),
+      .i_rd_alloc_valid(rd_valid),
+      .o_rd_alloc_ready(rd_alloc_ready),
+      .i_rd_alloc      (rd_alloc),
+      .i_wr_alloc_valid(wr_valid),
+      .o_wr_alloc_ready(wr_alloc_ready),
+      .i_wr_alloc      (wr_alloc),
+      .i_wr_data       (any_wr_data),
+      .i_wr_strb       ('1),
+      .o_rd_rsp_valid  (rd_rsp_valid),
+      .i_rd_rsp_ready  (rsp_ready_env),
+      .o_rd_rsp_data   (rd_rsp_data),
+      .o_rd_rsp_resp   (rd_rsp_resp),
+      .o_wr_rsp_valid  (wr_rsp_valid),
+      .i_wr_rsp_ready  (rsp_ready_env),
+      .o_wr_rsp_resp   (wr_rsp_resp),
+      .o_ctr_req_valid (ctr_req_valid),
+      .i_ctr_req_ready (!ctr_busy_r && ctr_ready_env),
+      .o_ctr_req       (ctr_req),
+      .i_ctr_rsp_valid (ctr_rsp_valid),
+      .o_ctr_rsp_ready (),
+      .i_ctr_rsp       (ctr_rsp),
+      .o_mac_req_valid (mac_req_valid),
+      .i_mac_req_ready (!mac_busy_r && mac_ready_env),
+      .o_mac_req       (mac_req),
+      .i_mac_rsp_valid (mac_rsp_valid),
+      .o_mac_rsp_ready (),
+      .i_mac_rsp       (mac_rsp),
+      .o_aes_req_valid (aes_req_valid),
+      .i_aes_req_ready (!aes_busy_r && aes_ready_env),
+      .o_aes_req       (aes_req),
+      .i_aes_rsp_valid (aes_rsp_valid),
+      .o_aes_rsp_ready (aes_rsp_ready),
+      .i_aes_rsp       (aes_rsp),
+      .o_gh_req_valid  (gh_req_valid),
+      .i_gh_req_ready  (!gh_busy_r && gh_ready_env),
+      .o_gh_req        (gh_req),
+      .i_gh_rsp_valid  (gh_rsp_valid),
+      .o_gh_rsp_ready  (),
+      .i_gh_rsp        (gh_rsp),
+      .o_dn_req_valid  (dn_req_valid),
+      .i_dn_req_ready  (!dn_busy_r && dn_ready_env),
+      .o_dn_req        (dn_req),
+      .i_dn_rsp_valid  (dn_rsp_valid),
+      .i_dn_rsp        (dn_rsp),
+      .o_err_valid     (),
+      .o_err           (),
+      .o_refuse_valid  (),
+      .o_refuse_reason (),
+      .o_slot_busy     (),
+      .i_reenc_active  (1'b0),
+      .i_reenc_page    ('0),
+      .o_reenc_hold    (),
+      .o_busy          ()
+  );
+
+  // -------------------------------------------------------------------------
+  // Stand-ins, one request at a time each. Pads and masks are zero and the
+  // hash carries the low data bits, so a stale line fails its tag.
+  // -------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctr_busy_r  <= 1'b0;
+      mac_busy_r  <= 1'b0;
+      aes_busy_r  <= 1'b0;
+      gh_busy_r   <= 1'b0;
+      dn_busy_r   <= 1'b0;
+      dn_beat_r   <= 1'b0;
+      mac_store_r <= '0;
+      dram_r[0]   <= '0;
+      dram_r[1]   <= '0;
+    end else begin
+      if (ctr_req_valid && !ctr_busy_r && ctr_ready_env) begin
+        ctr_busy_r <= 1'b1;
+        ctr_held_r <= ctr_req;
+      end else if (ctr_busy_r && ctr_answer_env) begin
+        ctr_busy_r <= 1'b0;
+      end
+
+      if (mac_req_valid && !mac_busy_r && mac_ready_env) begin
+        if (mac_req.write) begin
+          mac_store_r <= mac_req.mac;
+        end else begin
+          mac_busy_r <= 1'b1;
+          mac_held_r <= mac_req;
+        end
+      end else if (mac_busy_r && mac_answer_env) begin
+        mac_busy_r <= 1'b0;
+      end
+
+      if (aes_req_valid && !aes_busy_r && aes_ready_env) begin
+        aes_busy_r  <= 1'b1;
+        aes_job_r   <= aes_req.job;
+        aes_count_r <= '0;
+      end else if (aes_busy_r) begin
+        aes_count_r <= aes_next;
+        aes_busy_r  <= (aes_next != 3'd5);
+      end
+
+      if (gh_req_valid && !gh_busy_r && gh_ready_env) begin
+        gh_busy_r <= 1'b1;
+        gh_held_r <= '{job: gh_req.job, hash: {gh_req.data[MAC_W-1:0], {MAC_W{1'b0}}}};
+      end else if (gh_busy_r && gh_answer_env) begin
+        gh_busy_r <= 1'b0;
+      end
+
+      if (dn_req_valid && !dn_busy_r && dn_ready_env) begin
+        dn_busy_r <= 1'b1;
+        dn_held_r <= dn_req;
+        dn_beat_r <= 1'b0;
+        if (dn_req.cls == DN_DATA_WR) begin
+          dram_r[dn_req.line_addr==LINE_PASS] <= dn_req.data;
+        end
+      end else if (dn_busy_r && dn_answer_env) begin
+        dn_beat_r <= !dn_beat_r;
+        if (dn_held_r.cls == DN_DATA_WR || dn_beat_r) begin
+          dn_busy_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ctr_rsp_valid = ctr_busy_r && ctr_answer_env;
+  assign ctr_rsp = '{
+          tag: ctr_held_r.tag,
+          status: CTR_ST_OK,
+          major: '0,
+          minor_old: '0,
+          minor_new: '0,
+          overflow: 1'b0
+      };
+  assign mac_rsp_valid = mac_busy_r && mac_answer_env;
+  assign mac_rsp = '{src: MAC_SRC_TRACKER, tag: mac_held_r.tag, error: 1'b0, mac: mac_store_r};
+  // Results leave in counter order, one lane each, while the lanes are taken
+  always_comb begin
+    aes_next = aes_count_r;
+    for (int l = 0; l < AES_LANES; l++) begin
+      aes_rsp_valid[l] = aes_busy_r && aes_answer_env && (32'(aes_count_r) + l < 5);
+      aes_rsp[l] = '{job: aes_job_r, counter: aes_count_r + 3'(l) + 1'b1, result: '0};
+      if (aes_rsp_valid[l] && aes_rsp_ready[l] && (aes_next == aes_count_r + 3'(l))) begin
+        aes_next = aes_count_r + 3'(l) + 1'b1;
+      end
+    end
+  end
+  assign gh_rsp_valid = gh_busy_r && gh_answer_env;
+  assign gh_rsp = gh_held_r;
+  assign dn_rsp_valid = dn_busy_r && dn_answer_env;
+  assign dn_rsp = '{
+          tag: dn_held_r.tag,
+          write: dn_held_r.cls == DN_DATA_WR,
+          beat: dn_beat_r,
+          data: dram_r[dn_held_r.line_addr==LINE_PASS][DATA_W*dn_beat_r+:DATA_W],
+          resp: RESP_OKAY
+      };
+
+  // -------------------------------------------------------------------------
+  // Reference: the data of the youngest write allocated before each read
+  // -------------------------------------------------------------------------
+
+  logic rd_fire;
+  logic wr_fire;
+  logic rd_rsp_fire;
+  logic wr_rsp_fire;
+  line_t shadow_r[2];
+  line_t expect_r[ENTRIES];
+  logic [7:0] stamp_r[ENTRIES];
+  logic [7:0] wr_stamp_r[ENTRIES];
+  logic [PTR_W-1:0] wr_head_r;
+  logic [PTR_W-1:0] wr_tail_r;
+  logic [PTR_W-1:0] exp_head_r;
+  logic [PTR_W-1:0] exp_tail_r;
+  logic [PTR_W:0] rd_out_r;
+  logic [PTR_W:0] wr_out_r;
+  line_t expected_now;
+
+  assign rd_fire = rd_valid && rd_alloc_ready;
+  assign wr_fire = wr_valid && wr_alloc_ready;
+  assign rd_rsp_fire = rd_rsp_valid && rsp_ready_env;
+  assign wr_rsp_fire = wr_rsp_valid && rsp_ready_env;
+  assign expected_now = (wr_fire && (any_wr_line == any_rd_line)) ? any_wr_data :
+      shadow_r[any_rd_line];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_r[0] <= '0;
+      shadow_r[1] <= '0;
+      exp_head_r <= '0;
+      exp_tail_r <= '0;
+      wr_head_r <= '0;
+      wr_tail_r <= '0;
+      rd_out_r <= '0;
+      wr_out_r <= '0;
+    end else begin
+      if (wr_fire) begin
+        shadow_r[any_wr_line] <= any_wr_data;
+      end
+      if (rd_fire) begin
+        expect_r[exp_tail_r] <= expected_now;
+        stamp_r[exp_tail_r] <= now;
+        exp_tail_r <= exp_tail_r + 1'b1;
+      end
+      if (rd_rsp_fire) begin
+        exp_head_r <= exp_head_r + 1'b1;
+      end
+      if (wr_fire) begin
+        wr_stamp_r[wr_tail_r] <= now;
+        wr_tail_r <= wr_tail_r + 1'b1;
+      end
+      if (wr_rsp_fire) begin
+        wr_head_r <= wr_head_r + 1'b1;
+      end
+      rd_out_r <= rd_out_r + (PTR_W + 1)'(rd_fire) - (PTR_W + 1)'(rd_rsp_fire);
+      wr_out_r <= wr_out_r + (PTR_W + 1)'(wr_fire) - (PTR_W + 1)'(wr_rsp_fire);
+    end
+  end
+
+  // Downstream order: a read fetches only after every older write to its
+  // line has been acknowledged and its tag written
+  logic [3:0] wr_alloc_count_r[2];
+  logic [3:0] wr_ack_count_r[2];
+  logic [3:0] mac_write_count_r;
+  logic [3:0] rd_snap_r[ENTRIES];
+  logic [PTR_W-1:0] rd_slot_r;
+  logic dn_wr_ack;
+  logic dn_wr_line;
+
+  assign dn_wr_ack  = dn_rsp_valid && dn_rsp.write;
+  assign dn_wr_line = (dn_held_r.line_addr == LINE_PASS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_alloc_count_r[0] <= '0;
+      wr_alloc_count_r[1] <= '0;
+      wr_ack_count_r[0] <= '0;
+      wr_ack_count_r[1] <= '0;
+      mac_write_count_r <= '0;
+      rd_slot_r <= '0;
+    end else begin
+      if (wr_fire) begin
+        wr_alloc_count_r[any_wr_line] <= wr_alloc_count_r[any_wr_line] + 1'b1;
+      end
+      if (dn_wr_ack) begin
+        wr_ack_count_r[dn_wr_line] <= wr_ack_count_r[dn_wr_line] + 1'b1;
+      end
+      if (mac_req_valid && mac_req.write) begin
+        mac_write_count_r <= mac_write_count_r + 1'b1;
+      end
+      if (rd_fire) begin
+        rd_snap_r[rd_slot_r] <= wr_alloc_count_r[any_rd_line] +
+            4'(wr_fire && (any_wr_line == any_rd_line));
+        rd_slot_r <= rd_slot_r + 1'b1;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Properties
+  // -------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      // Nothing is duplicated: a completion always has an allocation behind it
+      assert (!rd_rsp_valid || rd_out_r != '0);
+      assert (!wr_rsp_valid || wr_out_r != '0);
+      assert (rd_out_r <= ENTRIES);
+      assert (wr_out_r <= ENTRIES);
+
+      // A read fetches after the writes allocated before it have landed
+      if (dn_req_valid && !dn_busy_r && dn_ready_env && dn_req.cls == DN_DATA_RD) begin
+        assert (wr_ack_count_r[dn_req.line_addr==LINE_PASS] == rd_snap_r[PTR_W'(dn_req.tag)]);
+        if (dn_req.line_addr == LINE_PROT) begin
+          assert (mac_write_count_r == rd_snap_r[PTR_W'(dn_req.tag)]);
+        end
+      end
+
+      // Reads return, in order, the data of the last write allocated before them
+      if (DATA_CHECK && rd_rsp_fire) begin
+        assert (rd_rsp_resp == RESP_OKAY);
+        assert (rd_rsp_data == expect_r[exp_head_r]);
+      end
+      if (wr_rsp_fire) begin
+        assert (wr_rsp_resp == RESP_OKAY);
+      end
+
+      // Nothing is lost: with a responsive environment the oldest read leaves in time
+      if (FAIR && rd_out_r != '0) begin
+        assert (8'(now - stamp_r[exp_head_r]) < AGE_LIMIT);
+      end
+      if (FAIR && wr_out_r != '0) begin
+        assert (8'(now - wr_stamp_r[wr_head_r]) < AGE_LIMIT);
+      end
+
+      cover (rd_rsp_fire && rd_rsp_data != '0 && !any_rd_line);
+      cover (rd_rsp_fire && rd_rsp_data != '0 && any_rd_line);
+    end
+  end
+
+endmodule

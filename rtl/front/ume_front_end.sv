@@ -1,0 +1,895 @@
+// Upstream AXI front end
+
+module ume_front_end
+  import ume_pkg::*;
+#(
+    parameter int unsigned READ_ENTRIES  = RD_ENTRIES,
+    parameter int unsigned WRITE_ENTRIES = WR_ENTRIES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Write address
+    input  logic                i_s_awvalid,
+    output logic                o_s_awready,
+    input  logic [    ID_W-1:0] i_s_awid,
+    input  logic [  ADDR_W-1:0] i_s_awaddr,
+    input  logic [         7:0] i_s_awlen,
+    input  logic [         2:0] i_s_awsize,
+    input  logic [         1:0] i_s_awburst,
+    input  logic                i_s_awlock,
+    input  logic [         3:0] i_s_awcache,
+    input  logic [         2:0] i_s_awprot,
+    input  logic [         3:0] i_s_awqos,
+    input  logic [KEY_ID_W-1:0] i_s_awuser,
+
+    // Write data
+    input  logic              i_s_wvalid,
+    output logic              o_s_wready,
+    input  logic [DATA_W-1:0] i_s_wdata,
+    input  logic [STRB_W-1:0] i_s_wstrb,
+    input  logic              i_s_wlast,
+
+    // Write response
+    output logic            o_s_bvalid,
+    input  logic            i_s_bready,
+    output logic [ID_W-1:0] o_s_bid,
+    output logic [     1:0] o_s_bresp,
+
+    // Read address
+    input  logic                i_s_arvalid,
+    output logic                o_s_arready,
+    input  logic [    ID_W-1:0] i_s_arid,
+    input  logic [  ADDR_W-1:0] i_s_araddr,
+    input  logic [         7:0] i_s_arlen,
+    input  logic [         2:0] i_s_arsize,
+    input  logic [         1:0] i_s_arburst,
+    input  logic                i_s_arlock,
+    input  logic [         3:0] i_s_arcache,
+    input  logic [         2:0] i_s_arprot,
+    input  logic [         3:0] i_s_arqos,
+    input  logic [KEY_ID_W-1:0] i_s_aruser,
+
+    // Read data
+    output logic              o_s_rvalid,
+    input  logic              i_s_rready,
+    output logic [  ID_W-1:0] o_s_rid,
+    output logic [DATA_W-1:0] o_s_rdata,
+    output logic [       1:0] o_s_rresp,
+    output logic              o_s_rlast,
+
+    // Engine state
+    input cfg_t                        i_cfg,
+    input logic                        i_locked,
+    input logic                        i_tree_valid,
+    input logic      [   NUM_KEYS-1:0] i_slot_valid,
+    input logic      [   NUM_KEYS-1:0] i_slot_hold,
+    input logic                        i_init_active,
+    input page_idx_t                   i_init_page,
+    input logic      [WIN_PAGES_W-1:0] i_init_pages,
+
+    // Line operations to the tracker
+    output logic                        o_rd_alloc_valid,
+    input  logic                        i_rd_alloc_ready,
+    output trk_alloc_t                  o_rd_alloc,
+    output logic                        o_wr_alloc_valid,
+    input  logic                        i_wr_alloc_ready,
+    output trk_alloc_t                  o_wr_alloc,
+    output line_t                       o_wr_data,
+    output logic       [LINE_BYTES-1:0] o_wr_strb,
+
+    // Line completions from the tracker
+    input  logic      i_rd_rsp_valid,
+    output logic      o_rd_rsp_ready,
+    input  line_t     i_rd_rsp_data,
+    input  axi_resp_e i_rd_rsp_resp,
+    input  logic      i_wr_rsp_valid,
+    output logic      o_wr_rsp_ready,
+    input  axi_resp_e i_wr_rsp_resp,
+
+    // Refused lines, for the statistics
+    output logic    o_rd_refuse_valid,
+    output refuse_e o_rd_refuse_reason,
+    output logic    o_wr_refuse_valid,
+    output refuse_e o_wr_refuse_reason,
+
+    output logic [NUM_KEYS-1:0] o_slot_busy,
+    output logic                o_busy
+);
+
+  localparam int unsigned BEATS_W = 9;
+  localparam int unsigned OFS_W = 12;
+  localparam logic [1:0] BURST_FIXED = 2'b00;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
+  localparam logic [2:0] SIZE_MAX = 3'd5;
+  localparam logic [PAGE_ADDR_W-1:0] META_PAGES = PAGE_ADDR_W'(META_SPAN >> PAGE_OFS_W);
+
+  typedef logic [LINE_IN_PAGE_W-1:0] line_ofs_t;
+
+  // One accepted burst
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    key_id_t key_id;
+    logic late;
+    line_ofs_t first_line;
+    line_ofs_t last_line;
+  } burst_t;
+
+  // How the beats of one line operation map onto the line
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    line_ofs_t offset;
+    logic [2:0] size;
+    logic [BEATS_W-1:0] beats;
+    line_ofs_t wrap_mask;
+    logic last;
+  } rd_desc_t;
+
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic last;
+  } wr_desc_t;
+
+  // Burst being split into line operations
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    key_id_t key_id;
+    logic late;
+    logic [PAGE_ADDR_W-1:0] page_addr;
+    page_idx_t page_idx;
+    logic [OFS_W-1:0] offset;
+    logic [BEATS_W-1:0] left;
+    logic [2:0] size;
+    logic wrap_lines;
+    logic [OFS_W-1:0] wrap_low;
+    logic [OFS_W-1:0] wrap_high;
+    logic one_op;
+    line_ofs_t wrap_mask;
+    logic prot;
+    logic meta;
+    logic bad;
+    line_ofs_t first_line;
+    line_ofs_t last_line;
+  } split_t;
+
+  // Write line waiting for its entry
+  typedef struct packed {
+    logic [PAGE_ADDR_W-1:0] page_addr;
+    page_idx_t page_idx;
+    line_ofs_t line;
+    key_id_t key_id;
+    logic late;
+    logic prot;
+    logic meta;
+    logic bad;
+  } wr_line_t;
+
+  // Current line operation of a split register
+  typedef struct packed {
+    logic [BEATS_W-1:0] beats;
+    logic last;
+    logic [OFS_W-1:0] next_offset;
+  } run_t;
+
+  // Line range of a burst within its page
+  function automatic logic [2*LINE_IN_PAGE_W-1:0] burst_lines(
+      input logic [OFS_W-1:0] offset, input logic [7:0] len, input logic [2:0] size,
+      input logic [1:0] burst);
+    logic [15:0] bytes;
+    logic [15:0] start;
+    logic [15:0] stop;
+    bytes = 16'((17'(len) + 17'd1) << size);
+    start = 16'(offset) & ~((16'(1) << size) - 16'd1);
+    if (burst == BURST_WRAP) begin
+      start = 16'(offset) & ~(bytes - 16'd1);
+    end
+    stop = start + bytes - 16'd1;
+    if (burst == BURST_FIXED || size > SIZE_MAX) begin
+      start = 16'(offset);
+      stop  = start;
+    end
+    if (stop > 16'd4095) begin
+      stop = 16'd4095;
+    end
+    return {start[OFS_W-1:LINE_OFS_W], stop[OFS_W-1:LINE_OFS_W]};
+  endfunction
+
+  // Load a split register from an accepted burst
+  function automatic split_t split_load(input burst_t burst, input logic [PAGE_ADDR_W-1:0] win_base,
+                                        input logic [WIN_PAGES_W-1:0] win_pages,
+                                        input logic [PAGE_ADDR_W-1:0] meta_base);
+    split_t split;
+    logic [PAGE_ADDR_W-1:0] page_addr;
+    logic [PAGE_ADDR_W:0] win_ofs;
+    logic [PAGE_ADDR_W:0] meta_ofs;
+    logic [OFS_W-1:0] bytes;
+    logic wrap_len_ok;
+
+    page_addr = burst.addr[ADDR_W-1:PAGE_OFS_W];
+    win_ofs = {1'b0, page_addr} - {1'b0, win_base};
+    meta_ofs = {1'b0, page_addr} - {1'b0, meta_base};
+    wrap_len_ok = (burst.len == 8'd1) || (burst.len == 8'd3) || (burst.len == 8'd7) ||
+        (burst.len == 8'd15);
+    bytes = OFS_W'((13'(burst.len) + 13'd1) << burst.size);
+
+    split.id = burst.id;
+    split.key_id = burst.key_id;
+    split.late = burst.late;
+    split.page_addr = page_addr;
+    split.page_idx = page_idx_t'(win_ofs);
+    split.offset = burst.addr[OFS_W-1:0] & ~((OFS_W'(1) << burst.size) - 1'b1);
+    split.left = BEATS_W'(burst.len) + 1'b1;
+    split.size = burst.size;
+    split.prot = !win_ofs[PAGE_ADDR_W] && (win_ofs[PAGE_ADDR_W-1:0] < PAGE_ADDR_W'(win_pages));
+    split.meta = !meta_ofs[PAGE_ADDR_W] && (meta_ofs[PAGE_ADDR_W-1:0] < META_PAGES);
+    split.bad = (burst.burst == BURST_FIXED) || (burst.burst == 2'b11) || (burst.size > SIZE_MAX);
+    if (burst.burst == BURST_WRAP && (!wrap_len_ok || (burst.addr[OFS_W-1:0] != split.offset))) begin
+      split.bad = 1'b1;
+    end
+    split.wrap_low = burst.addr[OFS_W-1:0] & ~(bytes - 1'b1);
+    split.wrap_high = split.wrap_low + bytes;
+    split.wrap_lines = (burst.burst == BURST_WRAP) && (bytes > OFS_W'(LINE_BYTES));
+    split.one_op = split.bad || ((burst.burst == BURST_WRAP) && !split.wrap_lines);
+    split.wrap_mask = '1;
+    if (split.bad) begin
+      split.offset = burst.addr[OFS_W-1:0];
+      split.wrap_mask = '0;
+    end else if (burst.burst == BURST_WRAP && !split.wrap_lines) begin
+      split.wrap_mask = line_ofs_t'(bytes - 1'b1);
+    end
+    split.first_line = burst.first_line;
+    split.last_line  = burst.last_line;
+    return split;
+  endfunction
+
+  // Beats of the current line operation and the offset after it
+  function automatic run_t split_run(input logic [OFS_W-1:0] offset, input logic [BEATS_W-1:0] left,
+                                     input logic [2:0] size, input logic one_op,
+                                     input logic wrap_lines, input logic [OFS_W-1:0] wrap_low,
+                                     input logic [OFS_W-1:0] wrap_high);
+    run_t run;
+    logic [LINE_IN_PAGE_W:0] to_line_end;
+    logic [OFS_W-1:0] step;
+    to_line_end = (7'(LINE_BYTES) - {1'b0, offset[LINE_OFS_W-1:0]}) >> size;
+    run.beats   = left;
+    if (!one_op && (BEATS_W'(to_line_end) < left)) begin
+      run.beats = BEATS_W'(to_line_end);
+    end
+    run.last = (run.beats == left);
+    step = OFS_W'(run.beats) << size;
+    run.next_offset = offset + step;
+    if (wrap_lines && (run.next_offset == wrap_high)) begin
+      run.next_offset = wrap_low;
+    end
+    return run;
+  endfunction
+
+  // Refusal of one line, in the order of precedence
+  function automatic refuse_e line_refusal(
+      input logic prot, input logic meta, input logic bad, input logic partial, input logic locked,
+      input logic tree_valid, input logic slot_valid, input logic init_hit);
+    refuse_e reason;
+    reason = REFUSE_NONE;
+    if (prot) begin
+      if (locked) reason = REFUSE_LOCKED;
+      else if (!tree_valid) reason = REFUSE_NO_TREE;
+      else if (!slot_valid) reason = REFUSE_NO_KEY;
+      else if (init_hit) reason = REFUSE_INIT;
+      else if (bad || partial) reason = REFUSE_UNSUPPORTED;
+    end else begin
+      if (meta) reason = REFUSE_META;
+      else if (bad) reason = REFUSE_UNSUPPORTED;
+    end
+    return reason;
+  endfunction
+
+  function automatic logic init_hit(input page_idx_t page, input logic active,
+                                    input page_idx_t first, input logic [WIN_PAGES_W-1:0] pages);
+    logic [PAGE_IDX_W:0] diff;
+    diff = {1'b0, page} - {1'b0, first};
+    return active && !diff[PAGE_IDX_W] && (WIN_PAGES_W'(diff) < pages);
+  endfunction
+
+  function automatic logic ranges_meet(
+      input logic [PAGE_ADDR_W-1:0] page_a, input line_ofs_t first_a, input line_ofs_t last_a,
+      input logic [PAGE_ADDR_W-1:0] page_b, input line_ofs_t first_b, input line_ofs_t last_b);
+    return (page_a == page_b) && (first_a <= last_b) && (first_b <= last_a);
+  endfunction
+
+  function automatic line_ofs_t step_offset(input line_ofs_t offset, input logic [2:0] size,
+                                            input line_ofs_t wrap_mask);
+    line_ofs_t aligned;
+    aligned = offset & ~((line_ofs_t'(1) << size) - 1'b1);
+    return (aligned & ~wrap_mask) | ((aligned + (line_ofs_t'(1) << size)) & wrap_mask);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Address queues
+  // -------------------------------------------------------------------------
+
+  burst_t ar_in;
+  burst_t aw_in;
+  burst_t ar_q_r[2];
+  burst_t aw_q_r[2];
+  logic [1:0] ar_count_r;
+  logic [1:0] aw_count_r;
+  logic ar_push;
+  logic ar_pop;
+  logic aw_push;
+  logic aw_pop;
+  logic ar_conflict;
+  logic aw_conflict;
+
+  split_t ar_sp_r;
+  split_t aw_sp_r;
+  logic ar_sp_valid_r;
+  logic aw_sp_valid_r;
+  run_t ar_run;
+  run_t aw_run;
+  logic ar_advance;
+  logic aw_advance;
+
+  logic wl_valid_r;
+  wr_line_t wl_sp_r;
+  line_t wl_data_r;
+  logic [LINE_BYTES-1:0] wl_strb_r;
+  wr_desc_t wl_desc_r;
+
+  assign ar_in = '{
+          id: i_s_arid,
+          addr: i_s_araddr,
+          len: i_s_arlen,
+          size: i_s_arsize,
+          burst: i_s_arburst,
+          key_id: i_s_aruser,
+          late: i_slot_hold[i_s_aruser],
+          first_line:
+          burst_lines
+          (
+              i_s_araddr[OFS_W-1:0], i_s_arlen, i_s_arsize, i_s_arburst
+          ) [
+          11
+          :
+          6
+          ],
+          last_line: burst_lines(i_s_araddr[OFS_W-1:0], i_s_arlen, i_s_arsize, i_s_arburst) [5:0]
+      };
+  assign aw_in = '{
+          id: i_s_awid,
+          addr: i_s_awaddr,
+          len: i_s_awlen,
+          size: i_s_awsize,
+          burst: i_s_awburst,
+          key_id: i_s_awuser,
+          late: i_slot_hold[i_s_awuser],
+          first_line:
+          burst_lines
+          (
+              i_s_awaddr[OFS_W-1:0], i_s_awlen, i_s_awsize, i_s_awburst
+          ) [
+          11
+          :
+          6
+          ],
+          last_line: burst_lines(i_s_awaddr[OFS_W-1:0], i_s_awlen, i_s_awsize, i_s_awburst) [5:0]
+      };
+
+  // Hold a new AR that meets a write not yet allocated, and likewise for AW.
+  // An AW arriving in the same cycle counts as older, so the AR waits for it.
+  always_comb begin
+    ar_conflict = 1'b0;
+    for (int q = 0; q < 2; q++) begin
+      if (aw_count_r > 2'(q) && ranges_meet(
+              i_s_araddr[ADDR_W-1:PAGE_OFS_W],
+              ar_in.first_line,
+              ar_in.last_line,
+              aw_q_r[q].addr[ADDR_W-1:PAGE_OFS_W],
+              aw_q_r[q].first_line,
+              aw_q_r[q].last_line
+          )) begin
+        ar_conflict = 1'b1;
+      end
+    end
+    if (aw_sp_valid_r && ranges_meet(
+            i_s_araddr[ADDR_W-1:PAGE_OFS_W],
+            ar_in.first_line,
+            ar_in.last_line,
+            aw_sp_r.page_addr,
+            aw_sp_r.first_line,
+            aw_sp_r.last_line
+        )) begin
+      ar_conflict = 1'b1;
+    end
+    if (wl_valid_r && ranges_meet(
+            i_s_araddr[ADDR_W-1:PAGE_OFS_W],
+            ar_in.first_line,
+            ar_in.last_line,
+            wl_sp_r.page_addr,
+            wl_sp_r.line,
+            wl_sp_r.line
+        )) begin
+      ar_conflict = 1'b1;
+    end
+    if (i_s_awvalid && ranges_meet(
+            i_s_araddr[ADDR_W-1:PAGE_OFS_W],
+            ar_in.first_line,
+            ar_in.last_line,
+            i_s_awaddr[ADDR_W-1:PAGE_OFS_W],
+            aw_in.first_line,
+            aw_in.last_line
+        )) begin
+      ar_conflict = 1'b1;
+    end
+  end
+
+  always_comb begin
+    aw_conflict = 1'b0;
+    for (int q = 0; q < 2; q++) begin
+      if (ar_count_r > 2'(q) && ranges_meet(
+              i_s_awaddr[ADDR_W-1:PAGE_OFS_W],
+              aw_in.first_line,
+              aw_in.last_line,
+              ar_q_r[q].addr[ADDR_W-1:PAGE_OFS_W],
+              ar_q_r[q].first_line,
+              ar_q_r[q].last_line
+          )) begin
+        aw_conflict = 1'b1;
+      end
+    end
+    if (ar_sp_valid_r && ranges_meet(
+            i_s_awaddr[ADDR_W-1:PAGE_OFS_W],
+            aw_in.first_line,
+            aw_in.last_line,
+            ar_sp_r.page_addr,
+            ar_sp_r.first_line,
+            ar_sp_r.last_line
+        )) begin
+      aw_conflict = 1'b1;
+    end
+  end
+
+  // Take nothing while in reset
+  assign o_s_arready = i_rst_n && (ar_count_r != 2'd2) && !ar_conflict;
+  assign o_s_awready = i_rst_n && (aw_count_r != 2'd2) && !aw_conflict;
+  assign ar_push = i_s_arvalid && o_s_arready;
+  assign aw_push = i_s_awvalid && o_s_awready;
+
+  // Move the queue head into the split register when it empties
+  assign ar_pop = (ar_count_r != 2'd0) && (!ar_sp_valid_r || (ar_advance && ar_run.last));
+  assign aw_pop = (aw_count_r != 2'd0) && (!aw_sp_valid_r || (aw_advance && aw_run.last));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_count_r <= '0;
+      aw_count_r <= '0;
+    end else begin
+      ar_count_r <= ar_count_r + 2'(ar_push) - 2'(ar_pop);
+      aw_count_r <= aw_count_r + 2'(aw_push) - 2'(aw_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_pop) begin
+      ar_q_r[0] <= ar_q_r[1];
+    end
+    if (ar_push) begin
+      ar_q_r[1'(ar_count_r-2'(ar_pop))] <= ar_in;
+    end
+    if (aw_pop) begin
+      aw_q_r[0] <= aw_q_r[1];
+    end
+    if (aw_push) begin
+      aw_q_r[1'(aw_count_r-2'(aw_pop))] <= aw_in;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Split registers
+  // -------------------------------------------------------------------------
+
+  assign ar_run = split_run(
+      ar_sp_r.offset,
+      ar_sp_r.left,
+      ar_sp_r.size,
+      ar_sp_r.one_op,
+      ar_sp_r.wrap_lines,
+      ar_sp_r.wrap_low,
+      ar_sp_r.wrap_high
+  );
+  assign aw_run = split_run(
+      aw_sp_r.offset,
+      aw_sp_r.left,
+      aw_sp_r.size,
+      aw_sp_r.one_op,
+      aw_sp_r.wrap_lines,
+      aw_sp_r.wrap_low,
+      aw_sp_r.wrap_high
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_sp_valid_r <= 1'b0;
+      aw_sp_valid_r <= 1'b0;
+    end else begin
+      if (ar_pop) begin
+        ar_sp_valid_r <= 1'b1;
+      end else if (ar_advance && ar_run.last) begin
+        ar_sp_valid_r <= 1'b0;
+      end
+      if (aw_pop) begin
+        aw_sp_valid_r <= 1'b1;
+      end else if (aw_advance && aw_run.last) begin
+        aw_sp_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_pop) begin
+      ar_sp_r <= split_load(ar_q_r[0], i_cfg.win_base, i_cfg.win_pages, i_cfg.meta_base);
+    end else if (ar_advance) begin
+      ar_sp_r.offset <= ar_run.next_offset;
+      ar_sp_r.left   <= ar_sp_r.left - ar_run.beats;
+    end
+    if (aw_pop) begin
+      aw_sp_r <= split_load(aw_q_r[0], i_cfg.win_base, i_cfg.win_pages, i_cfg.meta_base);
+    end else if (aw_advance) begin
+      aw_sp_r.offset <= aw_run.next_offset;
+      aw_sp_r.left   <= aw_sp_r.left - aw_run.beats;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Read line operations
+  // -------------------------------------------------------------------------
+
+  refuse_e ar_refuse;
+  logic ar_hold;
+  logic rd_alloc_fire;
+  rd_desc_t rd_desc_in;
+  rd_desc_t rd_desc_head;
+  logic rd_desc_empty;
+  logic rd_desc_pop;
+
+  assign ar_refuse = line_refusal(
+      ar_sp_r.prot,
+      ar_sp_r.meta,
+      ar_sp_r.bad,
+      1'b0,
+      i_locked,
+      i_tree_valid,
+      i_slot_valid[ar_sp_r.key_id],
+      init_hit(
+          ar_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
+  );
+  // Hold a request that arrived while its slot reloads. One that arrived
+  // before goes on with the old slot state, and the slot waits for it.
+  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && ar_sp_r.late &&
+      i_slot_hold[ar_sp_r.key_id];
+
+  assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold;
+  assign o_rd_alloc.cls = (ar_refuse != REFUSE_NONE) ? TRK_REFUSED : (ar_sp_r.prot ? TRK_PROT : TRK_PASS);
+  assign o_rd_alloc.line_addr = {ar_sp_r.page_addr, ar_sp_r.offset[OFS_W-1:LINE_OFS_W]};
+  assign o_rd_alloc.page = ar_sp_r.page_idx;
+  assign o_rd_alloc.line = ar_sp_r.offset[OFS_W-1:LINE_OFS_W];
+  assign o_rd_alloc.key_id = ar_sp_r.key_id;
+  assign rd_alloc_fire = o_rd_alloc_valid && i_rd_alloc_ready;
+  assign ar_advance = rd_alloc_fire;
+
+  assign o_rd_refuse_valid = rd_alloc_fire && (ar_refuse != REFUSE_NONE);
+  assign o_rd_refuse_reason = ar_refuse;
+
+  assign rd_desc_in = '{
+          id: ar_sp_r.id,
+          offset: ar_sp_r.offset[LINE_OFS_W-1:0],
+          size: ar_sp_r.size,
+          beats: ar_run.beats,
+          wrap_mask: ar_sp_r.wrap_mask,
+          last: ar_run.last
+      };
+
+  ume_front_fifo #(
+      .DEPTH(READ_ENTRIES),
+      .WIDTH($bits(rd_desc_t))
+  ) u_rd_desc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rd_alloc_fire),
+      .i_data (rd_desc_in),
+      .i_pop  (rd_desc_pop),
+      .o_data (rd_desc_head),
+      .o_empty(rd_desc_empty)
+  );
+
+  // -------------------------------------------------------------------------
+  // Write data into lines
+  // -------------------------------------------------------------------------
+
+  logic [BEATS_W-1:0] asm_count_r;
+  line_ofs_t asm_offset_r;
+  line_t asm_data_r;
+  logic [LINE_BYTES-1:0] asm_strb_r;
+  line_ofs_t asm_offset;
+  logic asm_last_beat;
+  logic w_fire;
+  line_t asm_data_nxt;
+  logic [LINE_BYTES-1:0] asm_strb_nxt;
+  logic wl_load;
+  logic wr_alloc_fire;
+
+  assign asm_offset = (asm_count_r == '0) ? aw_sp_r.offset[LINE_OFS_W-1:0] : asm_offset_r;
+  assign asm_last_beat = (asm_count_r + 1'b1) == aw_run.beats;
+  assign o_s_wready = i_rst_n && aw_sp_valid_r && (!asm_last_beat || !wl_valid_r || wr_alloc_fire);
+  assign w_fire = i_s_wvalid && o_s_wready;
+  assign wl_load = w_fire && asm_last_beat;
+  assign aw_advance = wl_load;
+
+  // Merge the beat into its half of the line, bytes without strobes are zero
+  always_comb begin
+    asm_data_nxt = asm_data_r;
+    asm_strb_nxt = asm_strb_r;
+    if (asm_count_r == '0) begin
+      asm_data_nxt = '0;
+      asm_strb_nxt = '0;
+    end
+    for (int b = 0; b < STRB_W; b++) begin
+      if (i_s_wstrb[b]) begin
+        asm_data_nxt[(asm_offset[LINE_OFS_W-1]?DATA_W : 0)+8*b+:8] = i_s_wdata[8*b+:8];
+        asm_strb_nxt[(asm_offset[LINE_OFS_W-1]?STRB_W : 0)+b] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      asm_count_r <= '0;
+    end else if (w_fire) begin
+      asm_count_r <= asm_last_beat ? '0 : asm_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_fire) begin
+      asm_data_r   <= asm_data_nxt;
+      asm_strb_r   <= asm_strb_nxt;
+      asm_offset_r <= step_offset(asm_offset, aw_sp_r.size, aw_sp_r.wrap_mask);
+    end
+  end
+
+  // Complete line waiting for its entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wl_valid_r <= 1'b0;
+    end else if (wl_load) begin
+      wl_valid_r <= 1'b1;
+    end else if (wr_alloc_fire) begin
+      wl_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wl_load) begin
+      wl_sp_r <= '{
+          page_addr: aw_sp_r.page_addr,
+          page_idx: aw_sp_r.page_idx,
+          line: aw_sp_r.offset[OFS_W-1:LINE_OFS_W],
+          key_id: aw_sp_r.key_id,
+          late: aw_sp_r.late,
+          prot: aw_sp_r.prot,
+          meta: aw_sp_r.meta,
+          bad: aw_sp_r.bad
+      };
+      wl_data_r <= asm_data_nxt;
+      wl_strb_r <= asm_strb_nxt;
+      wl_desc_r <= '{id: aw_sp_r.id, last: aw_run.last};
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Write line operations
+  // -------------------------------------------------------------------------
+
+  refuse_e aw_refuse;
+  logic aw_hold;
+  wr_desc_t wr_desc_head;
+  logic wr_desc_empty;
+  logic wr_desc_pop;
+
+  assign aw_refuse = line_refusal(
+      wl_sp_r.prot,
+      wl_sp_r.meta,
+      wl_sp_r.bad,
+      !(&wl_strb_r),
+      i_locked,
+      i_tree_valid,
+      i_slot_valid[wl_sp_r.key_id],
+      init_hit(
+          wl_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
+  );
+  assign aw_hold = wl_sp_r.prot && !i_locked && i_tree_valid && wl_sp_r.late &&
+      i_slot_hold[wl_sp_r.key_id];
+
+  assign o_wr_alloc_valid = wl_valid_r && !aw_hold;
+  assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (wl_sp_r.prot ? TRK_PROT : TRK_PASS);
+  assign o_wr_alloc.line_addr = {wl_sp_r.page_addr, wl_sp_r.line};
+  assign o_wr_alloc.page = wl_sp_r.page_idx;
+  assign o_wr_alloc.line = wl_sp_r.line;
+  assign o_wr_alloc.key_id = wl_sp_r.key_id;
+  assign o_wr_data = wl_data_r;
+  assign o_wr_strb = wl_strb_r;
+  assign wr_alloc_fire = o_wr_alloc_valid && i_wr_alloc_ready;
+
+  assign o_wr_refuse_valid = wr_alloc_fire && (aw_refuse != REFUSE_NONE);
+  assign o_wr_refuse_reason = aw_refuse;
+
+  ume_front_fifo #(
+      .DEPTH(WRITE_ENTRIES),
+      .WIDTH($bits(wr_desc_t))
+  ) u_wr_desc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (wr_alloc_fire),
+      .i_data (wl_desc_r),
+      .i_pop  (wr_desc_pop),
+      .o_data (wr_desc_head),
+      .o_empty(wr_desc_empty)
+  );
+
+  // -------------------------------------------------------------------------
+  // Read data beats
+  // -------------------------------------------------------------------------
+
+  logic rl_valid_r;
+  line_t rl_data_r;
+  axi_resp_e rl_resp_r;
+  rd_desc_t rl_desc_r;
+  logic r_fire;
+  logic rl_done;
+
+  assign r_fire = rl_valid_r && i_s_rready;
+  assign rl_done = r_fire && (rl_desc_r.beats == BEATS_W'(1));
+  assign o_rd_rsp_ready = !rl_valid_r || rl_done;
+  assign rd_desc_pop = i_rd_rsp_valid && o_rd_rsp_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rl_valid_r <= 1'b0;
+    end else if (rd_desc_pop) begin
+      rl_valid_r <= 1'b1;
+    end else if (rl_done) begin
+      rl_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_desc_pop) begin
+      rl_data_r <= i_rd_rsp_data;
+      rl_resp_r <= i_rd_rsp_resp;
+      rl_desc_r <= rd_desc_head;
+    end else if (r_fire) begin
+      rl_desc_r.beats  <= rl_desc_r.beats - 1'b1;
+      rl_desc_r.offset <= step_offset(rl_desc_r.offset, rl_desc_r.size, rl_desc_r.wrap_mask);
+    end
+  end
+
+  assign o_s_rvalid = rl_valid_r;
+  assign o_s_rid = rl_desc_r.id;
+  assign o_s_rdata = rl_desc_r.offset[LINE_OFS_W-1] ? rl_data_r[LINE_BITS-1:DATA_W] :
+      rl_data_r[DATA_W-1:0];
+  assign o_s_rresp = rl_resp_r;
+  assign o_s_rlast = rl_desc_r.last && (rl_desc_r.beats == BEATS_W'(1));
+
+  // -------------------------------------------------------------------------
+  // Write responses, one per burst
+  // -------------------------------------------------------------------------
+
+  logic b_valid_r;
+  logic [ID_W-1:0] b_id_r;
+  logic b_error_r;
+  logic burst_error_r;
+  logic line_error;
+
+  assign line_error = (i_wr_rsp_resp != RESP_OKAY);
+  assign o_wr_rsp_ready = !wr_desc_head.last || !b_valid_r || i_s_bready;
+  assign wr_desc_pop = i_wr_rsp_valid && o_wr_rsp_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+      burst_error_r <= 1'b0;
+    end else begin
+      if (wr_desc_pop && wr_desc_head.last) begin
+        b_valid_r <= 1'b1;
+      end else if (i_s_bready) begin
+        b_valid_r <= 1'b0;
+      end
+      if (wr_desc_pop) begin
+        burst_error_r <= wr_desc_head.last ? 1'b0 : (burst_error_r || line_error);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_desc_pop && wr_desc_head.last) begin
+      b_id_r <= wr_desc_head.id;
+      b_error_r <= burst_error_r || line_error;
+    end
+  end
+
+  assign o_s_bvalid = b_valid_r;
+  assign o_s_bid = b_id_r;
+  assign o_s_bresp = b_error_r ? RESP_SLVERR : RESP_OKAY;
+
+  // Slots that requests taken before a reload still wait to use
+  always_comb begin
+    o_slot_busy = '0;
+    for (int q = 0; q < 2; q++) begin
+      if (ar_count_r > 2'(q) && !ar_q_r[q].late) o_slot_busy[ar_q_r[q].key_id] = 1'b1;
+      if (aw_count_r > 2'(q) && !aw_q_r[q].late) o_slot_busy[aw_q_r[q].key_id] = 1'b1;
+    end
+    if (ar_sp_valid_r && !ar_sp_r.late) o_slot_busy[ar_sp_r.key_id] = 1'b1;
+    if (aw_sp_valid_r && !aw_sp_r.late) o_slot_busy[aw_sp_r.key_id] = 1'b1;
+    if (wl_valid_r && !wl_sp_r.late) o_slot_busy[wl_sp_r.key_id] = 1'b1;
+  end
+
+  assign o_busy = (ar_count_r != '0) || (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r ||
+      wl_valid_r || !rd_desc_empty || !wr_desc_empty || rl_valid_r || b_valid_r;
+
+  // Exclusive, cache, protection and QoS attributes do not change the service
+  logic unused_inputs;
+  assign unused_inputs = ^{
+      i_s_awlock,
+      i_s_awcache,
+      i_s_awprot,
+      i_s_awqos,
+      i_s_arlock,
+      i_s_arcache,
+      i_s_arprot,
+      i_s_arqos,
+      i_s_wlast,
+      i_cfg.arb_data_weight,
+      i_cfg.arb_meta_weight,
+      i_cfg.arb_meta_credits
+  };
+
+  // -------------------------------------------------------------------------
+  // Assertions
+  // -------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s_rvalid && !i_s_rready |=> o_s_rvalid && $stable(
+      {o_s_rid, o_s_rdata, o_s_rresp, o_s_rlast}
+  ));
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable(
+      {o_s_bid, o_s_bresp}
+  ));
+  a_rd_alloc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_alloc_valid && !i_rd_alloc_ready |=> $stable(
+      o_rd_alloc.line_addr
+  ));
+  a_wr_alloc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_alloc_valid && !i_wr_alloc_ready |=> o_wr_alloc_valid && $stable(
+      {o_wr_alloc.line_addr, o_wr_data}
+  ));
+  a_wlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_fire |-> (i_s_wlast == (asm_last_beat && aw_run.last)));
+  a_rd_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> !rd_desc_empty);
+  a_wr_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_rsp_valid |-> !wr_desc_empty);
+  a_run_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_sp_valid_r |-> ar_run.beats != '0);
+`endif
+
+endmodule

@@ -1,0 +1,367 @@
+// Tracker write entries
+
+module ume_tracker_writes
+  import ume_pkg::*;
+#(
+    parameter int unsigned READ_ENTRIES = RD_ENTRIES,
+    parameter int unsigned WRITE_ENTRIES = WR_ENTRIES,
+    localparam int unsigned IDX_W = $clog2(WRITE_ENTRIES),
+    localparam int unsigned AES_BITS = BLOCKS_PER_LINE + 1,
+    localparam int unsigned TRIES_W = $clog2(DN_RETRIES + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_locked,
+
+    // Allocation and release, in ring order
+    input  logic                           i_alloc,
+    input  trk_alloc_t                     i_alloc_op,
+    input  logic       [   LINE_BYTES-1:0] i_alloc_strb,
+    input  logic       [ READ_ENTRIES-1:0] i_alloc_dep_rd,
+    input  logic       [WRITE_ENTRIES-1:0] i_alloc_dep_wr,
+    input  logic       [ READ_ENTRIES-1:0] i_rd_clear,
+    input  logic                           i_free,
+    output logic       [        IDX_W-1:0] o_head,
+    output logic       [        IDX_W-1:0] o_tail,
+
+    // Requests sent on behalf of an entry
+    input logic             i_ctr_sent,
+    input logic             i_ctr_retry,
+    input logic [IDX_W-1:0] i_ctr_idx,
+    input logic             i_aes_sent,
+    input logic [IDX_W-1:0] i_aes_idx,
+    input logic             i_staged,
+    input logic [IDX_W-1:0] i_staged_idx,
+    input logic             i_gh_sent,
+    input logic             i_dn_sent,
+    input logic [IDX_W-1:0] i_stage_idx,
+    input logic             i_mac_sent,
+    input logic [IDX_W-1:0] i_mac_idx,
+    input logic             i_mac_taken,
+    input logic [IDX_W-1:0] i_mac_taken_idx,
+
+    // Answers, already filtered to write entries
+    input  logic                       i_ctr_rsp_valid,
+    input  ctr_rsp_t                   i_ctr_rsp,
+    input  logic       [AES_LANES-1:0] i_aes_fire,
+    input  aes_rsp_t   [AES_LANES-1:0] i_aes_rsp,
+    input  logic                       i_dn_rsp_valid,
+    input  dn_rsp_t                    i_dn_rsp,
+    input  logic                       i_gh_rsp_valid,
+    input  gh_rsp_t                    i_gh_rsp,
+    output logic                       o_fatal,
+    output line_addr_t                 o_fatal_addr,
+
+    // Entry fields
+    output logic           [WRITE_ENTRIES-1:0]                     o_valid,
+    output trk_cls_e       [WRITE_ENTRIES-1:0]                     o_cls,
+    output line_addr_t     [WRITE_ENTRIES-1:0]                     o_line_addr,
+    output page_idx_t      [WRITE_ENTRIES-1:0]                     o_page,
+    output logic           [WRITE_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] o_line,
+    output key_id_t        [WRITE_ENTRIES-1:0]                     o_key,
+    output logic           [WRITE_ENTRIES-1:0][    LINE_BYTES-1:0] o_strb,
+    output trk_ctr_state_e [WRITE_ENTRIES-1:0]                     o_cs,
+    output logic           [WRITE_ENTRIES-1:0]                     o_overflow,
+    output major_t         [WRITE_ENTRIES-1:0]                     o_major,
+    output minor_t         [WRITE_ENTRIES-1:0]                     o_minor,
+    output mac_t           [WRITE_ENTRIES-1:0]                     o_tag,
+    output logic           [WRITE_ENTRIES-1:0]                     o_staged,
+    output axi_resp_e      [WRITE_ENTRIES-1:0]                     o_resp,
+
+    // Work each entry waits for, and its milestones
+    output logic [WRITE_ENTRIES-1:0] o_aes_want,
+    output logic [WRITE_ENTRIES-1:0] o_stage_want,
+    output logic [WRITE_ENTRIES-1:0] o_mac_want,
+    output logic [WRITE_ENTRIES-1:0] o_prot,
+    output logic [WRITE_ENTRIES-1:0] o_written,
+    output logic [WRITE_ENTRIES-1:0] o_done,
+    output logic [WRITE_ENTRIES-1:0] o_clear
+);
+
+  localparam logic [AES_BITS-1:0] AES_ALL = '1;
+
+  logic [WRITE_ENTRIES-1:0] valid_r;
+  logic [IDX_W-1:0] head_r;
+  logic [IDX_W-1:0] tail_r;
+  trk_cls_e [WRITE_ENTRIES-1:0] cls_r;
+  line_addr_t [WRITE_ENTRIES-1:0] line_addr_r;
+  page_idx_t [WRITE_ENTRIES-1:0] page_r;
+  logic [WRITE_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] line_r;
+  key_id_t [WRITE_ENTRIES-1:0] key_r;
+  logic [WRITE_ENTRIES-1:0][LINE_BYTES-1:0] strb_r;
+  trk_ctr_state_e [WRITE_ENTRIES-1:0] cs_r;
+  logic [WRITE_ENTRIES-1:0] ovf_r;
+  major_t [WRITE_ENTRIES-1:0] major_r;
+  minor_t [WRITE_ENTRIES-1:0] minor_r;
+  logic [WRITE_ENTRIES-1:0][READ_ENTRIES-1:0] dep_rd_r;
+  logic [WRITE_ENTRIES-1:0][WRITE_ENTRIES-1:0] dep_wr_r;
+  logic [WRITE_ENTRIES-1:0] aes_sent_r;
+  logic [WRITE_ENTRIES-1:0][AES_BITS-1:0] aes_got_r;
+  logic [WRITE_ENTRIES-1:0] staged_r;
+  logic [WRITE_ENTRIES-1:0] resend_r;
+  logic [WRITE_ENTRIES-1:0] gh_sent_r;
+  logic [WRITE_ENTRIES-1:0] gh_got_r;
+  mac_t [WRITE_ENTRIES-1:0] tagx_r;
+  logic [WRITE_ENTRIES-1:0] mac_sent_r;
+  logic [WRITE_ENTRIES-1:0] mac_done_r;
+  logic [WRITE_ENTRIES-1:0] dn_sent_r;
+  logic [WRITE_ENTRIES-1:0] dn_acked_r;
+  axi_resp_e [WRITE_ENTRIES-1:0] dn_resp_r;
+  logic [WRITE_ENTRIES-1:0][TRIES_W-1:0] tries_r;
+  logic [WRITE_ENTRIES-1:0] fatal_r;
+  logic [WRITE_ENTRIES-1:0] dropped_r;
+
+  logic [WRITE_ENTRIES-1:0] have_ctr;
+  logic [IDX_W-1:0] ctr_rsp_idx;
+  logic [IDX_W-1:0] dn_rsp_idx;
+  logic [IDX_W-1:0] gh_rsp_idx;
+
+  function automatic logic [IDX_W-1:0] next_idx(input logic [IDX_W-1:0] index);
+    return (index == IDX_W'(WRITE_ENTRIES - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic trk_ctr_state_e ctr_answer(input ctr_status_e status);
+    case (status)
+      CTR_ST_OK: return TRK_CS_OK;
+      CTR_ST_BUSY: return TRK_CS_RETRY;
+      default: return TRK_CS_FAIL;
+    endcase
+  endfunction
+
+  assign ctr_rsp_idx = IDX_W'(i_ctr_rsp.tag);
+  assign dn_rsp_idx  = IDX_W'(i_dn_rsp.tag);
+  assign gh_rsp_idx  = IDX_W'(i_gh_rsp.job);
+
+  // Milestones and wanted work
+  always_comb begin
+    for (int e = 0; e < WRITE_ENTRIES; e++) begin
+      o_prot[e] = valid_r[e] && (cls_r[e] == TRK_PROT);
+      have_ctr[e] = o_prot[e] && (cs_r[e] == TRK_CS_OK);
+      o_written[e] = valid_r[e] && ((cls_r[e] == TRK_REFUSED) || (cs_r[e] == TRK_CS_FAIL) ||
+          fatal_r[e] || dropped_r[e] ||
+          (dn_acked_r[e] && ((cls_r[e] == TRK_PASS) || mac_done_r[e])));
+      o_done[e] = o_written[e] && (!aes_sent_r[e] || (aes_got_r[e] == AES_ALL)) &&
+          (!gh_sent_r[e] || gh_got_r[e]) && !resend_r[e];
+      o_clear[e] = !valid_r[e] || o_written[e];
+
+      o_aes_want[e] = have_ctr[e] && !aes_sent_r[e];
+      o_stage_want[e] = valid_r[e] && (dep_rd_r[e] == '0) && (dep_wr_r[e] == '0) && !fatal_r[e] &&
+          !dropped_r[e] &&
+          (!staged_r[e] || resend_r[e]) &&
+          ((cls_r[e] == TRK_PASS) || (have_ctr[e] && (aes_got_r[e] == AES_ALL)));
+      o_mac_want[e] = have_ctr[e] && gh_got_r[e] && !mac_sent_r[e] && !fatal_r[e] && !dropped_r[e];
+
+      if ((cls_r[e] == TRK_REFUSED) || (cs_r[e] == TRK_CS_FAIL) || fatal_r[e] || dropped_r[e]) begin
+        o_resp[e] = RESP_SLVERR;
+      end else begin
+        o_resp[e] = dn_resp_r[e];
+      end
+    end
+  end
+
+  // Retry a failed protected write, and lock after the last try
+  assign o_fatal = i_dn_rsp_valid && (i_dn_rsp.resp != RESP_OKAY) &&
+      (cls_r[dn_rsp_idx] == TRK_PROT) && (tries_r[dn_rsp_idx] == TRIES_W'(DN_RETRIES));
+  assign o_fatal_addr = line_addr_r[dn_rsp_idx];
+
+  // Ring pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      head_r  <= '0;
+      tail_r  <= '0;
+    end else begin
+      if (i_alloc) begin
+        valid_r[tail_r] <= 1'b1;
+        tail_r <= next_idx(tail_r);
+      end
+      if (i_free) begin
+        valid_r[head_r] <= 1'b0;
+        head_r <= next_idx(head_r);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < WRITE_ENTRIES; e++) begin : g_entry
+    logic alloc;
+    logic ctr_rsp;
+    logic dn_rsp;
+    logic [AES_BITS-1:0] aes_got;
+    mac_t aes_mask;
+
+    assign alloc   = i_alloc && (tail_r == IDX_W'(e));
+    assign ctr_rsp = i_ctr_rsp_valid && (ctr_rsp_idx == IDX_W'(e));
+    assign dn_rsp  = i_dn_rsp_valid && (dn_rsp_idx == IDX_W'(e));
+
+    // Collect the AES results of this entry
+    always_comb begin
+      aes_got  = '0;
+      aes_mask = '0;
+      for (int l = 0; l < AES_LANES; l++) begin
+        if (i_aes_fire[l] && (IDX_W'(i_aes_rsp[l].job) == IDX_W'(e)) &&
+            (i_aes_rsp[l].counter != '0)) begin
+          aes_got[i_aes_rsp[l].counter-1'b1] = 1'b1;
+          if (i_aes_rsp[l].counter == 3'd1) begin
+            aes_mask = i_aes_rsp[l].result[BLOCK_W-1-:MAC_W];
+          end
+        end
+      end
+    end
+
+    // Control state
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cs_r[e] <= TRK_CS_NONE;
+        aes_sent_r[e] <= 1'b0;
+        staged_r[e] <= 1'b0;
+        resend_r[e] <= 1'b0;
+        gh_sent_r[e] <= 1'b0;
+        mac_sent_r[e] <= 1'b0;
+        mac_done_r[e] <= 1'b0;
+        dn_sent_r[e] <= 1'b0;
+        dn_acked_r[e] <= 1'b0;
+        fatal_r[e] <= 1'b0;
+        dropped_r[e] <= 1'b0;
+        tries_r[e] <= '0;
+      end else if (alloc) begin
+        cs_r[e] <= (i_alloc_op.cls == TRK_PROT) ? TRK_CS_QUEUED : TRK_CS_NONE;
+        aes_sent_r[e] <= 1'b0;
+        staged_r[e] <= 1'b0;
+        resend_r[e] <= 1'b0;
+        gh_sent_r[e] <= 1'b0;
+        mac_sent_r[e] <= 1'b0;
+        mac_done_r[e] <= 1'b0;
+        dn_sent_r[e] <= 1'b0;
+        dn_acked_r[e] <= 1'b0;
+        fatal_r[e] <= 1'b0;
+        dropped_r[e] <= 1'b0;
+        tries_r[e] <= '0;
+      end else begin
+        // Once locked, protected writes that have not left are dropped
+        if (i_locked && (cls_r[e] == TRK_PROT) && !staged_r[e] &&
+            !(i_staged && (i_staged_idx == IDX_W'(e)))) begin
+          dropped_r[e] <= 1'b1;
+        end
+        if (i_ctr_sent && (i_ctr_idx == IDX_W'(e))) begin
+          cs_r[e] <= i_ctr_retry ? TRK_CS_RESENT : TRK_CS_SENT;
+        end else if (ctr_rsp) begin
+          cs_r[e] <= ctr_answer(i_ctr_rsp.status);
+        end
+        if (i_aes_sent && (i_aes_idx == IDX_W'(e))) begin
+          aes_sent_r[e] <= 1'b1;
+        end
+        if (i_staged && (i_staged_idx == IDX_W'(e))) begin
+          staged_r[e] <= 1'b1;
+          resend_r[e] <= 1'b0;
+        end
+        if (i_gh_sent && (i_stage_idx == IDX_W'(e))) begin
+          gh_sent_r[e] <= 1'b1;
+        end
+        if (i_dn_sent && (i_stage_idx == IDX_W'(e))) begin
+          dn_sent_r[e] <= 1'b1;
+        end
+        if (i_mac_sent && (i_mac_idx == IDX_W'(e))) begin
+          mac_sent_r[e] <= 1'b1;
+        end
+        if (i_mac_taken && (i_mac_taken_idx == IDX_W'(e))) begin
+          mac_done_r[e] <= 1'b1;
+        end
+        if (dn_rsp) begin
+          if (i_dn_rsp.resp == RESP_OKAY || cls_r[e] != TRK_PROT) begin
+            dn_acked_r[e] <= 1'b1;
+          end else if (tries_r[e] == TRIES_W'(DN_RETRIES)) begin
+            fatal_r[e] <= 1'b1;
+          end else begin
+            tries_r[e]   <= tries_r[e] + 1'b1;
+            resend_r[e]  <= 1'b1;
+            dn_sent_r[e] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // Answers and scoreboard
+    always_ff @(posedge i_clk) begin
+      if (alloc) begin
+        cls_r[e] <= i_alloc_op.cls;
+        line_addr_r[e] <= i_alloc_op.line_addr;
+        page_r[e] <= i_alloc_op.page;
+        line_r[e] <= i_alloc_op.line;
+        key_r[e] <= i_alloc_op.key_id;
+        strb_r[e] <= i_alloc_strb;
+        ovf_r[e] <= 1'b0;
+        dep_rd_r[e] <= i_alloc_dep_rd;
+        dep_wr_r[e] <= i_alloc_dep_wr;
+        aes_got_r[e] <= '0;
+        gh_got_r[e] <= 1'b0;
+        tagx_r[e] <= '0;
+        dn_resp_r[e] <= RESP_OKAY;
+      end else begin
+        dep_rd_r[e] <= dep_rd_r[e] & ~i_rd_clear;
+        dep_wr_r[e] <= dep_wr_r[e] & ~o_clear;
+        if (ctr_rsp && (i_ctr_rsp.status == CTR_ST_OK)) begin
+          major_r[e] <= i_ctr_rsp.major;
+          minor_r[e] <= i_ctr_rsp.minor_new;
+          ovf_r[e]   <= i_ctr_rsp.overflow;
+        end
+        aes_got_r[e] <= aes_got_r[e] | aes_got;
+        if (i_gh_rsp_valid && (gh_rsp_idx == IDX_W'(e))) begin
+          gh_got_r[e] <= 1'b1;
+          tagx_r[e]   <= tagx_r[e] ^ aes_mask ^ i_gh_rsp.hash[BLOCK_W-1-:MAC_W];
+        end else begin
+          tagx_r[e] <= tagx_r[e] ^ aes_mask;
+        end
+        if (dn_rsp && (cls_r[e] != TRK_PROT)) begin
+          dn_resp_r[e] <= i_dn_rsp.resp;
+        end
+      end
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_head = head_r;
+  assign o_tail = tail_r;
+  assign o_cls = cls_r;
+  assign o_line_addr = line_addr_r;
+  assign o_page = page_r;
+  assign o_line = line_r;
+  assign o_key = key_r;
+  assign o_strb = strb_r;
+  assign o_cs = cs_r;
+  assign o_overflow = ovf_r;
+  assign o_major = major_r;
+  assign o_minor = minor_r;
+  assign o_tag = tagx_r;
+  assign o_staged = staged_r;
+
+  // Writes keep the minor after the increment
+  logic unused_inputs;
+  assign unused_inputs = ^{i_ctr_rsp.minor_old, i_dn_rsp.beat, i_dn_rsp.data, i_dn_rsp.write};
+
+`ifndef SYNTHESIS
+  // Answers only reach entries that wait for them
+  a_ctr_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctr_rsp_valid |-> (cs_r[ctr_rsp_idx] == TRK_CS_SENT) || (cs_r[ctr_rsp_idx] == TRK_CS_RESENT));
+  a_dn_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dn_rsp_valid |-> valid_r[dn_rsp_idx] && dn_sent_r[dn_rsp_idx] && !dn_acked_r[dn_rsp_idx]);
+  a_gh_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gh_rsp_valid |-> gh_sent_r[gh_rsp_idx] && !gh_got_r[gh_rsp_idx]);
+
+  // Entries leave in ring order, complete, with nothing outstanding
+  a_free_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> o_done[head_r]);
+  a_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[tail_r] |-> head_r == tail_r);
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[tail_r]);
+
+  // A write reaches memory only after older operations on its line
+  a_write_after_older :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_staged |-> (dep_rd_r[i_staged_idx] == '0) && (dep_wr_r[i_staged_idx] == '0));
+`endif
+
+endmodule

@@ -6,4 +6,5 @@
 -f rtl/crypto/crypto.f
 -f rtl/reenc/reenc.f
 -f rtl/front/front.f
+-f rtl/tree/tree.f
 rtl/ume_top.sv

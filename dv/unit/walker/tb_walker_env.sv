@@ -1,0 +1,984 @@
+// Walker and tree top testbench
+
+module tb_walker_env
+  import ume_pkg::*;
+  import ume_tb_crypto_pkg::aes128_encrypt;
+  import ume_tb_crypto_pkg::ghash4;
+#(
+    parameter int unsigned SETS = NODE_SETS,
+    parameter int unsigned WAYS = NODE_WAYS,
+    parameter int unsigned MSHRS = 16,
+    parameter string NAME = "walker"
+);
+
+  localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
+  localparam int unsigned MAX_WALK_CYCLES = 4000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic cold_rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int errors = 0;
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Walker ports
+  logic [PAGE_ADDR_W-1:0] meta_base;
+  logic inval = 1'b0;
+  logic walk_req_valid = 1'b0;
+  logic walk_req_ready;
+  walk_req_t walk_req = '0;
+  logic walk_rsp_valid;
+  logic walk_rsp_ready = 1'b1;
+  walk_rsp_t walk_rsp;
+  level_t top_rd_level;
+  logic [TOP_IDX_W-1:0] top_rd_index;
+  tree_node_t top_rd_node;
+  logic top_wr_valid;
+  level_t top_wr_level;
+  logic [TOP_IDX_W-1:0] top_wr_index;
+  logic [2:0] top_wr_entry;
+  mac_t top_wr_mac;
+  logic dn_req_valid;
+  logic dn_req_ready = 1'b0;
+  dn_req_t dn_req;
+  logic dn_rsp_valid = 1'b0;
+  dn_rsp_t dn_rsp = '0;
+  logic gh_req_valid;
+  logic gh_req_ready = 1'b0;
+  gh_req_t gh_req;
+  logic gh_rsp_valid = 1'b0;
+  logic gh_rsp_ready;
+  gh_rsp_t gh_rsp = '0;
+  logic aes_req_valid;
+  logic aes_req_ready = 1'b0;
+  aes_req_t aes_req;
+  logic [AES_LANES-1:0] aes_rsp_valid = '0;
+  logic [AES_LANES-1:0] aes_rsp_ready;
+  aes_rsp_t [AES_LANES-1:0] aes_rsp = '0;
+  logic walker_err_valid;
+  err_evt_t walker_err;
+  logic stat_hit;
+  logic stat_miss;
+  logic clk_en;
+
+  // Tree top ports
+  logic init_valid = 1'b0;
+  level_t init_level = '0;
+  logic [TOP_IDX_W-1:0] init_index = '0;
+  tree_node_t init_node = '0;
+  logic locked;
+  logic log_valid;
+  cause_e log_cause;
+  level_t log_level;
+  logic [ADDR_W-1:0] log_addr;
+  logic err_clear = 1'b0;
+  logic tree_valid;
+  logic clean;
+  major_t hwm;
+
+  ume_walker #(
+      .MSHRS(MSHRS),
+      .SETS (SETS),
+      .WAYS (WAYS)
+  ) u_walker (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_test_en       (1'b0),
+      .i_meta_base     (meta_base),
+      .i_locked        (locked),
+      .i_inval         (inval),
+      .i_walk_req_valid(walk_req_valid),
+      .o_walk_req_ready(walk_req_ready),
+      .i_walk_req      (walk_req),
+      .o_walk_rsp_valid(walk_rsp_valid),
+      .i_walk_rsp_ready(walk_rsp_ready),
+      .o_walk_rsp      (walk_rsp),
+      .o_top_rd_level  (top_rd_level),
+      .o_top_rd_index  (top_rd_index),
+      .i_top_rd_node   (top_rd_node),
+      .o_top_wr_valid  (top_wr_valid),
+      .o_top_wr_level  (top_wr_level),
+      .o_top_wr_index  (top_wr_index),
+      .o_top_wr_entry  (top_wr_entry),
+      .o_top_wr_mac    (top_wr_mac),
+      .o_dn_req_valid  (dn_req_valid),
+      .i_dn_req_ready  (dn_req_ready),
+      .o_dn_req        (dn_req),
+      .i_dn_rsp_valid  (dn_rsp_valid),
+      .i_dn_rsp        (dn_rsp),
+      .o_gh_req_valid  (gh_req_valid),
+      .i_gh_req_ready  (gh_req_ready),
+      .o_gh_req        (gh_req),
+      .i_gh_rsp_valid  (gh_rsp_valid),
+      .o_gh_rsp_ready  (gh_rsp_ready),
+      .i_gh_rsp        (gh_rsp),
+      .o_aes_req_valid (aes_req_valid),
+      .i_aes_req_ready (aes_req_ready),
+      .o_aes_req       (aes_req),
+      .i_aes_rsp_valid (aes_rsp_valid),
+      .o_aes_rsp_ready (aes_rsp_ready),
+      .i_aes_rsp       (aes_rsp),
+      .o_err_valid     (walker_err_valid),
+      .o_err           (walker_err),
+      .o_stat_node_hit (stat_hit),
+      .o_stat_node_miss(stat_miss),
+      .o_clk_en        (clk_en)
+  );
+
+  ume_tree_top #(
+      .ERR_SOURCES(1)
+  ) u_top (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cold_rst_n      (cold_rst_n),
+      .i_rd_level        (top_rd_level),
+      .i_rd_index        (top_rd_index),
+      .o_rd_node         (top_rd_node),
+      .i_wr_valid        (top_wr_valid),
+      .i_wr_level        (top_wr_level),
+      .i_wr_index        (top_wr_index),
+      .i_wr_entry        (top_wr_entry),
+      .i_wr_mac          (top_wr_mac),
+      .i_init_valid      (init_valid),
+      .i_init_level      (init_level),
+      .i_init_index      (init_index),
+      .i_init_node       (init_node),
+      .i_hwm_valid       (1'b0),
+      .i_hwm_value       ('0),
+      .o_hwm             (hwm),
+      .i_tree_valid_set  (1'b0),
+      .i_tree_valid_clear(1'b0),
+      .i_clean_set       (1'b0),
+      .i_clean_clear     (1'b0),
+      .o_tree_valid      (tree_valid),
+      .o_clean           (clean),
+      .o_locked          (locked),
+      .i_err_valid       (walker_err_valid),
+      .i_err             (walker_err),
+      .i_err_clear       (err_clear),
+      .o_err_valid       (log_valid),
+      .o_err_cause       (log_cause),
+      .o_err_level       (log_level),
+      .o_err_addr        (log_addr)
+  );
+
+  // Expected images from the generator
+  key_t tree_key;
+  logic [WIN_PAGES_W-1:0] win_pages;
+  line_t base_ctr[int];
+  line_t final_ctr[int];
+  line_t base_node[int];
+  line_t final_node[int];
+  logic [ADDR_W-1:0] ctr_addr[int];
+  logic [ADDR_W-1:0] node_address[int];
+  mac_t base_root[2];
+  mac_t final_root[2];
+  int update_page[$];
+  line_t update_line[$];
+
+  function automatic int node_key(input int level, input int index);
+    return level * (1 << 20) + index;
+  endfunction
+
+  task automatic load_image(input string path, input bit is_final);
+    int file;
+    string kind;
+    string comment;
+    int page, level, index;
+    logic [ADDR_W-1:0] addr;
+    line_t line;
+    mac_t mac;
+    logic [PAGE_ADDR_W-1:0] base;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    void'($fgets(comment, file));
+    while ($fscanf(
+        file, "%s", kind
+    ) == 1) begin
+      case (kind)
+        "K": void'($fscanf(file, "%h %h %h", tree_key, base, win_pages));
+        "C": begin
+          void'($fscanf(file, "%h %h %h", page, addr, line));
+          ctr_addr[page] = addr;
+          if (is_final) final_ctr[page] = line;
+          else base_ctr[page] = line;
+        end
+        "N": begin
+          void'($fscanf(file, "%d %h %h %h", level, index, addr, line));
+          node_address[node_key(level, index)] = addr;
+          if (is_final) final_node[node_key(level, index)] = line;
+          else base_node[node_key(level, index)] = line;
+        end
+        "R": begin
+          void'($fscanf(file, "%d %h", index, mac));
+          if (is_final) final_root[index] = mac;
+          else base_root[index] = mac;
+        end
+        default: $fatal(1, "bad line kind %s in %s", kind, path);
+      endcase
+    end
+    $fclose(file);
+    meta_base = base;
+  endtask
+
+  task automatic load_updates(input string path);
+    int file;
+    string kind;
+    string comment;
+    int page;
+    line_t line;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    void'($fgets(comment, file));
+    while ($fscanf(
+        file, "%s %h %h", kind, page, line
+    ) == 3) begin
+      update_page.push_back(page);
+      update_line.push_back(line);
+    end
+    $fclose(file);
+  endtask
+
+  // Crypto stand-ins
+  block_t aes_memo[block_t];
+  block_t tree_h;
+
+  function automatic block_t tree_aes(input block_t data);
+    if (!aes_memo.exists(data)) aes_memo[data] = aes128_encrypt(tree_key, data);
+    return aes_memo[data];
+  endfunction
+
+  typedef struct {
+    longint unsigned due;
+    logic [JOB_W-1:0] job;
+    block_t value;
+  } crypto_item_t;
+
+  crypto_item_t gh_queue[$];
+  crypto_item_t aes_queue[$];
+  int gh_ready_percent = 80;
+  int aes_ready_percent = 80;
+
+  always @(posedge clk) begin
+    gh_req_ready <= ($urandom_range(99) < gh_ready_percent);
+    if (gh_req_valid && gh_req_ready) begin
+      crypto_item_t item;
+      if (!gh_req.key.tree || (gh_req.mode != GH_MODE_NODE)) begin
+        errors++;
+        $error("GHASH request without tree key or node mode");
+      end
+      item.due = cycle + $urandom_range(2, 9);
+      item.job = gh_req.job;
+      item.value = ghash4(
+        tree_h,
+        line_block(
+          gh_req.data, 0
+        ),
+        line_block(
+          gh_req.data, 1
+        ),
+        line_block(
+          gh_req.data, 2
+        ),
+        line_block(
+          gh_req.data, 3
+        ),
+        {
+          64'd512, 64'd0
+        }
+      );
+      gh_queue.push_back(item);
+    end
+    if (gh_rsp_valid && gh_rsp_ready) begin
+      gh_rsp_valid <= 1'b0;
+    end
+    if (!gh_rsp_valid || gh_rsp_ready) begin
+      gh_rsp_valid <= 1'b0;
+      foreach (gh_queue[i]) begin
+        if (gh_queue[i].due <= cycle) begin
+          gh_rsp_valid <= 1'b1;
+          gh_rsp <= '{job: gh_queue[i].job, hash: gh_queue[i].value};
+          gh_queue.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    int lane;
+    aes_req_ready <= ($urandom_range(99) < aes_ready_percent);
+    if (aes_req_valid && aes_req_ready) begin
+      crypto_item_t item;
+      if (!aes_req.raw || !aes_req.key.tree) begin
+        errors++;
+        $error("AES request not raw or not under the tree key");
+      end
+      item.due   = cycle + $urandom_range(5, 24);
+      item.job   = aes_req.job;
+      item.value = tree_aes(aes_req.data);
+      aes_queue.push_back(item);
+    end
+    aes_rsp_valid <= '0;
+    lane = 0;
+    for (int i = 0; i < aes_queue.size() && lane < AES_LANES; i++) begin
+      if (aes_queue[i].due <= cycle && ($urandom_range(3) != 0)) begin
+        if (aes_rsp_ready != '1) begin
+          errors++;
+          $error("walker not ready for AES results");
+        end
+        aes_rsp_valid[lane] <= 1'b1;
+        aes_rsp[lane] <= '{job: aes_queue[i].job, counter: 3'd0, result: aes_queue[i].value};
+        aes_queue.delete(i);
+        i--;
+        lane++;
+      end
+    end
+  end
+
+  // Sparse DRAM with latency and injected errors
+  typedef struct {
+    longint unsigned due;
+    logic [JOB_W-1:0] tag;
+    logic write;
+    line_addr_t addr;
+    line_t data;
+    int beat;
+    axi_resp_e resp;
+  } dram_item_t;
+
+  line_t mem[line_addr_t];
+  int read_delay[line_addr_t];
+  int read_errors[line_addr_t];
+  int write_errors[line_addr_t];
+  int reads[line_addr_t];
+  int writes[line_addr_t];
+  dram_item_t dram_queue[$];
+  int dn_ready_percent = 80;
+  int latency_min = 10;
+  int latency_max = 60;
+  int reads_in_flight = 0;
+  int most_reads_in_flight = 0;
+  longint unsigned last_read_rsp[line_addr_t];
+
+  always @(posedge clk) begin
+    dn_req_ready <= ($urandom_range(99) < dn_ready_percent);
+    if (dn_req_valid && dn_req_ready) begin
+      dram_item_t item;
+      item.tag   = dn_req.tag;
+      item.write = dn_req.cls == DN_META_WR;
+      item.addr  = dn_req.line_addr;
+      item.data  = dn_req.data;
+      item.beat  = 0;
+      item.resp  = RESP_OKAY;
+      item.due   = cycle + $urandom_range(latency_min, latency_max);
+      if (!(dn_req.cls inside {DN_META_RD, DN_META_WR})) begin
+        errors++;
+        $error("walker request of class %s", dn_req.cls.name());
+      end
+      if (item.write) begin
+        if (dn_req.strb != '1) begin
+          errors++;
+          $error("write-back with partial strobes");
+        end
+        writes[item.addr] = writes.exists(item.addr) ? writes[item.addr] + 1 : 1;
+        if (write_errors.exists(item.addr) && write_errors[item.addr] > 0) begin
+          write_errors[item.addr]--;
+          item.resp = RESP_SLVERR;
+        end
+      end else begin
+        reads[item.addr] = reads.exists(item.addr) ? reads[item.addr] + 1 : 1;
+        if (read_delay.exists(item.addr)) item.due += read_delay[item.addr];
+        if (read_errors.exists(item.addr) && read_errors[item.addr] > 0) begin
+          read_errors[item.addr]--;
+          item.resp = RESP_SLVERR;
+        end
+        item.data = mem.exists(item.addr) ? mem[item.addr] : '0;
+        reads_in_flight++;
+        if (reads_in_flight > most_reads_in_flight) most_reads_in_flight = reads_in_flight;
+      end
+      dram_queue.push_back(item);
+    end
+    dn_rsp_valid <= 1'b0;
+    foreach (dram_queue[i]) begin
+      if (dram_queue[i].due <= cycle) begin
+        dn_rsp_valid <= 1'b1;
+        dn_rsp.tag   <= dram_queue[i].tag;
+        dn_rsp.write <= dram_queue[i].write;
+        dn_rsp.resp  <= dram_queue[i].resp;
+        if (dram_queue[i].write) begin
+          dn_rsp.beat <= 1'b0;
+          dn_rsp.data <= '0;
+          if (dram_queue[i].resp == RESP_OKAY) mem[dram_queue[i].addr] = dram_queue[i].data;
+          dram_queue.delete(i);
+        end else begin
+          dn_rsp.beat <= 1'(dram_queue[i].beat);
+          dn_rsp.data <= dram_queue[i].data[DATA_W*dram_queue[i].beat+:DATA_W];
+          if (dram_queue[i].beat == 1) begin
+            last_read_rsp[dram_queue[i].addr] = cycle;
+            reads_in_flight--;
+            dram_queue.delete(i);
+          end else begin
+            dram_queue[i].beat = 1;
+            dram_queue[i].due  = cycle + $urandom_range(1, 3);
+          end
+        end
+        break;
+      end
+    end
+  end
+
+  // Walk responses and error events
+  typedef struct {
+    logic fail;
+    level_t level;
+    walk_op_e op;
+    longint unsigned at;
+  } result_t;
+
+  result_t results[int];
+  longint unsigned issued_at[int];
+  err_evt_t err_seen[$];
+  longint unsigned longest_walk = 0;
+  longint unsigned longest_mixed_walk = 0;
+  bit mixed_phase = 1'b0;
+  int hazard_holds = 0;
+  int overwrites = 0;
+  int rsp_ready_percent = 100;
+
+  always @(posedge clk) begin
+    walk_rsp_ready <= ($urandom_range(99) < rsp_ready_percent);
+    if (walk_rsp_valid && walk_rsp_ready) begin
+      if (results.exists(walk_rsp.tag)) begin
+        errors++;
+        $error("second response for tag %0d", walk_rsp.tag);
+      end
+      results[walk_rsp.tag] = '{
+          fail: walk_rsp.fail,
+          level: walk_rsp.level,
+          op: walk_rsp.op,
+          at: cycle
+      };
+      if (issued_at.exists(walk_rsp.tag) && (cycle - issued_at[walk_rsp.tag] > longest_walk)) begin
+        longest_walk = cycle - issued_at[walk_rsp.tag];
+      end
+      if (mixed_phase && issued_at.exists(
+              walk_rsp.tag
+          ) && (cycle - issued_at[walk_rsp.tag] > longest_mixed_walk)) begin
+        longest_mixed_walk = cycle - issued_at[walk_rsp.tag];
+      end
+    end
+    if (walker_err_valid) begin
+      err_seen.push_back(walker_err);
+    end
+    if (u_walker.cache_rsp_valid && !u_walker.cache_rsp_hit && u_walker.miss_blocked &&
+        (u_walker.rsp_kind inside {2'd0, 2'd1})) begin
+      hazard_holds++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (u_walker.overwrite_valid[k]) begin
+        for (int e = 0; e < MSHRS; e++) begin
+          if (u_walker.entry_r[e].valid && u_walker.entry_r[e].parent == 3'd4 &&
+              u_walker.entry_r[e].level == u_walker.overwrite_level[k] &&
+              u_walker.entry_r[e].index == 19'(u_walker.overwrite_index[k])) begin
+            overwrites++;
+          end
+        end
+      end
+    end
+  end
+
+  // Drivers
+  int next_tag = 0;
+  bit issuing = 1'b0;
+
+  // Threads share the request port, so take turns
+  task automatic issue(input walk_op_e op, input int page, input line_t block, output int tag);
+    while (issuing) @(posedge clk);
+    issuing = 1'b1;
+    tag = next_tag;
+    next_tag = (next_tag + 1) % 256;
+    results.delete(tag);
+    @(posedge clk);
+    walk_req_valid <= 1'b1;
+    walk_req <= '{
+        tag: JOB_W'(tag),
+        op: op,
+        page: page_idx_t'(page),
+        block: ctr_block_t'(block)
+    };
+    do @(posedge clk); while (!walk_req_ready);
+    issued_at[tag] = cycle;
+    walk_req_valid <= 1'b0;
+    issuing = 1'b0;
+  endtask
+
+  task automatic wait_result(input int tag, input int limit = MAX_WALK_CYCLES);
+    longint unsigned start;
+    start = cycle;
+    while (!results.exists(
+        tag
+    )) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        errors++;
+        $error("walk with tag %0d did not finish within %0d cycles", tag, limit);
+        return;
+      end
+    end
+  endtask
+
+  task automatic expect_result(input string what, input int tag, input logic fail,
+                               input level_t level = 0);
+    wait_result(tag);
+    if (!results.exists(tag)) return;
+    if (results[tag].fail !== fail || (fail && results[tag].level !== level)) begin
+      errors++;
+      $error("%s: expected fail %0d level %0d, saw fail %0d level %0d", what, fail, level,
+             results[tag].fail, results[tag].level);
+    end
+  endtask
+
+  task automatic expect_error(input string what, input cause_e cause, input level_t level,
+                              input logic [ADDR_W-1:0] addr);
+    if (err_seen.size() == 0) begin
+      errors++;
+      $error("%s: no error event", what);
+      return;
+    end
+    if (err_seen[0].cause != cause || err_seen[0].level != level || err_seen[0].addr != addr) begin
+      errors++;
+      $error("%s: error %s level %0d addr %h, expected %s level %0d addr %h", what,
+             err_seen[0].cause.name(), err_seen[0].level, err_seen[0].addr, cause.name(), level,
+             addr);
+    end
+    void'(err_seen.pop_front());
+  endtask
+
+  // Wait for the walker to go idle and check that its clock enable drops
+  task automatic wait_idle(input string what);
+    int low;
+    low = 0;
+    for (int i = 0; i < 20000 && low < 4; i++) begin
+      @(posedge clk);
+      low = clk_en ? 0 : low + 1;
+    end
+    if (low < 4) begin
+      errors++;
+      $error("%s: clock enable still high", what);
+    end
+  endtask
+
+  task automatic check_clock_drop(input string what);
+    int count;
+    count = 0;
+    while (clk_en && count < 16) begin
+      @(posedge clk);
+      count++;
+    end
+    if (clk_en) begin
+      errors++;
+      $error("%s: clock enable high 16 cycles after the last response", what);
+    end
+  endtask
+
+  function automatic line_addr_t ctr_line(input int page);
+    return line_addr_t'(ctr_addr[page] >> LINE_OFS_W);
+  endfunction
+
+  function automatic line_addr_t node_line(input int level, input int index);
+    return line_addr_t'(node_address[node_key(level, index)] >> LINE_OFS_W);
+  endfunction
+
+  task automatic load_dram(input bit use_final);
+    mem.delete();
+    for (int page = 0; page < int'(win_pages); page++) begin
+      mem[ctr_line(page)] = use_final ? final_ctr[page] : base_ctr[page];
+    end
+    foreach (base_node[key]) begin
+      if (key / (1 << 20) <= TREE_DRAM_LEVELS) begin
+        mem[line_addr_t'(node_address[key] >> LINE_OFS_W)] = use_final ? final_node[key] : base_node[key];
+      end
+    end
+  endtask
+
+  task automatic load_top(input bit use_final);
+    for (int level = 6; level <= 7; level++) begin
+      for (int index = 0; index < ((level == 6) ? L6_NODES : L7_NODES); index++) begin
+        @(posedge clk);
+        init_valid <= 1'b1;
+        init_level <= level_t'(level);
+        init_index <= TOP_IDX_W'(index);
+        if (base_node.exists(node_key(level, index))) begin
+          init_node <= use_final ? final_node[node_key(level, index)] :
+              base_node[node_key(level, index)];
+        end else begin
+          init_node <= '0;
+        end
+      end
+    end
+    @(posedge clk);
+    init_level <= '0;
+    init_index <= '0;
+    init_node  <= '0;
+    for (int r = 0; r < ROOT_ENTRIES; r++) begin
+      init_node.entry[r] <= mac_to_lanes(use_final ? final_root[r] : base_root[r]);
+    end
+    @(posedge clk);
+    init_valid <= 1'b0;
+  endtask
+
+  task automatic walker_reset();
+    wait_idle("before reset");
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic clear_counts();
+    reads.delete();
+    writes.delete();
+    most_reads_in_flight = 0;
+  endtask
+
+  function automatic int total_reads();
+    int sum;
+    sum = 0;
+    foreach (reads[a]) sum += reads[a];
+    return sum;
+  endfunction
+
+  function automatic int read_count(input line_addr_t addr);
+    return reads.exists(addr) ? reads[addr] : 0;
+  endfunction
+
+  // Cases
+  initial begin
+    int tag;
+    int tags[$];
+    int page;
+    line_t block;
+    line_t current[int];
+    int busy_page[int];
+
+    load_image("dv/tests/cases/tree_base.hex", 1'b0);
+    load_image("dv/tests/cases/tree_final.hex", 1'b1);
+    load_updates("dv/tests/cases/tree_updates.hex");
+    tree_h = aes128_encrypt(tree_key, '0);
+    $display("%s: %0d pages, %0d nodes, %0d updates loaded", NAME, win_pages, base_node.size(),
+             update_page.size());
+
+    repeat (4) @(posedge clk);
+    cold_rst_n <= 1'b1;
+    rst_n <= 1'b1;
+    load_dram(1'b0);
+    load_top(1'b0);
+
+    // Verify a cold page up to the on-chip level
+    $display("%s: verify walk to the on-chip level", NAME);
+    clear_counts();
+    latency_min = 60;
+    latency_max = 60;
+    issue(WALK_VERIFY, 100, base_ctr[100], tag);
+    expect_result("cold verify", tag, 1'b0);
+    check_clock_drop("cold verify");
+    for (int level = 1; level <= 5; level++) begin
+      if (read_count(node_line(level, 100 >> (3 * level))) != 1) begin
+        errors++;
+        $error("cold verify: level %0d node read %0d times", level, read_count(
+               node_line(level, 100 >> (3 * level))));
+      end
+    end
+    if (most_reads_in_flight < 5) begin
+      errors++;
+      $error("cold verify: ancestors fetched one at a time (%0d in flight)", most_reads_in_flight);
+    end
+
+    // Stop at a cached level-1 node
+    $display("%s: verify walk stopping at a cached node", NAME);
+    clear_counts();
+    latency_min = 10;
+    latency_max = 60;
+    issue(WALK_VERIFY, 101, base_ctr[101], tag);
+    expect_result("cached verify", tag, 1'b0);
+    issue(WALK_VERIFY, 96, base_ctr[96], tag);
+    expect_result("cached verify", tag, 1'b0);
+    if (total_reads() != 0) begin
+      errors++;
+      $error("cached verify: %0d DRAM reads", total_reads());
+    end
+    check_clock_drop("cached verify");
+
+    // Parallel walks merge on shared ancestors
+    $display("%s: parallel walks merge", NAME);
+    walker_reset();
+    clear_counts();
+    tags.delete();
+    for (int i = 0; i < 6; i++) begin
+      issue(WALK_VERIFY, 8 * i + 1, base_ctr[8*i+1], tag);
+      tags.push_back(tag);
+    end
+    issue(WALK_VERIFY, 2, base_ctr[2], tag);
+    tags.push_back(tag);
+    foreach (tags[i]) expect_result("merged verify", tags[i], 1'b0);
+    if (total_reads() != 10) begin
+      errors++;
+      $error("merged verify: %0d DRAM reads, expected 10", total_reads());
+    end
+    check_clock_drop("merged verify");
+
+    // Tampered counter block
+    $display("%s: tampered counter block", NAME);
+    block = base_ctr[3];
+    block[200] = !block[200];
+    issue(WALK_VERIFY, 3, block, tag);
+    expect_result("tampered block", tag, 1'b1, 3'd1);
+    expect_error("tampered block", CAUSE_TREE_MAC, 3'd1, ctr_addr[3]);
+    @(posedge clk);
+    if (!locked || !log_valid || log_cause != CAUSE_TREE_MAC || log_addr != ctr_addr[3]) begin
+      errors++;
+      $error("tampered block: tree top did not lock and log");
+    end
+
+    // Tampered node two levels up
+    $display("%s: tampered level-2 node", NAME);
+    walker_reset();
+    mem[node_line(2, 5)][77] = !mem[node_line(2, 5)][77];
+    issue(WALK_VERIFY, 330, base_ctr[330], tag);
+    tags.delete();
+    tags.push_back(tag);
+    issue(WALK_VERIFY, 331, base_ctr[331], tag);
+    tags.push_back(tag);
+    issue(WALK_VERIFY, 380, base_ctr[380], tag);
+    tags.push_back(tag);
+    foreach (tags[i]) expect_result("tampered node", tags[i], 1'b1, 3'd3);
+    expect_error("tampered node", CAUSE_TREE_MAC, 3'd3, node_address[node_key(2, 5)]);
+    // A later walk may fetch the bad node again and report it again
+    while (err_seen.size() != 0) begin
+      expect_error("tampered node again", CAUSE_TREE_MAC, 3'd3, node_address[node_key(2, 5)]);
+    end
+    mem[node_line(2, 5)] = base_node[node_key(2, 5)];
+    check_clock_drop("tampered node");
+
+    // Downstream read errors: one retried, one persistent
+    $display("%s: downstream read errors", NAME);
+    walker_reset();
+    clear_counts();
+    read_errors[node_line(3, 0)] = 1;
+    issue(WALK_VERIFY, 200, base_ctr[200], tag);
+    expect_result("retried read", tag, 1'b0);
+    if (read_count(node_line(3, 0)) != 2) begin
+      errors++;
+      $error("retried read: level-3 node read %0d times", read_count(node_line(3, 0)));
+    end
+    read_errors[node_line(1, 260>>3)] = DN_RETRIES + 1;
+    issue(WALK_VERIFY, 260, base_ctr[260], tag);
+    expect_result("failed read", tag, 1'b1, 3'd1);
+    if (err_seen.size() != 0) begin
+      errors++;
+      $error("failed read of a verify walk raised an error event: %s level %0d addr %h",
+             err_seen[0].cause.name(), err_seen[0].level, err_seen[0].addr);
+      err_seen.delete();
+    end
+    issue(WALK_VERIFY, 261, base_ctr[261], tag);
+    expect_result("read after failed read", tag, 1'b0);
+    check_clock_drop("downstream read errors");
+
+    // Replayed level-1 node, level-2 node and counter blocks, level 3 delayed
+    $display("%s: replay with a delayed level-3 fetch", NAME);
+    walker_reset();
+    @(posedge clk);
+    cold_rst_n <= 1'b0;
+    @(posedge clk);
+    cold_rst_n <= 1'b1;
+    load_dram(1'b1);
+    load_top(1'b1);
+    mem[node_line(1, 1)] = base_node[node_key(1, 1)];
+    mem[node_line(2, 0)] = base_node[node_key(2, 0)];
+    mem[ctr_line(13)] = base_ctr[13];
+    mem[ctr_line(14)] = base_ctr[14];
+    read_delay[node_line(3, 0)] = 600;
+    last_read_rsp.delete();
+    err_seen.delete();
+    issue(WALK_VERIFY, 13, base_ctr[13], tag);
+    tags.delete();
+    tags.push_back(tag);
+    repeat (200) @(posedge clk);
+    issue(WALK_VERIFY, 14, base_ctr[14], tag);
+    tags.push_back(tag);
+    foreach (tags[i]) begin
+      expect_result("replay", tags[i], 1'b1, 3'd3);
+      if (results.exists(
+              tags[i]
+          ) && last_read_rsp.exists(
+              node_line(3, 0)
+          ) && results[tags[i]].at <= last_read_rsp[node_line(
+              3, 0
+          )]) begin
+        errors++;
+        $error("replay: walk answered before its level-3 ancestor arrived");
+      end
+    end
+    expect_error("replay", CAUSE_TREE_MAC, 3'd3, node_address[node_key(2, 0)]);
+    read_delay.delete();
+    check_clock_drop("replay");
+
+    // Update walks racing verify walks, then a flush
+    $display("%s: update walks with racing verify walks", NAME);
+    mixed_phase = 1'b1;
+    walker_reset();
+    @(posedge clk);
+    cold_rst_n <= 1'b0;
+    @(posedge clk);
+    cold_rst_n <= 1'b1;
+    load_dram(1'b0);
+    load_top(1'b0);
+    err_seen.delete();
+    results.delete();
+    foreach (base_ctr[page_key]) current[page_key] = base_ctr[page_key];
+    busy_page.delete();
+    tags.delete();
+    fork
+      begin
+        for (int u = 0; u < update_page.size(); u++) begin
+          int waited;
+          int page;
+          page   = update_page[u];
+          waited = 0;
+          while (busy_page.exists(
+              page
+          ) && waited < MAX_WALK_CYCLES) begin
+            @(posedge clk);
+            waited++;
+          end
+          busy_page[page] = 1;
+          mem[ctr_line(page)] = update_line[u];
+          issue(WALK_UPDATE, page, update_line[u], tag);
+          fork
+            automatic int update_tag = tag;
+            automatic int updated_page = page;
+            automatic line_t new_block = update_line[u];
+            begin
+              int verify_tag;
+              wait_result(update_tag);
+              current[updated_page] = new_block;
+              // Refetch the evicted block at once, as a counter cache miss would
+              if ($urandom_range(1)) begin
+                issue(WALK_VERIFY, updated_page, new_block, verify_tag);
+                expect_result("refetch after update", verify_tag, 1'b0);
+              end
+              busy_page.delete(updated_page);
+            end
+          join_none
+          repeat ($urandom_range(0, 12)) @(posedge clk);
+        end
+      end
+      begin
+        for (int v = 0; v < 60; v++) begin
+          int verify_tag;
+          int page;
+          // Verify a sibling of a page under update, or any page
+          page = $urandom_range(1) ? (update_page[$urandom_range(update_page.size()-1)] ^ 1) :
+              $urandom_range(win_pages - 1);
+          if (!busy_page.exists(page)) begin
+            busy_page[page] = 1;
+            issue(WALK_VERIFY, page, current[page], verify_tag);
+            fork
+              automatic int racing_tag = verify_tag;
+              automatic int racing_page = page;
+              begin
+                expect_result("racing verify", racing_tag, 1'b0);
+                busy_page.delete(racing_page);
+              end
+            join_none
+          end
+          repeat ($urandom_range(0, 20)) @(posedge clk);
+        end
+      end
+    join
+    wait fork;
+    if (err_seen.size() != 0) begin
+      errors++;
+      $error("update walks: %0d error events, first %s level %0d addr %h", err_seen.size(),
+             err_seen[0].cause.name(), err_seen[0].level, err_seen[0].addr);
+      err_seen.delete();
+    end
+
+    mixed_phase = 1'b0;
+
+    // Flush with one retried write-back error
+    $display("%s: flush", NAME);
+    write_errors[node_line(1, 13>>3)] = 1;
+    issue(WALK_FLUSH, 0, '0, tag);
+    expect_result("flush", tag, 1'b0);
+    wait_idle("flush");
+    foreach (final_node[key]) begin
+      if (key / (1 << 20) <= TREE_DRAM_LEVELS) begin
+        if (mem[line_addr_t'(node_address[key]>>LINE_OFS_W)] !== final_node[key]) begin
+          errors++;
+          $error("after flush: level %0d node %0d differs from the expected tree", key / (1 << 20),
+                 key % (1 << 20));
+        end
+      end
+    end
+    for (int level = 6; level <= 7; level++) begin
+      for (int index = 0; index < ((level == 6) ? L6_NODES : L7_NODES); index++) begin
+        tree_node_t expected;
+        expected = final_node.exists(node_key(level, index)) ? final_node[node_key(level, index)] :
+            '0;
+        if ((level == 6 ? u_top.level6_r[index] : u_top.level7_r[index]) !== expected) begin
+          errors++;
+          $error("after flush: on-chip level %0d node %0d differs", level, index);
+        end
+      end
+    end
+    for (int r = 0; r < ROOT_ENTRIES; r++) begin
+      if (u_top.root_r[r] !== final_root[r]) begin
+        errors++;
+        $error("after flush: root %0d is %h, expected %h", r, u_top.root_r[r], final_root[r]);
+      end
+    end
+
+    // Every updated page verifies from DRAM with a cold cache
+    $display("%s: cold verify of updated pages", NAME);
+    walker_reset();
+    tags.delete();
+    for (int u = 0; u < 12; u++) begin
+      issue(WALK_VERIFY, update_page[u], final_ctr[update_page[u]], tag);
+      tags.push_back(tag);
+    end
+    foreach (tags[i]) expect_result("verify after flush", tags[i], 1'b0);
+
+    // Write-back that keeps failing
+    $display("%s: write-back failing past its retries", NAME);
+    issue(WALK_UPDATE, 77, final_ctr[77], tag);
+    expect_result("rewrite update", tag, 1'b0);
+    write_errors[node_line(1, 77>>3)] = DN_RETRIES + 1;
+    issue(WALK_FLUSH, 0, '0, tag);
+    expect_result("failing flush", tag, 1'b1, 3'd0);
+    expect_error("failing flush", CAUSE_DN_FATAL, 3'd1, node_address[node_key(1, 77>>3)]);
+    check_clock_drop("failing flush");
+    @(posedge clk);
+    if (!locked) begin
+      errors++;
+      $error("failing flush: no lock");
+    end
+
+    wait_idle("end");
+    $display(
+        "%s: longest walk %0d cycles, %0d with updates racing, DRAM latency up to %0d (one fetch +600)",
+        NAME, longest_walk, longest_mixed_walk, latency_max);
+    $display(
+        "%s: %0d fetches held behind a write-back or an update, %0d waiting expected MACs overwritten",
+        NAME, hazard_holds, overwrites);
+    $display("%s: %0d errors", NAME, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1558 @@
+// Integrity tree walker
+
+module ume_walker
+  import ume_pkg::*;
+#(
+    parameter int unsigned SLOTS = WALK_SLOTS,
+    parameter int unsigned MSHRS = 16,
+    parameter int unsigned SETS = NODE_SETS,
+    parameter int unsigned WAYS = NODE_WAYS,
+    parameter int unsigned WB_DEPTH = 4,
+    localparam int unsigned TOP_IDX_W = $clog2(L6_NODES)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    input logic [PAGE_ADDR_W-1:0] i_meta_base,
+    input logic                   i_locked,
+    input logic                   i_inval,
+
+    // Counter cache
+    input  logic      i_walk_req_valid,
+    output logic      o_walk_req_ready,
+    input  walk_req_t i_walk_req,
+    output logic      o_walk_rsp_valid,
+    input  logic      i_walk_rsp_ready,
+    output walk_rsp_t o_walk_rsp,
+
+    // Tree top
+    output level_t                     o_top_rd_level,
+    output logic       [TOP_IDX_W-1:0] o_top_rd_index,
+    input  tree_node_t                 i_top_rd_node,
+    output logic                       o_top_wr_valid,
+    output level_t                     o_top_wr_level,
+    output logic       [TOP_IDX_W-1:0] o_top_wr_index,
+    output logic       [          2:0] o_top_wr_entry,
+    output mac_t                       o_top_wr_mac,
+
+    // Downstream
+    output logic    o_dn_req_valid,
+    input  logic    i_dn_req_ready,
+    output dn_req_t o_dn_req,
+    input  logic    i_dn_rsp_valid,
+    input  dn_rsp_t i_dn_rsp,
+
+    // GHASH unit
+    output logic    o_gh_req_valid,
+    input  logic    i_gh_req_ready,
+    output gh_req_t o_gh_req,
+    input  logic    i_gh_rsp_valid,
+    output logic    o_gh_rsp_ready,
+    input  gh_rsp_t i_gh_rsp,
+
+    // AES pool
+    output logic                     o_aes_req_valid,
+    input  logic                     i_aes_req_ready,
+    output aes_req_t                 o_aes_req,
+    input  logic     [AES_LANES-1:0] i_aes_rsp_valid,
+    output logic     [AES_LANES-1:0] o_aes_rsp_ready,
+    input  aes_rsp_t [AES_LANES-1:0] i_aes_rsp,
+
+    // Errors and statistics
+    output logic     o_err_valid,
+    output err_evt_t o_err,
+    output logic     o_stat_node_hit,
+    output logic     o_stat_node_miss,
+
+    output logic o_clk_en
+);
+
+  localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
+  localparam int unsigned LINES = SETS * WAYS;
+  localparam int unsigned SCAN_W = $clog2(LINES + 1);
+  localparam int unsigned RETRY_W = $clog2(DN_RETRIES + 1);
+  localparam int unsigned WB_TAG_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
+  localparam int unsigned BUDGET_W = MSHR_W + 1;
+  localparam int unsigned TAG_ID_W = JOB_W - 2;
+  localparam level_t TOP_LEVEL = 3'd5;
+  localparam level_t LEVEL_ROOT = 3'd0;
+  localparam int unsigned UPDATE_RESERVE = TREE_DRAM_LEVELS;
+  localparam int unsigned REQS = SLOTS + MSHRS;
+  localparam int unsigned REQ_W = $clog2(REQS + 1);
+
+  // Walk length bound. Let M bound one node read from request to last beat,
+  // H one tree MAC from request to result, and P = 2 * (SLOTS + MSHRS) + 4
+  // the wait for one node cache command. A verify walk that meets no
+  // write-back or update hazard answers within
+  // 5 * (P + 5) + (DN_RETRIES + 1) * M + H + 8 * MSHRS + 12 cycles
+  // (5M + H + 425 at the default sizes). A walk that must first wait for
+  // node entries, a pending write-back of its node or an update of its node
+  // waits at most one more such period, one write-back of
+  // (DN_RETRIES + 1) * M, or one update walk.
+
+  // Requester kinds carried in cache tags
+  localparam logic [1:0] KIND_SLOT = 2'd0;
+  localparam logic [1:0] KIND_ENTRY = 2'd1;
+  localparam logic [1:0] KIND_COMMIT = 2'd2;
+  localparam logic [1:0] KIND_FLUSH = 2'd3;
+
+  typedef enum logic [3:0] {
+    SLOT_IDLE,
+    SLOT_LOOKUP,
+    SLOT_LOOKUP_WAIT,
+    SLOT_CHECK,
+    SLOT_DONE,
+    SLOT_UP_HASH,
+    SLOT_UP_WRITE,
+    SLOT_UP_WRITE_WAIT,
+    SLOT_UP_FETCH,
+    SLOT_UP_DRAIN,
+    SLOT_FL_WAIT,
+    SLOT_FL_SCAN,
+    SLOT_FL_DRAIN
+  } slot_state_e;
+
+  typedef enum logic [2:0] {
+    PARENT_NEED,
+    PARENT_WAIT,
+    PARENT_LINK,
+    PARENT_TOP,
+    PARENT_EXP
+  } parent_state_e;
+
+  typedef enum logic [1:0] {
+    RESULT_NONE,
+    RESULT_PASS,
+    RESULT_FAIL
+  } result_e;
+
+  typedef enum logic [2:0] {
+    COMMIT_IDLE,
+    COMMIT_DATA,
+    COMMIT_FILL,
+    COMMIT_WAIT,
+    COMMIT_ERR
+  } commit_state_e;
+
+  typedef struct packed {
+    slot_state_e state;
+    walk_op_e op;
+    logic [JOB_W-1:0] tag;
+    level_t level;
+    page_idx_t index;
+    logic hash_busy;
+    logic mac_valid;
+    mac_t mac;
+    logic expected_valid;
+    mac_t expected;
+    logic linked;
+    logic [MSHR_W-1:0] link;
+    logic token;
+    logic rsp_pending;
+    logic rsp_done;
+    logic fail;
+    level_t fail_level;
+    logic err_pending;
+    line_addr_t line_addr;
+  } slot_t;
+
+  typedef struct packed {
+    logic valid;
+    level_t level;
+    logic [NODE_IDX_W-1:0] index;
+    logic fetch_req;
+    logic fetch_busy;
+    logic beat_err;
+    logic [RETRY_W-1:0] retries;
+    logic hash_req;
+    logic hash_busy;
+    logic mac_valid;
+    mac_t mac;
+    parent_state_e parent;
+    mac_t expected;
+    logic [MSHR_W-1:0] link;
+    logic token;
+    result_e result;
+    level_t fail_level;
+    logic raise;
+    cause_e cause;
+    logic for_update;
+    line_addr_t line_addr;
+  } entry_t;
+
+  logic gclk;
+
+  slot_t [SLOTS-1:0] slot_r, slot_nxt;
+  entry_t [MSHRS-1:0] entry_r, entry_nxt;
+
+  // Reservation of node entries for walks that may still allocate
+  logic [BUDGET_W-1:0] reserved;
+  logic [BUDGET_W-1:0] verify_held;
+  logic [BUDGET_W-1:0] free_count;
+
+  // The same sums compared a cycle ahead, for timing. A reservation is taken
+  // at most every other cycle, so the cycle-old figures never overstate.
+  logic [TREE_DRAM_LEVELS:0] room_ok_r;
+  logic [TREE_DRAM_LEVELS:0] verify_ok_r;
+  logic acquired_r, acquired_nxt;
+
+  // Lines waiting for the hash engine: walk blocks, updated nodes, fetched nodes
+  logic block_valid_r, block_valid_nxt;
+  logic [JOB_W-1:0] block_job_r;
+  line_t block_line_r;
+  logic update_valid_r, update_valid_nxt;
+  logic update_reserved_r, update_reserved_nxt;
+  logic [JOB_W-1:0] update_job_r, update_job_nxt;
+  line_t update_line_r, update_line_nxt;
+  logic fetch_valid_r, fetch_valid_nxt;
+  logic fetch_read_r, fetch_read_nxt;
+  logic [JOB_W-1:0] fetch_job_r, fetch_job_nxt;
+  line_t fetch_line_r;
+
+  // Commit engine
+  commit_state_e commit_state_r, commit_state_nxt;
+  logic [MSHR_W-1:0] commit_entry_r, commit_entry_nxt;
+  line_t commit_line_r;
+  err_evt_t commit_err_r, commit_err_nxt;
+
+  // Flush bookkeeping
+  logic flush_active;
+  logic [SCAN_W-1:0] scan_r, scan_nxt;
+  logic [1:0] flush_out_r, flush_out_nxt;
+  logic flush_fail_r, flush_fail_nxt;
+
+  // Write-back buffer
+  logic wb_push;
+  level_t miss_level;
+  logic [NODE_IDX_W-1:0] miss_index;
+  logic wb_claim;
+  logic wb_release;
+  logic wb_credit;
+  logic wb_query_hit;
+  logic wb_empty;
+  logic wb_fatal;
+  logic wb_err_valid;
+  err_evt_t wb_err;
+  logic wb_err_ready;
+  logic rd_valid_r, rd_valid_nxt;
+  logic [MSHR_W-1:0] rd_entry_r, rd_entry_nxt;
+  line_addr_t rd_line_addr_r, rd_line_addr_nxt;
+  logic rd_accept;
+
+  // Outputs held in registers
+  logic rsp_valid_r, rsp_valid_nxt;
+  walk_rsp_t rsp_r, rsp_nxt;
+  logic err_valid_r, err_valid_nxt;
+  err_evt_t err_r, err_nxt;
+  logic stat_hit_r, stat_hit_nxt;
+  logic stat_miss_r, stat_miss_nxt;
+
+  // Node cache
+  logic cache_cmd_valid;
+  logic cache_cmd_ready;
+  node_op_e cache_cmd_op;
+  logic [JOB_W-1:0] cache_cmd_tag;
+  level_t cache_cmd_level;
+  logic [NODE_IDX_W-1:0] cache_cmd_index;
+  logic [2:0] cache_cmd_entry;
+  mac_t cache_cmd_mac;
+  logic cache_rsp_valid;
+  node_op_e cache_rsp_op;
+  logic [JOB_W-1:0] cache_rsp_tag;
+  logic cache_rsp_hit;
+  tree_node_t cache_rsp_node;
+  logic cache_rsp_victim;
+  level_t cache_rsp_victim_level;
+  logic [NODE_IDX_W-1:0] cache_rsp_victim_index;
+  logic cache_busy;
+
+  // Entry buffer
+  logic buffer_re;
+  logic [MSHR_W-1:0] buffer_raddr;
+  logic [1:0][DATA_W-1:0] buffer_rdata;
+
+  // Hash engine
+  logic [2:0] hash_src_valid;
+  logic [2:0] hash_src_ready;
+  logic [2:0][JOB_W-1:0] hash_src_job;
+  line_t [2:0] hash_src_line;
+  logic [JOB_W-1:0] hash_addr_job;
+  line_addr_t hash_line_addr;
+  logic [AES_LANES-1:0] mac_valid;
+  logic [AES_LANES-1:0][JOB_W-1:0] mac_job;
+  mac_t [AES_LANES-1:0] mac_value;
+  logic hash_busy;
+
+  // Work in flight, for the clock gate
+  logic busy;
+
+  function automatic logic [JOB_W-1:0] slot_job(input logic [SLOT_W-1:0] slot);
+    return {2'b00, TAG_ID_W'(slot)};
+  endfunction
+
+  function automatic logic [JOB_W-1:0] entry_job(input logic [MSHR_W-1:0] entry);
+    return {2'b01, TAG_ID_W'(entry)};
+  endfunction
+
+  // Budget a requester at a level may still need
+  function automatic logic [BUDGET_W-1:0] budget(input level_t level);
+    return BUDGET_W'(TOP_LEVEL - level);
+  endfunction
+
+  function automatic level_t need(input level_t level);
+    return TOP_LEVEL - level;
+  endfunction
+
+  // The metadata base only changes while the engine is idle, so a registered
+  // copy keeps its adds off the input path.
+  logic [PAGE_ADDR_W-1:0] meta_base_r;
+  logic meta_base_moved;
+  logic meta_base_settle_r;
+
+  assign meta_base_moved = i_meta_base != meta_base_r;
+
+  always_ff @(posedge gclk) begin
+    meta_base_r <= i_meta_base;
+    meta_base_settle_r <= meta_base_moved;
+  end
+
+  // Clock gate
+  assign o_clk_en = !i_rst_n || i_walk_req_valid || i_inval || busy || meta_base_moved ||
+      meta_base_settle_r;
+
+  ume_clock_gate u_gate (
+      .i_clk    (i_clk),
+      .i_en     (o_clk_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (gclk)
+  );
+
+  ume_node_cache #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_cache (
+      .i_clk             (gclk),
+      .i_rst_n           (i_rst_n),
+      .i_cmd_valid       (cache_cmd_valid),
+      .o_cmd_ready       (cache_cmd_ready),
+      .i_cmd_op          (cache_cmd_op),
+      .i_cmd_tag         (cache_cmd_tag),
+      .i_cmd_level       (cache_cmd_level),
+      .i_cmd_index       (cache_cmd_index),
+      .i_cmd_entry       (cache_cmd_entry),
+      .i_cmd_mac         (cache_cmd_mac),
+      .i_cmd_node        (commit_line_r),
+      .o_rsp_valid       (cache_rsp_valid),
+      .o_rsp_op          (cache_rsp_op),
+      .o_rsp_tag         (cache_rsp_tag),
+      .o_rsp_level       (miss_level),
+      .o_rsp_index       (miss_index),
+      .o_rsp_hit         (cache_rsp_hit),
+      .o_rsp_node        (cache_rsp_node),
+      .o_rsp_victim      (cache_rsp_victim),
+      .o_rsp_victim_level(cache_rsp_victim_level),
+      .o_rsp_victim_index(cache_rsp_victim_index),
+      .i_inval           (i_inval),
+      .o_busy            (cache_busy)
+  );
+
+  ume_walk_wb #(
+      .DEPTH     (WB_DEPTH),
+      .READ_TAG_W(MSHR_W)
+  ) u_wb (
+      .i_clk         (gclk),
+      .i_rst_n       (i_rst_n),
+      .i_meta_base   (meta_base_r),
+      .i_locked      (i_locked),
+      .i_claim       (wb_claim),
+      .i_release     (wb_release),
+      .i_push_valid  (wb_push),
+      .i_push_level  (cache_rsp_victim_level),
+      .i_push_index  (cache_rsp_victim_index),
+      .i_push_line   (cache_rsp_node),
+      .o_credit      (wb_credit),
+      .i_query_level (miss_level),
+      .i_query_index (miss_index),
+      .o_query_hit   (wb_query_hit),
+      .i_rd_valid    (rd_valid_r),
+      .i_rd_tag      (rd_entry_r),
+      .i_rd_line_addr(rd_line_addr_r),
+      .o_rd_accept   (rd_accept),
+      .o_dn_req_valid(o_dn_req_valid),
+      .i_dn_req_ready(i_dn_req_ready),
+      .o_dn_req      (o_dn_req),
+      .i_wr_rsp_valid(i_dn_rsp_valid && i_dn_rsp.write),
+      .i_wr_rsp_tag  (WB_TAG_W'(i_dn_rsp.tag)),
+      .i_wr_rsp_ok   (i_dn_rsp.resp == RESP_OKAY),
+      .o_err_valid   (wb_err_valid),
+      .o_err         (wb_err),
+      .i_err_ready   (wb_err_ready),
+      .o_fatal       (wb_fatal),
+      .o_empty       (wb_empty)
+  );
+
+  // Fetched nodes, one RAM per beat
+  for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : g_buf
+    ume_ram_1r1w #(
+        .DEPTH(MSHRS),
+        .WIDTH(DATA_W)
+    ) u_buf (
+        .i_clk  (gclk),
+        .i_we   (i_dn_rsp_valid && !i_dn_rsp.write && (i_dn_rsp.beat == 1'(beat))),
+        .i_waddr(MSHR_W'(i_dn_rsp.tag)),
+        .i_wdata(i_dn_rsp.data),
+        .i_re   (buffer_re),
+        .i_raddr(buffer_raddr),
+        .o_rdata(buffer_rdata[beat])
+    );
+  end
+
+  assign hash_src_valid = {update_valid_r, block_valid_r, fetch_valid_r};
+  assign hash_src_job   = {update_job_r, block_job_r, fetch_job_r};
+  assign hash_src_line  = {update_line_r, block_line_r, fetch_line_r};
+
+  // Address of the item behind a GHASH result
+  always_comb begin
+    if (hash_addr_job[JOB_W-2]) begin
+      hash_line_addr = entry_r[MSHR_W'(hash_addr_job)].line_addr;
+    end else begin
+      hash_line_addr = slot_r[SLOT_W'(hash_addr_job)].line_addr;
+    end
+  end
+
+  // Address of a node that misses, kept with its entry
+  // The level and index only reach bit 27 of the node offset, so the add is
+  // split into 22 low bits and a precomputed choice of the bits above.
+  localparam int unsigned LOW_W = META_LEVEL_SHIFT + TREE_LEVEL_W - LINE_OFS_W;
+  localparam logic [ADDR_W-1:0] LEVEL_ONE = ADDR_W'(1) << META_LEVEL_SHIFT;
+
+  logic [LINE_ADDR_W-1:0] node_base_r;
+  logic [LINE_ADDR_W-LOW_W-1:0] node_base_next_r;
+  logic [LOW_W:0] miss_low;
+  line_addr_t miss_line_addr;
+
+  always_ff @(posedge gclk) begin
+    node_base_r <= LINE_ADDR_W'((page_base(meta_base_r) + META_NODE_OFS - LEVEL_ONE) >> LINE_OFS_W);
+    node_base_next_r <= node_base_r[LINE_ADDR_W-1:LOW_W] + 1'b1;
+  end
+
+  assign miss_low = {1'b0, node_base_r[LOW_W-1:0]} + {1'b0, miss_level, miss_index};
+  assign miss_line_addr = {
+    miss_low[LOW_W] ? node_base_next_r : node_base_r[LINE_ADDR_W-1:LOW_W], miss_low[LOW_W-1:0]
+  };
+
+  ume_walk_hash #(
+      .SOURCES(3)
+  ) u_hash (
+      .i_clk          (gclk),
+      .i_rst_n        (i_rst_n),
+      .i_src_valid    (hash_src_valid),
+      .o_src_ready    (hash_src_ready),
+      .i_src_job      (hash_src_job),
+      .i_src_line     (hash_src_line),
+      .o_addr_job     (hash_addr_job),
+      .i_line_addr    (hash_line_addr),
+      .o_gh_req_valid (o_gh_req_valid),
+      .i_gh_req_ready (i_gh_req_ready),
+      .o_gh_req       (o_gh_req),
+      .i_gh_rsp_valid (i_gh_rsp_valid),
+      .o_gh_rsp_ready (o_gh_rsp_ready),
+      .i_gh_rsp       (i_gh_rsp),
+      .o_aes_req_valid(o_aes_req_valid),
+      .i_aes_req_ready(i_aes_req_ready),
+      .o_aes_req      (o_aes_req),
+      .i_aes_rsp_valid(i_aes_rsp_valid),
+      .o_aes_rsp_ready(o_aes_rsp_ready),
+      .i_aes_rsp      (i_aes_rsp),
+      .o_mac_valid    (mac_valid),
+      .o_mac_job      (mac_job),
+      .o_mac          (mac_value),
+      .o_busy         (hash_busy)
+  );
+
+  // Entries that token holders may still allocate, and those of verify walks
+  always_comb begin
+    free_count = '0;
+    reserved = '0;
+    verify_held = '0;
+    for (int e = 0; e < MSHRS; e++) begin
+      free_count += BUDGET_W'(!entry_r[e].valid);
+      if (entry_r[e].valid && entry_r[e].token) begin
+        reserved += budget(entry_r[e].level);
+      end
+      if (entry_r[e].valid && !entry_r[e].for_update) begin
+        verify_held += entry_r[e].token ? budget(entry_r[e].level) + 1'b1 : BUDGET_W'(1);
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_r[s].token) begin
+        reserved += budget(slot_r[s].level);
+        if (slot_r[s].op == WALK_VERIFY) begin
+          verify_held += budget(slot_r[s].level);
+        end
+      end
+    end
+  end
+
+  logic updates_active;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      room_ok_r   <= '0;
+      verify_ok_r <= '0;
+    end else begin
+      for (int k = 0; k <= TREE_DRAM_LEVELS; k++) begin
+        room_ok_r[k]   <= free_count >= reserved + BUDGET_W'(k);
+        verify_ok_r[k] <= verify_held + BUDGET_W'(k) <= BUDGET_W'(MSHRS - UPDATE_RESERVE);
+      end
+    end
+  end
+
+
+  always_comb begin
+    flush_active   = 1'b0;
+    updates_active = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_r[s].state inside {SLOT_FL_WAIT, SLOT_FL_SCAN, SLOT_FL_DRAIN}) begin
+        flush_active = 1'b1;
+      end
+      if ((slot_r[s].state != SLOT_IDLE) && (slot_r[s].op == WALK_UPDATE)) begin
+        updates_active = 1'b1;
+      end
+    end
+  end
+
+  // Requester behind a cache response
+  logic [1:0] rsp_kind;
+  logic [TAG_ID_W-1:0] rsp_id;
+  logic req_for_update;
+
+  assign rsp_kind = cache_rsp_tag[JOB_W-1-:2];
+  assign rsp_id   = cache_rsp_tag[TAG_ID_W-1:0];
+
+  always_comb begin
+    if (rsp_kind == KIND_ENTRY) begin
+      req_for_update = entry_r[MSHR_W'(rsp_id)].for_update;
+    end else begin
+      req_for_update = slot_r[SLOT_W'(rsp_id)].op == WALK_UPDATE;
+    end
+  end
+
+
+  // Match a missing node against entries, write-backs and update carriers
+  logic cam_hit;
+  logic [MSHR_W-1:0] cam_idx;
+  logic cam_resolved;
+  logic miss_blocked;
+  logic any_free;
+  logic [MSHR_W-1:0] free_idx;
+
+  always_comb begin
+    cam_hit  = 1'b0;
+    cam_idx  = '0;
+    any_free = 1'b0;
+    free_idx = '0;
+    for (int e = MSHRS - 1; e >= 0; e--) begin
+      if (entry_r[e].valid && (entry_r[e].level == miss_level) && (entry_r[e].index == miss_index)) begin
+        cam_hit = 1'b1;
+        cam_idx = MSHR_W'(e);
+      end
+      if (!entry_r[e].valid) begin
+        any_free = 1'b1;
+        free_idx = MSHR_W'(e);
+      end
+    end
+    cam_resolved = entry_r[cam_idx].result != RESULT_NONE;
+    miss_blocked = wb_query_hit;
+    for (int s = 0; s < SLOTS; s++) begin
+      if ((slot_r[s].op == WALK_UPDATE) &&
+          (slot_r[s].state inside {SLOT_UP_HASH, SLOT_UP_WRITE, SLOT_UP_WRITE_WAIT, SLOT_UP_FETCH}) &&
+          (slot_r[s].level == miss_level) && (slot_r[s].index == page_idx_t'(miss_index))) begin
+        miss_blocked = 1'b1;
+      end
+    end
+  end
+
+  // Node entry that the commit engine takes next
+  logic commit_pick_valid;
+  logic [MSHR_W-1:0] commit_pick;
+
+  always_comb begin
+    commit_pick_valid = 1'b0;
+    commit_pick = '0;
+    for (int e = MSHRS - 1; e >= 0; e--) begin
+      if (entry_r[e].valid && (entry_r[e].result != RESULT_NONE) && !entry_r[e].fetch_busy &&
+          !entry_r[e].hash_busy && (entry_r[e].parent != PARENT_WAIT)) begin
+        commit_pick_valid = 1'b1;
+        commit_pick = MSHR_W'(e);
+      end
+    end
+  end
+
+  // Walk request slot
+  logic free_general;
+  logic free_any;
+  logic [SLOT_W-1:0] general_idx;
+  logic [SLOT_W-1:0] any_idx;
+
+  always_comb begin
+    free_general = 1'b0;
+    free_any = 1'b0;
+    general_idx = '0;
+    any_idx = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot_r[s].state == SLOT_IDLE) begin
+        free_any = 1'b1;
+        any_idx  = SLOT_W'(s);
+        if (s < SLOTS - 1) begin
+          free_general = 1'b1;
+          general_idx  = SLOT_W'(s);
+        end
+      end
+    end
+    case (i_walk_req.op)
+      WALK_VERIFY: o_walk_req_ready = i_rst_n && free_general && !block_valid_r;
+      WALK_UPDATE: o_walk_req_ready = i_rst_n && free_any && !block_valid_r && !flush_active;
+      WALK_FLUSH: o_walk_req_ready = i_rst_n && free_general && !flush_active;
+      default: o_walk_req_ready = 1'b0;
+    endcase
+  end
+
+  // Broadcast of a resolved entry, kills and overwrites
+  logic cast_valid;
+  logic cast_pass;
+  logic [MSHR_W-1:0] cast_entry;
+  level_t cast_fail_level;
+  tree_node_t cast_node;
+  logic [1:0] kill_valid;
+  level_t [1:0] kill_level;
+  page_idx_t [1:0] kill_index;
+  logic [1:0][SLOT_W-1:0] kill_slot;
+  logic [1:0] overwrite_valid;
+  level_t [1:0] overwrite_level;
+  page_idx_t [1:0] overwrite_index;
+  mac_t [1:0] overwrite_mac;
+  logic top_update;
+  logic [REQS-1:0] port_req;
+  logic [SLOTS-1:0] port_want;
+  logic [REQS-1:0] port_update;
+  logic waiter_valid_r, waiter_valid_nxt;
+  logic [REQ_W-1:0] waiter_r, waiter_nxt;
+  logic [REQ_W-1:0] port_pick;
+  logic [REQ_W-1:0] port_next_r, port_next_nxt;
+  logic [REQ_W-1:0] update_next_r, update_next_nxt;
+  logic accept;
+  logic [SLOT_W-1:0] accept_slot;
+
+  always_comb begin
+    logic granted;
+    logic picked;
+    logic retry;
+    logic [SLOT_W-1:0] slot_id;
+    logic [MSHR_W-1:0] entry_id;
+    logic overwrite_hit;
+    tree_node_t modified;
+
+    slot_nxt = slot_r;
+    entry_nxt = entry_r;
+    block_valid_nxt = block_valid_r;
+    update_valid_nxt = update_valid_r;
+    update_reserved_nxt = update_reserved_r;
+    update_job_nxt = update_job_r;
+    update_line_nxt = update_line_r;
+    fetch_valid_nxt = fetch_valid_r;
+    fetch_read_nxt = 1'b0;
+    fetch_job_nxt = fetch_job_r;
+    commit_state_nxt = commit_state_r;
+    commit_entry_nxt = commit_entry_r;
+    commit_err_nxt = commit_err_r;
+    scan_nxt = scan_r;
+    flush_out_nxt = flush_out_r;
+    flush_fail_nxt = flush_fail_r;
+    wb_claim = 1'b0;
+    wb_release = 1'b0;
+    rd_valid_nxt = rd_valid_r;
+    rd_entry_nxt = rd_entry_r;
+    rd_line_addr_nxt = rd_line_addr_r;
+    wb_err_ready = 1'b0;
+    rsp_valid_nxt = rsp_valid_r;
+    rsp_nxt = rsp_r;
+    err_valid_nxt = 1'b0;
+    err_nxt = err_r;
+    stat_hit_nxt = 1'b0;
+    stat_miss_nxt = 1'b0;
+    cache_cmd_valid = 1'b0;
+    cache_cmd_op = NODE_LOOKUP;
+    cache_cmd_tag = '0;
+    cache_cmd_level = '0;
+    cache_cmd_index = '0;
+    cache_cmd_entry = '0;
+    cache_cmd_mac = '0;
+    o_top_rd_level = 3'd6;
+    o_top_rd_index = '0;
+    o_top_wr_valid = 1'b0;
+    o_top_wr_level = '0;
+    o_top_wr_index = '0;
+    o_top_wr_entry = '0;
+    o_top_wr_mac = '0;
+    buffer_re = 1'b0;
+    buffer_raddr = '0;
+    cast_valid = 1'b0;
+    cast_pass = 1'b0;
+    cast_entry = '0;
+    cast_fail_level = '0;
+    cast_node = {buffer_rdata[1], buffer_rdata[0]};
+    kill_valid = '0;
+    kill_level = '0;
+    kill_index = '0;
+    kill_slot = '0;
+    overwrite_valid = '0;
+    overwrite_level = '0;
+    overwrite_index = '0;
+    overwrite_mac = '0;
+    top_update = 1'b0;
+    port_req = '0;
+    port_want = '0;
+    port_update = '0;
+    waiter_valid_nxt = 1'b0;
+    waiter_nxt = '0;
+    port_pick = '0;
+    port_next_nxt = port_next_r;
+    update_next_nxt = update_next_r;
+    acquired_nxt = 1'b0;
+    wb_push = 1'b0;
+    accept = 1'b0;
+    accept_slot = '0;
+    granted = 1'b0;
+    picked = 1'b0;
+    retry = 1'b0;
+    slot_id = '0;
+    entry_id = '0;
+    overwrite_hit = 1'b0;
+    modified = '0;
+
+    // Take lines the hash engine accepted
+    if (hash_src_ready[0]) fetch_valid_nxt = 1'b0;
+    if (hash_src_ready[1]) block_valid_nxt = 1'b0;
+    if (hash_src_ready[2]) begin
+      update_valid_nxt = 1'b0;
+      update_reserved_nxt = 1'b0;
+    end
+    if (fetch_read_r) fetch_valid_nxt = 1'b1;
+
+    // Collect finished MACs
+    for (int l = 0; l < AES_LANES; l++) begin
+      if (mac_valid[l]) begin
+        if (mac_job[l][JOB_W-2]) begin
+          entry_id = MSHR_W'(mac_job[l]);
+          entry_nxt[entry_id].mac = mac_value[l];
+          entry_nxt[entry_id].mac_valid = 1'b1;
+          entry_nxt[entry_id].hash_busy = 1'b0;
+        end else begin
+          slot_id = SLOT_W'(mac_job[l]);
+          slot_nxt[slot_id].mac = mac_value[l];
+          slot_nxt[slot_id].mac_valid = 1'b1;
+          slot_nxt[slot_id].hash_busy = 1'b0;
+          if (slot_r[slot_id].state == SLOT_UP_HASH) begin
+            slot_nxt[slot_id].state = SLOT_UP_WRITE;
+          end
+        end
+      end
+    end
+
+    // Each step clears the pick variables, so that no step's logic hangs
+    // off the picks of the steps before it
+    slot_id  = '0;
+    entry_id = '0;
+
+    // Node fetch responses
+    if (wb_fatal && flush_active) begin
+      flush_fail_nxt = 1'b1;
+    end
+    if (i_dn_rsp_valid && !i_dn_rsp.write) begin
+      entry_id = MSHR_W'(i_dn_rsp.tag);
+      if (i_dn_rsp.resp != RESP_OKAY) begin
+        entry_nxt[entry_id].beat_err = 1'b1;
+      end
+      if (i_dn_rsp.beat) begin
+        entry_nxt[entry_id].fetch_busy = 1'b0;
+        entry_nxt[entry_id].beat_err   = 1'b0;
+        if (entry_r[entry_id].result != RESULT_NONE) begin
+          entry_nxt[entry_id].fetch_req = 1'b0;
+        end else if (entry_r[entry_id].beat_err || (i_dn_rsp.resp != RESP_OKAY)) begin
+          if (entry_r[entry_id].retries < RETRY_W'(DN_RETRIES)) begin
+            entry_nxt[entry_id].retries   = entry_r[entry_id].retries + 1'b1;
+            entry_nxt[entry_id].fetch_req = 1'b1;
+          end else begin
+            entry_nxt[entry_id].result = RESULT_FAIL;
+            entry_nxt[entry_id].fail_level = entry_r[entry_id].level;
+            entry_nxt[entry_id].raise = entry_r[entry_id].for_update;
+            entry_nxt[entry_id].cause = CAUSE_DN_FATAL;
+          end
+        end else begin
+          entry_nxt[entry_id].hash_req = 1'b1;
+        end
+      end
+    end
+    slot_id  = '0;
+    entry_id = '0;
+
+    // Cache responses
+    if (cache_rsp_valid) begin
+      case (rsp_kind)
+        KIND_COMMIT, KIND_FLUSH: begin
+          wb_release = 1'b1;
+          if (rsp_kind == KIND_COMMIT) begin
+            entry_nxt[commit_entry_r].valid = 1'b0;
+            commit_state_nxt = COMMIT_IDLE;
+          end else begin
+            flush_out_nxt = flush_out_nxt - 1'b1;
+          end
+          wb_push = cache_rsp_victim;
+        end
+        default: begin
+          stat_hit_nxt  = cache_rsp_hit;
+          stat_miss_nxt = !cache_rsp_hit;
+          if (cache_rsp_hit) begin
+            if (rsp_kind == KIND_ENTRY) begin
+              entry_id = MSHR_W'(rsp_id);
+              entry_nxt[entry_id].expected =
+                  lanes_to_mac(cache_rsp_node.entry[entry_r[entry_id].index[2:0]]);
+              entry_nxt[entry_id].parent = PARENT_EXP;
+              entry_nxt[entry_id].token = 1'b0;
+            end else if (slot_r[SLOT_W'(rsp_id)].op == WALK_VERIFY) begin
+              slot_id = SLOT_W'(rsp_id);
+              slot_nxt[slot_id].expected =
+                  lanes_to_mac(cache_rsp_node.entry[slot_r[slot_id].index[2:0]]);
+              slot_nxt[slot_id].expected_valid = 1'b1;
+              slot_nxt[slot_id].state = SLOT_CHECK;
+              slot_nxt[slot_id].token = 1'b0;
+            end else begin
+              // The entry is written, so carry the parent upwards
+              slot_id = SLOT_W'(rsp_id);
+              update_valid_nxt = 1'b1;
+              update_job_nxt = slot_job(slot_id);
+              update_line_nxt = cache_rsp_node;
+              slot_nxt[slot_id].token = 1'b0;
+              slot_nxt[slot_id].level = miss_level;
+              slot_nxt[slot_id].line_addr = miss_line_addr;
+              slot_nxt[slot_id].index = page_idx_t'(miss_index);
+              slot_nxt[slot_id].state = SLOT_UP_HASH;
+              slot_nxt[slot_id].hash_busy = 1'b1;
+              slot_nxt[slot_id].mac_valid = 1'b0;
+              if (!slot_r[slot_id].rsp_done) begin
+                slot_nxt[slot_id].rsp_pending = 1'b1;
+                slot_nxt[slot_id].rsp_done = 1'b1;
+              end
+              kill_valid[0] = 1'b1;
+              kill_level[0] = miss_level;
+              kill_index[0] = page_idx_t'(miss_index);
+              kill_slot[0] = slot_id;
+              overwrite_valid[0] = 1'b1;
+              overwrite_level[0] = slot_r[slot_id].level;
+              overwrite_index[0] = slot_r[slot_id].index;
+              overwrite_mac[0] = slot_r[slot_id].mac;
+            end
+          end else begin
+            // Miss: join a node entry, allocate one or try again later
+            entry_id = cam_idx;
+            if (cam_hit && !cam_resolved) begin
+            end else if (!cam_hit && !miss_blocked && any_free) begin
+              entry_id = free_idx;
+              entry_nxt[entry_id] = '0;
+              entry_nxt[entry_id].valid = 1'b1;
+              entry_nxt[entry_id].level = miss_level;
+              entry_nxt[entry_id].index = miss_index;
+              entry_nxt[entry_id].fetch_req = 1'b1;
+              entry_nxt[entry_id].parent = (miss_level == TOP_LEVEL) ? PARENT_TOP : PARENT_NEED;
+              entry_nxt[entry_id].token = miss_level != TOP_LEVEL;
+              entry_nxt[entry_id].for_update = req_for_update;
+              entry_nxt[entry_id].line_addr = miss_line_addr;
+            end else begin
+              retry = 1'b1;
+            end
+            // A verify walk keeps its reservation while it retries, so it
+            // never has to win entries back in the middle of its chain
+            if (rsp_kind == KIND_ENTRY) begin
+              entry_nxt[MSHR_W'(rsp_id)].token  = retry && !req_for_update;
+              entry_nxt[MSHR_W'(rsp_id)].parent = retry ? PARENT_NEED : PARENT_LINK;
+              entry_nxt[MSHR_W'(rsp_id)].link   = entry_id;
+            end else begin
+              slot_id = SLOT_W'(rsp_id);
+              slot_nxt[slot_id].token = retry && !req_for_update;
+              slot_nxt[slot_id].link = entry_id;
+              slot_nxt[slot_id].linked = !retry;
+              if (slot_r[slot_id].op == WALK_VERIFY) begin
+                slot_nxt[slot_id].state = retry ? SLOT_LOOKUP : SLOT_CHECK;
+              end else begin
+                update_reserved_nxt = 1'b0;
+                slot_nxt[slot_id].state = retry ? SLOT_UP_WRITE : SLOT_UP_FETCH;
+              end
+            end
+            if (req_for_update && !retry) begin
+              entry_nxt[entry_id].for_update = 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+
+    slot_id  = '0;
+    entry_id = '0;
+
+    // On-chip levels: update writes first, then level-5 parent reads
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if ((slot_r[s].state == SLOT_UP_WRITE) && (slot_r[s].level >= TOP_LEVEL) &&
+          ((slot_r[s].level == 3'd7) || (!update_valid_r && !update_reserved_r))) begin
+        picked  = 1'b1;
+        slot_id = SLOT_W'(s);
+      end
+    end
+    if (picked) begin
+      o_top_rd_level = (slot_r[slot_id].level == 3'd7) ? LEVEL_ROOT : slot_r[slot_id].level + 1'b1;
+      o_top_rd_index = TOP_IDX_W'(slot_r[slot_id].index >> 3);
+      o_top_wr_valid = 1'b1;
+      o_top_wr_level = o_top_rd_level;
+      o_top_wr_index = o_top_rd_index;
+      o_top_wr_entry = (slot_r[slot_id].level == 3'd7) ? {2'b00, slot_r[slot_id].index[0]} : slot_r[slot_id].index[2:0];
+      o_top_wr_mac = slot_r[slot_id].mac;
+      if (slot_r[slot_id].level == 3'd7) begin
+        slot_nxt[slot_id].state = SLOT_DONE;
+      end else begin
+        modified = i_top_rd_node;
+        modified.entry[slot_r[slot_id].index[2:0]] = mac_to_lanes(slot_r[slot_id].mac);
+        top_update = 1'b1;
+        update_valid_nxt = 1'b1;
+        update_job_nxt = slot_job(slot_id);
+        update_line_nxt = modified;
+        slot_nxt[slot_id].level = slot_r[slot_id].level + 1'b1;
+        slot_nxt[slot_id].line_addr =
+            line_addr_t'(node_addr(meta_base_r, slot_r[slot_id].level + 1'b1,
+                                   NODE_IDX_W'(slot_r[slot_id].index >> 3)) >> LINE_OFS_W);
+        slot_nxt[slot_id].index = slot_r[slot_id].index >> 3;
+        slot_nxt[slot_id].state = SLOT_UP_HASH;
+        slot_nxt[slot_id].hash_busy = 1'b1;
+        slot_nxt[slot_id].mac_valid = 1'b0;
+        kill_valid[1] = 1'b1;
+        kill_level[1] = slot_r[slot_id].level + 1'b1;
+        kill_index[1] = slot_r[slot_id].index >> 3;
+        kill_slot[1] = slot_id;
+        overwrite_valid[1] = 1'b1;
+        overwrite_level[1] = slot_r[slot_id].level;
+        overwrite_index[1] = slot_r[slot_id].index;
+        overwrite_mac[1] = slot_r[slot_id].mac;
+      end
+    end else begin
+      for (int e = MSHRS - 1; e >= 0; e--) begin
+        if (entry_r[e].valid && (entry_r[e].parent == PARENT_TOP) && (entry_r[e].result == RESULT_NONE)) begin
+          picked   = 1'b1;
+          entry_id = MSHR_W'(e);
+        end
+      end
+      if (picked) begin
+        o_top_rd_level = 3'd6;
+        o_top_rd_index = TOP_IDX_W'(entry_r[entry_id].index >> 3);
+        entry_nxt[entry_id].expected =
+            lanes_to_mac(i_top_rd_node.entry[entry_r[entry_id].index[2:0]]);
+        entry_nxt[entry_id].parent = PARENT_EXP;
+      end
+    end
+    picked = 1'b0;
+
+    // Stop update walks whose node a later update has rewritten
+    for (int k = 0; k < 2; k++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (kill_valid[k] && (SLOT_W'(s) != kill_slot[k]) && (slot_r[s].op == WALK_UPDATE) &&
+            (slot_r[s].state inside {SLOT_UP_HASH, SLOT_UP_WRITE, SLOT_UP_FETCH}) &&
+            (slot_r[s].level == kill_level[k]) && (slot_r[s].index == kill_index[k])) begin
+          slot_nxt[s].state  = SLOT_UP_DRAIN;
+          slot_nxt[s].linked = 1'b0;
+        end
+      end
+    end
+
+    slot_id  = '0;
+    entry_id = '0;
+
+    // Commit engine
+    case (commit_state_r)
+      COMMIT_IDLE: begin
+        if (commit_pick_valid && (entry_r[commit_pick].result == RESULT_PASS)) begin
+          buffer_re = 1'b1;
+          buffer_raddr = commit_pick;
+          commit_entry_nxt = commit_pick;
+          commit_state_nxt = COMMIT_DATA;
+        end else if (commit_pick_valid) begin
+          cast_valid = 1'b1;
+          cast_entry = commit_pick;
+          cast_fail_level = entry_r[commit_pick].fail_level;
+          entry_nxt[commit_pick].valid = 1'b0;
+          if (entry_r[commit_pick].raise) begin
+            commit_err_nxt = '{
+                cause: entry_r[commit_pick].cause,
+                level: entry_r[commit_pick].fail_level,
+                addr: {entry_r[commit_pick].line_addr, {LINE_OFS_W{1'b0}}}
+            };
+            commit_state_nxt = COMMIT_ERR;
+          end
+        end
+      end
+      COMMIT_DATA: begin
+        cast_valid = 1'b1;
+        cast_pass = 1'b1;
+        cast_entry = commit_entry_r;
+        commit_state_nxt = COMMIT_FILL;
+      end
+      default: ;
+    endcase
+
+    // Apply the broadcast to linked slots and entries
+    if (cast_valid) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_r[s].linked && (slot_r[s].link == cast_entry) && (slot_r[s].state inside {SLOT_CHECK, SLOT_UP_FETCH})) begin
+          slot_nxt[s].linked = 1'b0;
+          if (cast_pass && (slot_r[s].state == SLOT_CHECK)) begin
+            slot_nxt[s].expected = lanes_to_mac(cast_node.entry[slot_r[s].index[2:0]]);
+            slot_nxt[s].expected_valid = 1'b1;
+          end else if (cast_pass) begin
+            slot_nxt[s].state = SLOT_UP_WRITE;
+          end else begin
+            slot_nxt[s].fail = 1'b1;
+            slot_nxt[s].fail_level = cast_fail_level;
+            slot_nxt[s].state = SLOT_DONE;
+            if (!slot_r[s].rsp_done) begin
+              slot_nxt[s].rsp_pending = 1'b1;
+              slot_nxt[s].rsp_done = 1'b1;
+            end
+          end
+        end
+      end
+      for (int e = 0; e < MSHRS; e++) begin
+        if (entry_r[e].valid && (entry_r[e].parent == PARENT_LINK) && (entry_r[e].link == cast_entry)) begin
+          entry_nxt[e].parent = PARENT_EXP;
+          if (cast_pass) begin
+            entry_nxt[e].expected = lanes_to_mac(cast_node.entry[entry_r[e].index[2:0]]);
+          end else begin
+            entry_nxt[e].result = RESULT_FAIL;
+            entry_nxt[e].fail_level = cast_fail_level;
+            entry_nxt[e].raise = 1'b0;
+            entry_nxt[e].fetch_req = 1'b0;
+            entry_nxt[e].hash_req = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Pass update marks to the entries they wait on
+    for (int e = 0; e < MSHRS; e++) begin
+      if (entry_r[e].valid && entry_r[e].for_update && (entry_r[e].parent == PARENT_LINK)) begin
+        entry_nxt[entry_r[e].link].for_update = 1'b1;
+      end
+    end
+
+    // Overwrite expected MACs of children whose entry an update rewrote
+    for (int k = 0; k < 2; k++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (overwrite_valid[k] && (overwrite_level[k] == 3'd0) && (slot_r[s].state == SLOT_CHECK) && slot_r[s].expected_valid &&
+            (slot_r[s].index == overwrite_index[k])) begin
+          slot_nxt[s].expected = overwrite_mac[k];
+        end
+      end
+      for (int e = 0; e < MSHRS; e++) begin
+        if (overwrite_valid[k] && entry_r[e].valid && (entry_r[e].parent == PARENT_EXP) && (entry_r[e].level == overwrite_level[k]) &&
+            (entry_r[e].index == NODE_IDX_W'(overwrite_index[k]))) begin
+          entry_nxt[e].expected = overwrite_mac[k];
+        end
+      end
+    end
+
+    // Check nodes against their expected MACs
+    for (int e = 0; e < MSHRS; e++) begin
+      overwrite_hit = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        overwrite_hit |= overwrite_valid[k] && (entry_r[e].level == overwrite_level[k]) && (entry_r[e].index == NODE_IDX_W'(overwrite_index[k]));
+      end
+      if (entry_r[e].valid && (entry_r[e].result == RESULT_NONE) && (entry_r[e].parent == PARENT_EXP) &&
+          entry_r[e].mac_valid && !overwrite_hit) begin
+        if (entry_r[e].mac == entry_r[e].expected) begin
+          entry_nxt[e].result = RESULT_PASS;
+        end else begin
+          entry_nxt[e].result = RESULT_FAIL;
+          entry_nxt[e].fail_level = entry_r[e].level + 1'b1;
+          entry_nxt[e].raise = 1'b1;
+          entry_nxt[e].cause = CAUSE_TREE_MAC;
+        end
+      end
+    end
+
+    // Check counter blocks and retire slots
+    for (int s = 0; s < SLOTS; s++) begin
+      overwrite_hit = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        overwrite_hit |= overwrite_valid[k] && (overwrite_level[k] == 3'd0) && (slot_r[s].index == overwrite_index[k]);
+      end
+      case (slot_r[s].state)
+        SLOT_CHECK: begin
+          if (slot_r[s].expected_valid && slot_r[s].mac_valid && !overwrite_hit) begin
+            slot_nxt[s].state = SLOT_DONE;
+            slot_nxt[s].rsp_pending = 1'b1;
+            slot_nxt[s].rsp_done = 1'b1;
+            if (slot_r[s].mac != slot_r[s].expected) begin
+              slot_nxt[s].fail = 1'b1;
+              slot_nxt[s].fail_level = 3'd1;
+              slot_nxt[s].err_pending = 1'b1;
+            end
+          end
+        end
+        SLOT_DONE: begin
+          if (!slot_r[s].rsp_pending && !slot_r[s].hash_busy && !slot_r[s].err_pending) begin
+            slot_nxt[s].state = SLOT_IDLE;
+          end
+        end
+        SLOT_UP_DRAIN: begin
+          if (!slot_r[s].hash_busy) begin
+            slot_nxt[s].state = SLOT_IDLE;
+          end
+        end
+        SLOT_FL_WAIT: begin
+          if (!updates_active) begin
+            slot_nxt[s].state = SLOT_FL_SCAN;
+          end
+        end
+        SLOT_FL_DRAIN: begin
+          if ((flush_out_r == '0) && wb_empty) begin
+            slot_nxt[s].state = SLOT_DONE;
+            slot_nxt[s].rsp_pending = 1'b1;
+            slot_nxt[s].rsp_done = 1'b1;
+            slot_nxt[s].fail = flush_fail_r;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // Node cache commands, commit first
+    if ((commit_state_r == COMMIT_FILL) && wb_credit) begin
+      cache_cmd_valid = 1'b1;
+      cache_cmd_op = NODE_FILL;
+      cache_cmd_tag = {KIND_COMMIT, TAG_ID_W'(commit_entry_r)};
+      cache_cmd_level = entry_r[commit_entry_r].level;
+      cache_cmd_index = entry_r[commit_entry_r].index;
+      if (cache_cmd_ready) begin
+        commit_state_nxt = COMMIT_WAIT;
+        wb_claim = 1'b1;
+      end
+      granted = 1'b1;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!granted && (slot_r[s].state == SLOT_FL_SCAN) && wb_credit) begin
+        granted = 1'b1;
+        cache_cmd_valid = 1'b1;
+        cache_cmd_op = NODE_FLUSH;
+        cache_cmd_tag = {KIND_FLUSH, TAG_ID_W'(s)};
+        cache_cmd_index = NODE_IDX_W'(scan_r);
+        if (cache_cmd_ready) begin
+          scan_nxt = scan_r + 1'b1;
+          flush_out_nxt = flush_out_nxt + 1'b1;
+          wb_claim = 1'b1;
+          if (scan_r == SCAN_W'(LINES - 1)) begin
+            slot_nxt[s].state = SLOT_FL_DRAIN;
+          end
+        end
+      end
+    end
+    slot_id  = '0;
+    entry_id = '0;
+
+    // Lookups and update writes share the rest of the port round robin.
+    // Verify walks never hold the last UPDATE_RESERVE node entries, and a
+    // new verify walk short of entries holds off the later ones.
+    for (int s = 0; s < SLOTS; s++) begin
+      port_want[s] = (slot_r[s].state == SLOT_LOOKUP) && !slot_r[s].token;
+      port_update[s] = (slot_r[s].state == SLOT_UP_WRITE) && (slot_r[s].level < TOP_LEVEL) && !update_valid_r &&
+          !update_reserved_r && !top_update && !acquired_r && room_ok_r[need(slot_r[s].level)];
+      port_req[s] = port_update[s] || ((slot_r[s].state == SLOT_LOOKUP) && slot_r[s].token) ||
+          (port_want[s] && !acquired_r && room_ok_r[need(3'd0)] && verify_ok_r[need(3'd0)] &&
+          (!waiter_valid_r || (waiter_r == REQ_W'(s))));
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      port_req[SLOTS+e] = entry_r[e].valid && (entry_r[e].parent == PARENT_NEED) && (entry_r[e].result == RESULT_NONE) &&
+          (entry_r[e].token || (!acquired_r && room_ok_r[need(entry_r[e].level)] &&
+          (entry_r[e].for_update || verify_ok_r[need(entry_r[e].level)])));
+    end
+    for (int r = REQS - 1; r >= 0; r--) begin
+      if (port_req[r]) begin
+        picked = 1'b1;
+        port_pick = REQ_W'(r);
+      end
+    end
+    for (int r = REQS - 1; r >= 0; r--) begin
+      if (port_req[r] && (REQ_W'(r) >= port_next_r)) begin
+        port_pick = REQ_W'(r);
+      end
+    end
+    if (|port_update) begin
+      for (int r = REQS - 1; r >= 0; r--) begin
+        if (port_update[r]) begin
+          port_pick = REQ_W'(r);
+        end
+      end
+      for (int r = REQS - 1; r >= 0; r--) begin
+        if (port_update[r] && (REQ_W'(r) >= update_next_r)) begin
+          port_pick = REQ_W'(r);
+        end
+      end
+    end
+
+    // Track the first new verify walk that found too few entries
+    waiter_valid_nxt = waiter_valid_r && port_want[SLOT_W'(waiter_r)];
+    waiter_nxt = waiter_r;
+    if (!waiter_valid_r) begin
+      for (int r = SLOTS - 1; r >= 0; r--) begin
+        if (port_want[r] && !port_req[r]) begin
+          waiter_valid_nxt = 1'b1;
+          waiter_nxt = REQ_W'(r);
+        end
+      end
+    end
+    if (!granted && picked && cache_cmd_ready && waiter_valid_r && (port_pick == waiter_r)) begin
+      waiter_valid_nxt = 1'b0;
+    end
+
+    if (!granted && picked && (port_pick < REQ_W'(SLOTS))) begin
+      slot_id = SLOT_W'(port_pick);
+      cache_cmd_valid = 1'b1;
+      cache_cmd_tag = {KIND_SLOT, TAG_ID_W'(slot_id)};
+      cache_cmd_level = slot_r[slot_id].level + 1'b1;
+      cache_cmd_index = NODE_IDX_W'(slot_r[slot_id].index >> 3);
+      if (slot_r[slot_id].state == SLOT_UP_WRITE) begin
+        cache_cmd_op = NODE_WRITE;
+        cache_cmd_entry = slot_r[slot_id].index[2:0];
+        cache_cmd_mac = slot_r[slot_id].mac;
+      end
+      if (cache_cmd_ready) begin
+        if (slot_r[slot_id].state == SLOT_UP_WRITE) begin
+          update_next_nxt = port_pick + 1'b1;
+        end else begin
+          port_next_nxt = port_pick + 1'b1;
+        end
+        slot_nxt[slot_id].state = (slot_r[slot_id].state == SLOT_UP_WRITE) ? SLOT_UP_WRITE_WAIT : SLOT_LOOKUP_WAIT;
+        slot_nxt[slot_id].token = 1'b1;
+        acquired_nxt = !slot_r[slot_id].token;
+        if (slot_r[slot_id].state == SLOT_UP_WRITE) begin
+          update_reserved_nxt = 1'b1;
+        end
+      end
+    end else if (!granted && picked) begin
+      entry_id = MSHR_W'(port_pick - REQ_W'(SLOTS));
+      cache_cmd_valid = 1'b1;
+      cache_cmd_tag = {KIND_ENTRY, TAG_ID_W'(entry_id)};
+      cache_cmd_level = entry_r[entry_id].level + 1'b1;
+      cache_cmd_index = entry_r[entry_id].index >> 3;
+      if (cache_cmd_ready) begin
+        port_next_nxt = port_pick + 1'b1;
+        entry_nxt[entry_id].parent = PARENT_WAIT;
+        if (!entry_r[entry_id].token) begin
+          entry_nxt[entry_id].token = 1'b1;
+          acquired_nxt = 1'b1;
+        end
+      end
+    end
+    picked   = 1'b0;
+
+
+    slot_id  = '0;
+    entry_id = '0;
+
+    // Entry buffer reads for hashing, after the commit engine
+    if (!buffer_re && !fetch_valid_r && !fetch_read_r) begin
+      for (int e = MSHRS - 1; e >= 0; e--) begin
+        if (entry_r[e].valid && entry_r[e].hash_req) begin
+          picked   = 1'b1;
+          entry_id = MSHR_W'(e);
+        end
+      end
+      if (picked) begin
+        buffer_re = 1'b1;
+        buffer_raddr = entry_id;
+        fetch_read_nxt = 1'b1;
+        fetch_job_nxt = entry_job(entry_id);
+        entry_nxt[entry_id].hash_req = 1'b0;
+        entry_nxt[entry_id].hash_busy = 1'b1;
+      end
+    end
+    picked = 1'b0;
+
+    slot_id = '0;
+    entry_id = '0;
+
+    // Stage one node fetch for the downstream port
+    rd_valid_nxt = rd_valid_r && !rd_accept;
+    if (!rd_valid_nxt) begin
+      for (int e = MSHRS - 1; e >= 0; e--) begin
+        if (entry_r[e].valid && entry_r[e].fetch_req) begin
+          picked   = 1'b1;
+          entry_id = MSHR_W'(e);
+        end
+      end
+      if (picked) begin
+        rd_valid_nxt = 1'b1;
+        rd_entry_nxt = entry_id;
+        rd_line_addr_nxt = entry_r[entry_id].line_addr;
+        entry_nxt[entry_id].fetch_req = 1'b0;
+        entry_nxt[entry_id].fetch_busy = 1'b1;
+      end
+    end
+    picked   = 1'b0;
+
+    slot_id  = '0;
+    entry_id = '0;
+
+    // Walk responses
+    if (!rsp_valid_r || i_walk_rsp_ready) begin
+      rsp_valid_nxt = 1'b0;
+      for (int s = SLOTS - 1; s >= 0; s--) begin
+        if (slot_r[s].rsp_pending) begin
+          picked  = 1'b1;
+          slot_id = SLOT_W'(s);
+        end
+      end
+      if (picked) begin
+        rsp_valid_nxt = 1'b1;
+        rsp_nxt = '{
+            tag: slot_r[slot_id].tag,
+            op: slot_r[slot_id].op,
+            fail: slot_r[slot_id].fail,
+            level: slot_r[slot_id].fail_level
+        };
+        slot_nxt[slot_id].rsp_pending = 1'b0;
+      end
+    end
+    picked   = 1'b0;
+
+    slot_id  = '0;
+    entry_id = '0;
+
+    // Error events
+    if (commit_state_r == COMMIT_ERR) begin
+      err_valid_nxt = 1'b1;
+      err_nxt = commit_err_r;
+      commit_state_nxt = COMMIT_IDLE;
+    end else begin
+      for (int s = SLOTS - 1; s >= 0; s--) begin
+        if (slot_r[s].err_pending) begin
+          picked  = 1'b1;
+          slot_id = SLOT_W'(s);
+        end
+      end
+      if (picked) begin
+        err_valid_nxt = 1'b1;
+        err_nxt = '{
+            cause: CAUSE_TREE_MAC,
+            level: 3'd1,
+            addr: {slot_r[slot_id].line_addr, {LINE_OFS_W{1'b0}}}
+        };
+        slot_nxt[slot_id].err_pending = 1'b0;
+      end else if (wb_err_valid) begin
+        wb_err_ready = 1'b1;
+        err_valid_nxt = 1'b1;
+        err_nxt = wb_err;
+      end
+    end
+    picked   = 1'b0;
+
+    slot_id  = '0;
+    entry_id = '0;
+
+    // Accept a walk
+    if (i_walk_req_valid && o_walk_req_ready) begin
+      slot_id = (i_walk_req.op == WALK_UPDATE) ? any_idx : general_idx;
+      accept = 1'b1;
+      accept_slot = slot_id;
+      slot_nxt[slot_id] = '0;
+      slot_nxt[slot_id].op = i_walk_req.op;
+      slot_nxt[slot_id].tag = i_walk_req.tag;
+      slot_nxt[slot_id].index = i_walk_req.page;
+      slot_nxt[slot_id].line_addr =
+          line_addr_t'(ctr_block_addr(meta_base_r, i_walk_req.page) >> LINE_OFS_W);
+      case (i_walk_req.op)
+        WALK_VERIFY: begin
+          slot_nxt[slot_id].state = SLOT_LOOKUP;
+          slot_nxt[slot_id].hash_busy = 1'b1;
+          block_valid_nxt = 1'b1;
+        end
+        WALK_UPDATE: begin
+          slot_nxt[slot_id].state = SLOT_UP_HASH;
+          slot_nxt[slot_id].hash_busy = 1'b1;
+          block_valid_nxt = 1'b1;
+        end
+        default: begin
+          slot_nxt[slot_id].state = SLOT_FL_WAIT;
+          scan_nxt = '0;
+          flush_fail_nxt = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // Control registers
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_r[s].state <= SLOT_IDLE;
+        slot_r[s].linked <= 1'b0;
+        slot_r[s].token <= 1'b0;
+        slot_r[s].rsp_pending <= 1'b0;
+        slot_r[s].err_pending <= 1'b0;
+        slot_r[s].hash_busy <= 1'b0;
+      end
+      for (int e = 0; e < MSHRS; e++) begin
+        entry_r[e].valid <= 1'b0;
+      end
+      port_next_r <= '0;
+      rd_valid_r <= 1'b0;
+      acquired_r <= 1'b0;
+      update_next_r <= '0;
+      waiter_valid_r <= 1'b0;
+      waiter_r <= '0;
+      block_valid_r <= 1'b0;
+      update_valid_r <= 1'b0;
+      update_reserved_r <= 1'b0;
+      fetch_valid_r <= 1'b0;
+      fetch_read_r <= 1'b0;
+      commit_state_r <= COMMIT_IDLE;
+      scan_r <= '0;
+      flush_out_r <= '0;
+      flush_fail_r <= 1'b0;
+      rsp_valid_r <= 1'b0;
+      err_valid_r <= 1'b0;
+      stat_hit_r <= 1'b0;
+      stat_miss_r <= 1'b0;
+    end else begin
+      slot_r <= slot_nxt;
+      entry_r <= entry_nxt;
+      port_next_r <= port_next_nxt;
+      rd_valid_r <= rd_valid_nxt;
+      acquired_r <= acquired_nxt;
+      update_next_r <= update_next_nxt;
+      waiter_valid_r <= waiter_valid_nxt;
+      waiter_r <= waiter_nxt;
+      block_valid_r <= block_valid_nxt;
+      update_valid_r <= update_valid_nxt;
+      update_reserved_r <= update_reserved_nxt;
+      fetch_valid_r <= fetch_valid_nxt;
+      fetch_read_r <= fetch_read_nxt;
+      commit_state_r <= commit_state_nxt;
+      scan_r <= scan_nxt;
+      flush_out_r <= flush_out_nxt;
+      flush_fail_r <= flush_fail_nxt;
+      rsp_valid_r <= rsp_valid_nxt;
+      err_valid_r <= err_valid_nxt;
+      stat_hit_r <= stat_hit_nxt;
+      stat_miss_r <= stat_miss_nxt;
+    end
+  end
+
+  // Data registers
+  always_ff @(posedge gclk) begin
+    if (accept && (i_walk_req.op != WALK_FLUSH)) begin
+      block_job_r  <= slot_job(accept_slot);
+      block_line_r <= line_t'(i_walk_req.block);
+    end
+    update_job_r  <= update_job_nxt;
+    update_line_r <= update_line_nxt;
+    fetch_job_r   <= fetch_job_nxt;
+    if (fetch_read_r) begin
+      fetch_line_r <= {buffer_rdata[1], buffer_rdata[0]};
+    end
+    if (commit_state_r == COMMIT_DATA) begin
+      commit_line_r <= {buffer_rdata[1], buffer_rdata[0]};
+    end
+    commit_entry_r <= commit_entry_nxt;
+    rd_entry_r <= rd_entry_nxt;
+    rd_line_addr_r <= rd_line_addr_nxt;
+    commit_err_r <= commit_err_nxt;
+    rsp_r <= rsp_nxt;
+    err_r <= err_nxt;
+  end
+
+  assign o_walk_rsp_valid = rsp_valid_r;
+  assign o_walk_rsp = rsp_r;
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+  assign o_stat_node_hit = stat_hit_r;
+  assign o_stat_node_miss = stat_miss_r;
+
+  // Activity for the clock gate
+  always_comb begin
+    busy = block_valid_r || update_valid_r || update_reserved_r || fetch_valid_r || fetch_read_r || (commit_state_r != COMMIT_IDLE) ||
+        rsp_valid_r || err_valid_r || !wb_empty || o_dn_req_valid || rd_valid_r || stat_hit_r || stat_miss_r || cache_busy || hash_busy;
+    for (int s = 0; s < SLOTS; s++) begin
+      busy |= slot_r[s].state != SLOT_IDLE;
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      busy |= entry_r[e].valid;
+    end
+  end
+
+  // Handshakes and invariants
+  property p_rsp_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_walk_rsp_valid && !i_walk_rsp_ready) |=> (o_walk_rsp_valid && $stable(
+        o_walk_rsp
+    ));
+  endproperty
+  a_rsp_stable :
+  assert property (p_rsp_stable);
+
+  property p_reserve_covered;
+    @(posedge i_clk) disable iff (!i_rst_n) (reserved <= free_count) && (verify_held <= BUDGET_W'(MSHRS));
+  endproperty
+  a_reserve_covered :
+  assert property (p_reserve_covered);
+
+  property p_idle_gate;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (!busy && !i_walk_req_valid && !i_inval && i_rst_n && !meta_base_moved && !meta_base_settle_r) |->
+      !o_clk_en;
+  endproperty
+  a_idle_gate :
+  assert property (p_idle_gate);
+
+  property p_block_stage_kept;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (block_valid_r && !hash_src_ready[1]) |=> (block_valid_r && $stable(
+        block_job_r
+    ) && $stable(
+        block_line_r
+    ));
+  endproperty
+  a_block_stage_kept :
+  assert property (p_block_stage_kept);
+
+  property p_response_owner;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      cache_rsp_valid |-> (((rsp_kind == KIND_COMMIT) && (cache_rsp_op == NODE_FILL)) ||
+                        ((rsp_kind == KIND_FLUSH) && (cache_rsp_op == NODE_FLUSH)) ||
+                        ((rsp_kind == KIND_ENTRY) && (rsp_id < TAG_ID_W'(MSHRS))) ||
+                        ((rsp_kind == KIND_SLOT) && (rsp_id < TAG_ID_W'(SLOTS))));
+  endproperty
+  a_response_owner :
+  assert property (p_response_owner);
+
+  // Sizes
+  initial begin
+    if (MSHRS < 2 * TREE_DRAM_LEVELS)
+      $error("MSHRS must hold a verify chain and the update reserve");
+    if (SLOTS < 2) $error("SLOTS must leave one slot to update walks");
+  end
+
+  property p_no_dn_rsp_when_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_dn_rsp_valid |-> busy;
+  endproperty
+  a_no_dn_rsp_when_idle :
+  assert property (p_no_dn_rsp_when_idle);
+
+endmodule

@@ -26,6 +26,7 @@ module ume_ram_1p #(
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
     logic [ROW_W-1:0] row_sel;
     logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
+    logic [MACRO_ADDR_W-1:0] word_addr;
 
     // Split the address into macro row and word
     if (ROWS > 1) begin : g_rows
@@ -34,6 +35,8 @@ module ume_ram_1p #(
       assign row_sel = '0;
     end
 
+    // Widen a short address to the macro's word address
+    assign word_addr = MACRO_ADDR_W'(i_addr);
     assign wdata_wide = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, i_wdata};
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -45,7 +48,7 @@ module ume_ram_1p #(
               .clk   (i_clk),
               .ce_in (row_en),
               .we_in (i_we),
-              .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+              .addr_in(word_addr),
               .wd_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
           );
@@ -54,7 +57,7 @@ module ume_ram_1p #(
               .clk   (i_clk),
               .ce_in (row_en),
               .we_in (i_we),
-              .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+              .addr_in(word_addr),
               .wd_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
           );

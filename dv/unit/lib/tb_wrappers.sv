@@ -13,6 +13,7 @@ module tb_wrappers;
   localparam int unsigned SMALL_WIDTH = 32;
   localparam int unsigned BIG_DEPTH = 512;
   localparam int unsigned BIG_WIDTH = 512;
+  localparam int unsigned MID_DEPTH = 32;
   localparam int unsigned RF_DEPTH = 128;
   localparam int unsigned RF_WIDTH = 100;
 
@@ -22,6 +23,9 @@ module tb_wrappers;
   logic big_en, big_we;
   logic [$clog2(BIG_DEPTH)-1:0] big_addr;
   logic [BIG_WIDTH-1:0] big_wdata, big_rdata;
+  logic mid_en, mid_we;
+  logic [$clog2(MID_DEPTH)-1:0] mid_addr;
+  logic [BIG_WIDTH-1:0] mid_wdata, mid_rdata;
   logic rf_we, rf_re;
   logic [$clog2(RF_DEPTH)-1:0] rf_waddr, rf_raddr;
   logic [RF_WIDTH-1:0] rf_wdata, rf_rdata;
@@ -48,6 +52,19 @@ module tb_wrappers;
       .i_addr (big_addr),
       .i_wdata(big_wdata),
       .o_rdata(big_rdata)
+  );
+
+  // Macro RAM shallower than the macro
+  ume_ram_1p #(
+      .DEPTH(MID_DEPTH),
+      .WIDTH(BIG_WIDTH)
+  ) u_mid (
+      .i_clk  (clk),
+      .i_en   (mid_en),
+      .i_we   (mid_we),
+      .i_addr (mid_addr),
+      .i_wdata(mid_wdata),
+      .o_rdata(mid_rdata)
   );
 
   ume_ram_1r1w #(
@@ -88,6 +105,7 @@ module tb_wrappers;
   // Reference contents
   logic [SMALL_WIDTH-1:0] small_ref[SMALL_DEPTH];
   logic [BIG_WIDTH-1:0] big_ref[BIG_DEPTH];
+  logic [BIG_WIDTH-1:0] mid_ref[MID_DEPTH];
   logic [RF_WIDTH-1:0] rf_ref[RF_DEPTH];
 
   function automatic logic [BIG_WIDTH-1:0] random_wide();
@@ -106,7 +124,7 @@ module tb_wrappers;
 
   initial begin
     rst_n = 1'b0;
-    {small_en, small_we, big_en, big_we, rf_we, rf_re, gate_en} = '0;
+    {small_en, small_we, big_en, big_we, mid_en, mid_we, rf_we, rf_re, gate_en} = '0;
     sync_in = 1'b0;
     repeat (3) @(posedge clk);
     #0.1 rst_n = 1'b1;
@@ -125,25 +143,34 @@ module tb_wrappers;
       small_addr = i[3:0];
       small_wdata = $urandom;
       if (i < SMALL_DEPTH) small_ref[i] = small_wdata;
+      mid_en = (i < MID_DEPTH);
+      mid_we = 1'b1;
+      mid_addr = i[4:0];
+      mid_wdata = random_wide();
+      if (i < MID_DEPTH) mid_ref[i] = mid_wdata;
       rf_we = (i < RF_DEPTH);
       rf_waddr = i[6:0];
       rf_wdata = random_wide();
       if (i < RF_DEPTH) rf_ref[i] = rf_wdata;
     end
     @(negedge clk);
-    {small_en, small_we, big_en, big_we, rf_we} = '0;
+    {small_en, small_we, big_en, big_we, mid_en, mid_we, rf_we} = '0;
 
     // Read back in random order
     $display("tb_wrappers: random reads");
     for (int n = 0; n < 2000; n++) begin
-      int unsigned big_index, small_index, rf_index;
+      int unsigned big_index, small_index, mid_index, rf_index;
       big_index = $urandom_range(BIG_DEPTH - 1);
+      mid_index = $urandom_range(MID_DEPTH - 1);
       small_index = $urandom_range(SMALL_DEPTH - 1);
       rf_index = $urandom_range(RF_DEPTH - 1);
       @(negedge clk);
       big_en = 1'b1;
       big_we = 1'b0;
       big_addr = big_index[8:0];
+      mid_en = 1'b1;
+      mid_we = 1'b0;
+      mid_addr = mid_index[4:0];
       small_en = 1'b1;
       small_we = 1'b0;
       small_addr = small_index[3:0];
@@ -152,7 +179,9 @@ module tb_wrappers;
       @(negedge clk);
       big_en = 1'b0;
       small_en = 1'b0;
+      mid_en = 1'b0;
       rf_re = 1'b0;
+      check("shallow macro ram", mid_rdata, mid_ref[mid_index]);
       check("big ram", big_rdata, big_ref[big_index]);
       check("small ram", BIG_WIDTH'(small_rdata), BIG_WIDTH'(small_ref[small_index]));
       check("register file", BIG_WIDTH'(rf_rdata), BIG_WIDTH'(rf_ref[rf_index]));

@@ -113,7 +113,7 @@ module ume_ctr_cache
   logic [SETS-1:0][WAYS-1:0] valid_r;
   logic [SETS-1:0][WAYS-1:0] dirty_r;
   logic [SETS-1:0][WAYS-1:0] pin_r;
-  way_t victim_ptr_r;
+  logic touch_valid_r;
 
   // MSHR view
   logic [MSHRS-1:0] mshr_valid;
@@ -708,13 +708,17 @@ module ume_ctr_cache
   logic inst_victim_any;
   way_t inst_victim;
   logic inst_victim_dirty;
+  logic lru_any;
+  way_t lru_way;
+  set_t touch_set_r;
+  way_t touch_way_r;
 
   assign flush_dirty_vec = valid_r[flush_set_r] & dirty_r[flush_set_r];
   assign flush_evict = flush_active_r && flush_sweep_r && (|flush_dirty_vec);
   assign inst_ok = inst_victim_any && (!inst_victim_dirty || wb_alloc_ready);
   assign inst_start = (inst_state_r == I_IDLE) && !inv_step && (install_any || flush_evict);
 
-  // Pick the victim: a free way, else the next way from the pointer that is
+  // Pick the victim: a free way, else the least recently used way that is
   // neither pinned for replay nor busy under re-encryption
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -732,16 +736,8 @@ module ume_ctr_cache
         inst_free[w] = 1'b0;
       end
     end
-    inst_victim_any = 1'b0;
-    inst_victim = '0;
-    for (int k = WAYS - 1; k >= 0; k--) begin
-      way_t w;
-      w = victim_ptr_r + WAY_W'(k);
-      if (inst_cand[w]) begin
-        inst_victim_any = 1'b1;
-        inst_victim = w;
-      end
-    end
+    inst_victim_any = lru_any;
+    inst_victim = lru_way;
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (inst_free[w]) begin
         inst_victim_any = 1'b1;
@@ -750,6 +746,36 @@ module ume_ctr_cache
     end
     inst_victim_dirty = valid_r[inst_set_r][inst_victim] && dirty_r[inst_set_r][inst_victim];
   end
+
+  // Age the ways on every answer and install. An answer touches its way a cycle late,
+  // which can only make a victim choice slightly stale, never wrong.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      touch_valid_r <= 1'b0;
+    end else begin
+      touch_valid_r <= ex_go && !ex_err_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    touch_set_r <= ex_set_r;
+    touch_way_r <= ex_way_r;
+  end
+
+  ume_meta_lru #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_lru (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_touch    (touch_valid_r || (inst_state_r == I_WRITE)),
+      .i_touch_set(touch_valid_r ? touch_set_r : inst_set_r),
+      .i_touch_way(touch_valid_r ? touch_way_r : inst_way_r),
+      .i_pick_set (inst_set_r),
+      .i_pick_cand(inst_cand),
+      .o_pick_any (lru_any),
+      .o_pick_way (lru_way)
+  );
 
   logic inst_drained;
   logic inst_victim_any_r;
@@ -773,7 +799,6 @@ module ume_ctr_cache
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inst_state_r <= I_IDLE;
-      victim_ptr_r <= '0;
     end else begin
       case (inst_state_r)
         I_IDLE: begin
@@ -807,7 +832,6 @@ module ume_ctr_cache
         end
         I_WRITE: begin
           inst_state_r <= I_IDLE;
-          victim_ptr_r <= victim_ptr_r + 1'b1;
         end
         default: inst_state_r <= I_IDLE;
       endcase
@@ -1030,5 +1054,8 @@ module ume_ctr_cache
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_en && ram_we |-> !(rp_go && !rp_err_r) && !lk_do_hit)
   else $error("ctr_cache: data RAM read and write in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inst_state_r == I_WRITE |-> !touch_valid_r)
+  else $error("ctr_cache: answer and install touch the replacement state together");
 
 endmodule

@@ -169,7 +169,7 @@ module ume_ctr_fill
       end
     end
 
-    // Start from a rotating point, so an install that finds no victim cannot hold back the rest
+    // Start after the last MSHR installed or skipped, so none waits behind newer ones
     for (int k = MSHRS - 1; k >= 0; k--) begin
       logic [MSHR_W-1:0] m;
       m = install_ptr_r + MSHR_W'(k);
@@ -183,7 +183,7 @@ module ume_ctr_fill
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       install_ptr_r <= '0;
-    end else if (i_install_skip) begin
+    end else if (i_install_skip || i_installed) begin
       install_ptr_r <= i_inst_mshr + 1'b1;
     end
   end

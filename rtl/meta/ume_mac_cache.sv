@@ -114,7 +114,6 @@ module ume_mac_cache
   words_t [SETS-1:0][WAYS-1:0] word_valid_r;
   words_t [SETS-1:0][WAYS-1:0] word_dirty_r;
   logic [SETS-1:0][WAYS-1:0] pin_r;
-  way_t victim_ptr_r;
 
   // MSHR view
   logic [MSHRS-1:0] mshr_valid;
@@ -124,6 +123,7 @@ module ume_mac_cache
   logic [MSHRS-1:0] mshr_error;
   logic [MSHRS-1:0] mshr_fetched;
   logic [MSHRS-1:0] mshr_pinned;
+  logic [MSHRS-1:0] mshr_retry;
   logic [MSHRS-1:0][COUNT_W-1:0] mshr_count;
   logic mshr_free_any;
   logic [MSHR_W-1:0] mshr_free_idx;
@@ -241,11 +241,16 @@ module ume_mac_cache
 
   assign lk_serve = lk_hit && (lk_entry.req.write || lk_word_ok);
 
+  // Hold a re-encryption request off a fill that failed for the tracker, so it fetches again
+  logic lk_hold_re;
+
+  assign lk_hold_re = lk_entry.re && mshr_error[lk_mshr_idx] && !mshr_retry[lk_mshr_idx];
+
   always_comb begin
     lk_go = 1'b0;
     if (lk_valid && !inst_busy) begin
       if (lk_mshr_hit) begin
-        lk_go = wait_free_any;
+        lk_go = wait_free_any && !lk_hold_re;
       end else if (lk_serve) begin
         lk_go = !rp_valid_r && !wr_pending_r && ex_free;
       end else begin
@@ -522,9 +527,12 @@ module ume_mac_cache
       .i_alloc_mline(lk_mline),
       .i_alloc_no_fetch(lk_entry.req.write && !lk_hit),
       .i_alloc_pin(lk_hit),
+      .i_alloc_retry(lk_entry.re),
       .i_alloc_way(lk_way),
       .o_free_any(mshr_free_any),
       .o_free_idx(mshr_free_idx),
+      .i_merge_retry(lk_do_merge && lk_entry.re),
+      .i_merge_idx(lk_mshr_idx),
       .o_valid(mshr_valid),
       .o_mline(mshr_mline),
       .o_way(mshr_way),
@@ -532,6 +540,7 @@ module ume_mac_cache
       .o_error(mshr_error),
       .o_fetched(mshr_fetched),
       .o_pinned(mshr_pinned),
+      .o_retry(mshr_retry),
       .o_install_any(install_any),
       .o_install_pick(install_pick),
       .i_install_skip((inst_state_r == I_PICK) && !inst_evict_only_r && !inst_ok),
@@ -637,6 +646,11 @@ module ume_mac_cache
   way_t inst_victim;
   logic inst_victim_dirty;
   logic inst_drained;
+  logic lru_any;
+  way_t lru_way;
+  logic touch_valid_r;
+  set_t touch_set_r;
+  way_t touch_way_r;
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -647,7 +661,8 @@ module ume_mac_cache
   assign flush_evict = flush_active_r && flush_sweep_r && (|flush_dirty_vec);
   assign inst_tag = mshr_mline[inst_mshr_r][MLINE_W-1:SET_W];
 
-  // A line that is still present takes the merge in place, else pick a victim
+  // A line that is still present takes the merge in place, else a free way, else the
+  // least recently used way that is not pinned
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       inst_present_vec[w] = !inst_evict_only_r && line_valid_r[inst_set_r][w]
@@ -660,16 +675,8 @@ module ume_mac_cache
       end
     end
     inst_present = |inst_present_vec;
-    inst_victim_any = 1'b0;
-    inst_victim = '0;
-    for (int k = WAYS - 1; k >= 0; k--) begin
-      way_t w;
-      w = victim_ptr_r + WAY_W'(k);
-      if (inst_cand[w]) begin
-        inst_victim_any = 1'b1;
-        inst_victim = w;
-      end
-    end
+    inst_victim_any = lru_any;
+    inst_victim = lru_way;
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (inst_free[w]) begin
         inst_victim_any = 1'b1;
@@ -686,6 +693,35 @@ module ume_mac_cache
                         && (|word_dirty_r[inst_set_r][inst_victim]);
   end
 
+  // Age the ways on every answer and install, an answer a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      touch_valid_r <= 1'b0;
+    end else begin
+      touch_valid_r <= ex_go && !ex_err_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    touch_set_r <= ex_set_r;
+    touch_way_r <= ex_way_r;
+  end
+
+  ume_meta_lru #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_lru (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_touch    (touch_valid_r || (inst_state_r == I_WRITE)),
+      .i_touch_set(touch_valid_r ? touch_set_r : inst_set_r),
+      .i_touch_way(touch_valid_r ? touch_way_r : inst_way_r),
+      .i_pick_set (inst_set_r),
+      .i_pick_cand(inst_cand),
+      .o_pick_any (lru_any),
+      .o_pick_way (lru_way)
+  );
+
   assign inst_ok = inst_victim_any && (!inst_victim_dirty || wb_alloc_ready);
   assign inst_start = (inst_state_r == I_IDLE) && !inv_step && (install_any || flush_evict);
   assign inst_drained = !ex_valid_r && !wr_pending_r && inst_ok;
@@ -694,7 +730,6 @@ module ume_mac_cache
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inst_state_r <= I_IDLE;
-      victim_ptr_r <= '0;
     end else begin
       case (inst_state_r)
         I_IDLE: begin
@@ -725,9 +760,6 @@ module ume_mac_cache
         end
         I_WRITE: begin
           inst_state_r <= I_IDLE;
-          if (!inst_present_r) begin
-            victim_ptr_r <= victim_ptr_r + 1'b1;
-          end
         end
         default: inst_state_r <= I_IDLE;
       endcase
@@ -1002,5 +1034,8 @@ module ume_mac_cache
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_fatal && wb_err_valid |=> fill_err_pending_r)
   else $error("mac_cache: fill error report lost");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inst_state_r == I_WRITE |-> !touch_valid_r)
+  else $error("mac_cache: answer and install touch the replacement state together");
 
 endmodule

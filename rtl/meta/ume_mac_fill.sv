@@ -20,9 +20,14 @@ module ume_mac_fill
     input  logic [MLINE_W-1:0] i_alloc_mline,
     input  logic               i_alloc_no_fetch,
     input  logic               i_alloc_pin,
+    input  logic               i_alloc_retry,
     input  logic [  WAY_W-1:0] i_alloc_way,
     output logic               o_free_any,
     output logic [ MSHR_W-1:0] o_free_idx,
+
+    // A re-encryption request joins an open MSHR
+    input logic              i_merge_retry,
+    input logic [MSHR_W-1:0] i_merge_idx,
 
     // MSHR view
     output logic [MSHRS-1:0]              o_valid,
@@ -32,6 +37,7 @@ module ume_mac_fill
     output logic [MSHRS-1:0]              o_error,
     output logic [MSHRS-1:0]              o_fetched,
     output logic [MSHRS-1:0]              o_pinned,
+    output logic [MSHRS-1:0]              o_retry,
 
     // Installer: pick, fill buffer read, done
     output logic               o_install_any,
@@ -84,6 +90,7 @@ module ume_mac_fill
   logic [MSHRS-1:0][WAY_W-1:0] way_r;
   logic [MSHRS-1:0] fetched_r;
   logic [MSHRS-1:0] pin_r;
+  logic [MSHRS-1:0] retry_r;
   logic [MSHRS-1:0][RETRY_W-1:0] retries_r;
   logic [MSHRS-1:0][1:0] beats_r;
   logic [MSHRS-1:0] err_r;
@@ -106,12 +113,14 @@ module ume_mac_fill
   assign o_way = way_r;
   assign o_fetched = fetched_r;
   assign o_pinned = pin_r;
+  assign o_retry = retry_r;
 
   // Fill buffer, one RAM per beat
   logic fill_rsp;
   logic fill_rsp_ok;
   logic fill_last;
   logic fill_bad;
+  logic fill_retry;
   logic fill_fatal;
   logic [MSHR_W-1:0] fill_idx;
   logic [HALF_W-1:0] fb_lo_rdata;
@@ -122,7 +131,11 @@ module ume_mac_fill
   assign fill_idx = MSHR_W'(i_dn_rsp.tag[MSHR_W-1:0]);
   assign fill_last = fill_rsp && beats_r[fill_idx][i_dn_rsp.beat^1'b1];
   assign fill_bad = err_r[fill_idx] || !fill_rsp_ok;
-  assign fill_fatal = fill_last && fill_bad && (retries_r[fill_idx] == RETRY_W'(RETRIES));
+
+  // Retry only a fill that re-encryption waits on, counting a request that joins in this cycle
+  assign fill_retry = retry_r[fill_idx] || (i_merge_retry && i_merge_idx == fill_idx);
+  assign fill_fatal = fill_last && fill_bad && fill_retry
+                      && (retries_r[fill_idx] == RETRY_W'(RETRIES));
   assign o_inst_read_gnt = i_inst_read && !fill_rsp;
 
   ume_ram_1p #(
@@ -168,7 +181,7 @@ module ume_mac_fill
       end
     end
 
-    // Start from a rotating point, so an install that finds no victim cannot hold back the rest
+    // Start after the last MSHR installed or skipped, so none waits behind newer ones
     for (int k = MSHRS - 1; k >= 0; k--) begin
       logic [MSHR_W-1:0] m;
       m = install_ptr_r + MSHR_W'(k);
@@ -182,7 +195,7 @@ module ume_mac_fill
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       install_ptr_r <= '0;
-    end else if (i_install_skip) begin
+    end else if (i_install_skip || i_installed) begin
       install_ptr_r <= i_inst_mshr + 1'b1;
     end
   end
@@ -231,7 +244,9 @@ module ume_mac_fill
   assign o_fetch_valid = fetch_valid_r;
   assign o_fetch = fetch_r;
 
-  // MSHR state machines: fills are retried, because a partial write may already own a new counter
+  // MSHR state machines. A failed fill for the tracker alone ends in error answers at once,
+  // while one that re-encryption waits on is retried, because the page already owns its new
+  // major and a lost tag would read as tampering later.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= '{default: M_IDLE};
@@ -239,6 +254,7 @@ module ume_mac_fill
       err_r <= '0;
       fetched_r <= '0;
       pin_r <= '0;
+      retry_r <= '0;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         case (state_r[m])
@@ -262,7 +278,7 @@ module ume_mac_fill
                 if (!fill_bad) begin
                   state_r[m]   <= M_INSTALL;
                   fetched_r[m] <= 1'b1;
-                end else if (fill_fatal) begin
+                end else if (!fill_retry || fill_fatal) begin
                   state_r[m] <= M_ERROR;
                 end else begin
                   state_r[m] <= M_FETCH;
@@ -286,6 +302,9 @@ module ume_mac_fill
           end
         endcase
 
+        if (i_merge_retry && i_merge_idx == MSHR_W'(m)) begin
+          retry_r[m] <= 1'b1;
+        end
         if (i_release && i_replay_idx == MSHR_W'(m)) begin
           state_r[m] <= M_IDLE;
         end
@@ -293,6 +312,7 @@ module ume_mac_fill
           state_r[m] <= i_alloc_no_fetch ? M_INSTALL : M_WAIT_WB;
           fetched_r[m] <= 1'b0;
           pin_r[m] <= i_alloc_pin;
+          retry_r[m] <= i_alloc_retry;
         end
       end
     end
@@ -301,7 +321,7 @@ module ume_mac_fill
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < MSHRS; m++) begin
       if (fill_last && fill_idx == MSHR_W'(m)) begin
-        retries_r[m] <= (fill_bad && !fill_fatal) ? retries_r[m] + 1'b1 : '0;
+        retries_r[m] <= (fill_bad && fill_retry && !fill_fatal) ? retries_r[m] + 1'b1 : '0;
       end
       if (i_alloc && o_free_idx == MSHR_W'(m)) begin
         mline_r[m] <= i_alloc_mline;
@@ -358,5 +378,8 @@ module ume_mac_fill
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inst_read |-> fetched_r[i_inst_mshr])
   else $error("mac_fill: install reads a fill that never arrived");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_retry |-> o_valid[i_merge_idx] && !(o_error[i_merge_idx] && !retry_r[i_merge_idx]))
+  else $error("mac_fill: re-encryption joined a fill that failed without retries");
 
 endmodule

@@ -25,7 +25,9 @@ module tb_ctr_env #(
     parameter bit FATAL_PAGE = 1'b0,
     parameter bit INVALIDATE = 1'b0,
     parameter bit RESET_MID = 1'b0,
-    parameter int unsigned MIN_RACES = 0
+    parameter int unsigned MIN_RACES = 0,
+    parameter bit ONE_SET = 1'b0,
+    parameter bit STREAM = 1'b0
 );
   import ume_pkg::*;
 
@@ -141,6 +143,8 @@ module tb_ctr_env #(
   int wr_inflight[line_addr_t];
   int upd_inflight[page_idx_t];
   int wr_fail_run[line_addr_t];
+  int fills_unverified[page_idx_t];
+  int write_backs[page_idx_t];
   int fatal_expected = 0;
   int fatal_seen = 0;
   line_addr_t fatal_line;
@@ -189,10 +193,33 @@ module tb_ctr_env #(
 
   // Pick the next request: the oldest retry that may go, else a new one. A retry that
   // was answered busy again waits until every other owed retry has had a turn.
+  bit direct_pending = 1'b0;
+  ctr_op_e direct_op;
+  page_idx_t direct_page;
+  int direct_tag;
+
   function automatic bit next_request(output ctr_req_t next);
     longint best_seq;
     int best_round;
     int best;
+    if (direct_pending) begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (!tag_busy[t]) begin
+          next.tag = TRK_TAG_W'(t);
+          next.op = direct_op;
+          next.page = direct_page;
+          next.line = LINE_IN_PAGE_W'($urandom_range(LINES_PER_PAGE - 1));
+          next.key_id = model[direct_page].key_id;
+          tag_busy[t] = 1'b1;
+          by_tag[t].seq = seq_next++;
+          by_tag[t].round = 0;
+          direct_tag = t;
+          direct_pending = 1'b0;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    end
     best = -1;
     best_seq = 0;
     best_round = 0;
@@ -402,6 +429,10 @@ module tb_ctr_env #(
       job.req = dn;
       job.due = $time + 2 * $urandom_range(1, DRAM_LAT);
       if (dn.cls == DN_META_WR) begin
+        page_idx_t page;
+        page = page_idx_t
+            '((ADDR_W'({dn.line_addr, 6'd0}) - ctr_block_addr(META_BASE, '0)) >> LINE_OFS_W);
+        write_backs[page]++;
         wr_inflight[dn.line_addr]++;
         if (dn.strb !== '1) fail("write-back without full strobes");
       end else if (dn.cls == DN_META_RD) begin
@@ -476,6 +507,7 @@ module tb_ctr_env #(
             dn_rsp_valid = 1'b1;
             if (beat == 0) @(negedge clk);
           end
+          if (!bad) fills_unverified[page]++;
         end
       end
     end
@@ -496,13 +528,22 @@ module tb_ctr_env #(
       walk_job_t job;
       job.req = walk;
       job.due = $time + 2 * $urandom_range(1, WALK_LAT);
-      if (walk.op == WALK_UPDATE) begin
+      if ($isunknown(walk.op) || $isunknown(walk.page) || $isunknown(walk.tag)) begin
+        fail("walk request with unknown fields");
+      end else if (walk.op == WALK_UPDATE) begin
         if (upd_inflight[walk.page] != 0)
           fail($sformatf("two update walks of page %0h", walk.page));
         upd_inflight[walk.page]++;
       end else if (walk.op == WALK_VERIFY) begin
         if (upd_inflight[walk.page] != 0)
           fail($sformatf("page %0h verified during its update walk", walk.page));
+
+        // Require a fetched block behind every verify walk
+        if (!fills_unverified.exists(walk.page) || fills_unverified[walk.page] == 0)
+          fail($sformatf("page %0h verified with no fill waiting", walk.page));
+        else fills_unverified[walk.page]--;
+      end else begin
+        fail($sformatf("walk request with op %0d", walk.op));
       end
       walk_jobs.push_back(job);
     end
@@ -595,6 +636,7 @@ module tb_ctr_env #(
     dn_jobs.delete();
     walk_jobs.delete();
     done_jobs.delete();
+    fills_unverified.delete();
   end
 
   // High-water mark and errors
@@ -660,6 +702,91 @@ module tb_ctr_env #(
     $display("  %0d downstream and %0d walk jobs open", dn_jobs.size(), walk_jobs.size());
   endtask
 
+  // Send one request of the test's own choice, and wait for its answer if asked
+  task automatic send(input page_idx_t page, input ctr_op_e op, input bit wait_answer);
+    int tag;
+    direct_page = page;
+    direct_op = op;
+    direct_pending = 1'b1;
+    while (direct_pending) @(posedge clk);
+    tag = direct_tag;
+    if (wait_answer) while (tag_busy[tag]) @(posedge clk);
+  endtask
+
+  function automatic int written_back(input int first, input int count);
+    int total;
+    total = 0;
+    for (int i = first; i < first + count; i++) if (write_backs[pages[i]] != 0) total++;
+    return total;
+  endfunction
+
+  // Wait until a number of the given pages have been written back
+  task automatic expect_write_backs(input int first, input int count, input int want,
+                                    input string what);
+    int guard;
+    guard = 0;
+    while (written_back(first, count) < want && guard < 1000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (written_back(first, count) < want) begin
+      fail($sformatf("%s: %0d of %0d dirty blocks written back, %0d expected", what,
+                     written_back(first, count), count, want));
+    end
+  endtask
+
+  // Send to the set under test, then miss once in the next set, so that installs
+  // in other sets come between those of the set under test
+  localparam int unsigned SET_PAGES = 2 * WAYS + 1;
+  int filler = 0;
+
+  task automatic send_set(input int index, input ctr_op_e op);
+    send(pages[index], op, 1'b1);
+    send(pages[SET_PAGES+filler], CTR_OP_READ, 1'b1);
+    filler = (filler + 1) % (NUM_PAGES - SET_PAGES);
+  endtask
+
+  // Dirty blocks of one set leave as newer blocks come in, oldest first
+  task automatic one_set_pressure();
+    write_backs.delete();
+    send_set(0, CTR_OP_INC);
+    for (int k = 1; k <= WAYS; k++) send_set(k, CTR_OP_READ);
+    expect_write_backs(0, 1, 1, "one dirty block");
+    $display("%s: dirty page %0h written back after %0d newer blocks", NAME, pages[0], WAYS);
+
+    for (int k = 0; k < WAYS; k++) send_set(WAYS + 1 + k, CTR_OP_INC);
+    for (int k = 0; k < WAYS; k++) begin
+      send_set(k, CTR_OP_READ);
+      expect_write_backs(WAYS + 1, WAYS, k + 1, $sformatf("%0d newer blocks", k + 1));
+    end
+    $display("%s: %0d of %0d dirty blocks written back under pressure", NAME,
+             written_back(WAYS + 1, WAYS), WAYS);
+  endtask
+
+  // Increment every page in order, after the one the stream must push out
+  task automatic page_stream(input int victim);
+    int late;
+    write_backs.delete();
+    send(pages[victim], CTR_OP_INC, 1'b1);
+    for (int i = 0; i < NUM_PAGES; i++) begin
+      if (i != victim) send(pages[i], CTR_OP_INC, 1'b0);
+    end
+    drain("stream");
+    repeat (200) @(posedge clk);
+    late = 0;
+    for (int i = 0; i < NUM_PAGES - SETS * WAYS; i++) begin
+      if (write_backs[pages[i]] == 0) begin
+        late++;
+        if (i == victim || late <= 4)
+          fail($sformatf("page %0h never written back though its set saw %0d newer blocks",
+                         pages[i], (NUM_PAGES - 1 - i) / SETS));
+      end
+    end
+    if (late > 4) fail($sformatf("%0d more pages never written back", late - 4));
+    $display("%s: stream over %0d pages, %0d of the oldest %0d written back", NAME, NUM_PAGES,
+             NUM_PAGES - SETS * WAYS - late, NUM_PAGES - SETS * WAYS);
+  endtask
+
   task automatic run_traffic(input string phase);
     int last_answered;
     int stuck;
@@ -695,7 +822,9 @@ module tb_ctr_env #(
     for (int i = 0; i < NUM_PAGES; i++) begin
       page_idx_t  page;
       ctr_block_t block;
-      do page = page_idx_t'($urandom_range(PAGE_SPAN - 1)); while (model.exists(page));
+      if (STREAM) page = page_idx_t'(i);
+      else if (ONE_SET) page = page_idx_t'((i < SET_PAGES) ? i * SETS + 1 : (i - SET_PAGES) * SETS + 2);
+      else do page = page_idx_t'($urandom_range(PAGE_SPAN - 1)); while (model.exists(page));
       pages[i] = page;
       block.major = {23'd0, $urandom};
       block.key_id = KEY_ID_W'($urandom);
@@ -727,6 +856,8 @@ module tb_ctr_env #(
     rst_n = 1'b1;
     $display("%s: reset released, %0d pages over %0d sets", NAME, NUM_PAGES, SETS);
 
+    if (ONE_SET) one_set_pressure();
+    if (STREAM) page_stream(37);
     run_traffic("traffic");
     flush_and_check("first flush");
 
@@ -942,5 +1073,32 @@ module tb_ctr_keys_inv;
       .NUM_REQS(2000),
       .KEY_ERR_PCT(30),
       .INVALIDATE(1'b1)
+  ) env ();
+endmodule
+
+// Dirty blocks of one set under pressure from newer blocks
+module tb_ctr_lru;
+  tb_ctr_env #(
+      .NAME("ctr_lru"),
+      .SETS(8),
+      .WAYS(8),
+      .NUM_PAGES(33),
+      .NUM_REQS(1500),
+      .ONE_SET(1'b1)
+  ) env ();
+endmodule
+
+// Default geometry, every page of a 4 MiB window incremented in order
+module tb_ctr_stream;
+  tb_ctr_env #(
+      .NAME("ctr_stream"),
+      .SETS(64),
+      .WAYS(8),
+      .MSHRS(16),
+      .WAITERS(32),
+      .WB_ENTRIES(4),
+      .NUM_PAGES(1024),
+      .NUM_REQS(1000),
+      .STREAM(1'b1)
   ) env ();
 endmodule

@@ -17,7 +17,8 @@ module tb_mac_env #(
     parameter int unsigned WR_ERR_PCT = 0,
     parameter bit FATAL_LINE = 1'b0,
     parameter bit INVALIDATE = 1'b0,
-    parameter bit RESET_MID = 1'b0
+    parameter bit RESET_MID = 1'b0,
+    parameter bit STREAM = 1'b0
 );
   import ume_pkg::*;
 
@@ -106,6 +107,12 @@ module tb_mac_env #(
     return mline_t'((addr - dram_line('0)));
   endfunction
 
+  // The tracker port owns the lower half of the lines, re-encryption the upper half
+  function automatic bit tracker_line(input mline_t mline);
+    for (int i = 0; i < NUM_LINES / 2; i++) if (lines[i] == mline) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Reference tags, DRAM image and error bookkeeping
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
   mline_t lines[NUM_LINES];
@@ -115,9 +122,12 @@ module tb_mac_env #(
   int rd_fail_run[line_addr_t];
   int wr_fail_run[line_addr_t];
   longint err_until[mline_t];
+  int fails_unanswered[mline_t];
+  int line_write_backs[mline_t];
   bit lost[mline_t];
   int fatal_expected = 0;
   int fills = 0;
+  int failed_fills = 0;
   int merge_fetches = 0;
   int write_backs = 0;
   int fatal_seen = 0;
@@ -142,7 +152,25 @@ module tb_mac_env #(
   bit traffic_on = 1'b0;
   int write_pct = WRITE_PCT;
 
+  bit direct_pending = 1'b0;
+  mline_t direct_mline;
+
   function automatic bit next_request(input int port, output mac_req_t next);
+    if (port == 0 && direct_pending) begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (!tag_busy[0][t]) begin
+          next.src = MAC_SRC_TRACKER;
+          next.tag = TRK_TAG_W'(t);
+          next.write = 1'b1;
+          next.line = {direct_mline, 3'($urandom_range(7))};
+          next.mac = {$urandom, $urandom};
+          tag_busy[0][t] = 1'b1;
+          direct_pending = 1'b0;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    end
     if (!traffic_on || issued >= NUM_REQS) return 1'b0;
     for (int t = 0; t < TAGS; t++) begin
       if (!tag_busy[port][t]) begin
@@ -220,6 +248,7 @@ module tb_mac_env #(
     answered++;
     if (seen.error) begin
       error_answers++;
+      fails_unanswered[mline] = 0;
       if (err_until[mline] <= entry.accepted) begin
         fail($sformatf("line %0h answered error without a failed fill", mline));
       end
@@ -261,6 +290,7 @@ module tb_mac_env #(
       if (dn.cls == DN_META_WR) begin
         wr_inflight[dn.line_addr]++;
         write_backs++;
+        line_write_backs[line_of(dn.line_addr)]++;
       end else if (dn.cls == DN_META_RD) begin
         if (dn.tag[JOB_W-1]) merge_fetches++;
         else fills++;
@@ -323,8 +353,17 @@ module tb_mac_env #(
           line_t data;
           bit bad;
           data = dram.exists(addr) ? dram[addr] : '0;
-          bad  = chance(RD_ERR_PCT) || (FATAL_LINE && line_of(addr) == lines[0]);
-          if (bad) begin
+          bad  = chance(RD_ERR_PCT) || (FATAL_LINE && (line_of(addr) == lines[0]
+                                                       || line_of(addr) == lines[NUM_LINES-1]));
+
+          // Expect no retry of a failed tracker fill, only error answers to its waiters
+          if (!job.req.tag[JOB_W-1] && tracker_line(line_of(addr))) begin
+            if (bad) begin
+              failed_fills++;
+              fails_unanswered[line_of(addr)]++;
+              err_until[line_of(addr)] = NEVER;
+            end
+          end else if (bad) begin
             rd_fail_run[addr]++;
             if (rd_fail_run[addr] == DN_RETRIES + 1) begin
               fatal_expected++;
@@ -410,6 +449,31 @@ module tb_mac_env #(
     drain(phase);
   endtask
 
+  // Write one tag of every line in order, then check that the oldest lines left
+  task automatic line_stream();
+    int late;
+    line_write_backs.delete();
+    for (int i = 0; i < NUM_LINES; i++) begin
+      direct_mline = lines[i];
+      direct_pending = 1'b1;
+      while (direct_pending) @(posedge clk);
+    end
+    drain("stream");
+    repeat (200) @(posedge clk);
+    late = 0;
+    for (int i = 0; i < NUM_LINES - SETS * WAYS; i++) begin
+      if (line_write_backs[lines[i]] == 0) begin
+        late++;
+        if (late <= 4)
+          fail($sformatf("line %0h never written back though its set saw %0d newer lines",
+                         lines[i], (NUM_LINES - 1 - i) / SETS));
+      end
+    end
+    if (late > 4) fail($sformatf("%0d more lines never written back", late - 4));
+    $display("%s: stream over %0d lines, %0d of the oldest %0d written back", NAME, NUM_LINES,
+             NUM_LINES - SETS * WAYS - late, NUM_LINES - SETS * WAYS);
+  endtask
+
   task automatic flush_and_check(input string phase);
     int guard;
     @(negedge clk);
@@ -452,11 +516,15 @@ module tb_mac_env #(
       mline_t mline;
       line_t data;
       bit taken;
-      do begin
-        mline = mline_t'($urandom_range(8 * 64 - 1));
-        taken = 1'b0;
-        for (int j = 0; j < i; j++) if (lines[j] == mline) taken = 1'b1;
-      end while (taken);
+      if (STREAM) begin
+        mline = mline_t'(i);
+      end else begin
+        do begin
+          mline = mline_t'($urandom_range(8 * 64 - 1));
+          taken = 1'b0;
+          for (int j = 0; j < i; j++) if (lines[j] == mline) taken = 1'b1;
+        end while (taken);
+      end
       lines[i] = mline;
       for (int w = 0; w < 8; w++) begin
         model[mline][w] = {$urandom, $urandom};
@@ -478,6 +546,7 @@ module tb_mac_env #(
     rst_n = 1'b1;
     $display("%s: reset released, %0d lines over %0d sets", NAME, NUM_LINES, SETS);
 
+    if (STREAM) line_stream();
     run_traffic("traffic");
     flush_and_check("first flush");
 
@@ -550,14 +619,18 @@ module tb_mac_env #(
     end
 
     repeat (20) @(posedge clk);
+    foreach (fails_unanswered[mline]) begin
+      if (fails_unanswered[mline] != 0)
+        fail($sformatf("line %0h: a failed tracker fill was not answered with an error", mline));
+    end
     if (hits + misses != accepted)
       fail($sformatf("statistics count %0d, accepted %0d", hits + misses, accepted));
     if (fatal_seen != fatal_expected)
       fail($sformatf("fatal events %0d, expected %0d", fatal_seen, fatal_expected));
     $display("%s: %0d answered, %0d reads, %0d writes, %0d errors, %0d hits, %0d misses, %0d fatal",
              NAME, answered, read_answers, write_answers, error_answers, hits, misses, fatal_seen);
-    $display("%s: %0d fills, %0d fetches to merge an eviction, %0d write-backs", NAME, fills,
-             merge_fetches, write_backs);
+    $display("%s: %0d fills (%0d failed for the tracker), %0d fetches to merge an eviction, %0d write-backs",
+             NAME, fills, failed_fills, merge_fetches, write_backs);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
@@ -619,5 +692,20 @@ module tb_mac_inv;
       .NUM_LINES(24),
       .NUM_REQS(2000),
       .INVALIDATE(1'b1)
+  ) env ();
+endmodule
+
+// Default geometry, one tag written in each of 1024 MAC lines in order
+module tb_mac_stream;
+  tb_mac_env #(
+      .NAME("mac_stream"),
+      .SETS(32),
+      .WAYS(8),
+      .MSHRS(8),
+      .WAITERS(16),
+      .WB_ENTRIES(4),
+      .NUM_LINES(1024),
+      .NUM_REQS(1000),
+      .STREAM(1'b1)
   ) env ();
 endmodule

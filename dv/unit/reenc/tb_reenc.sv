@@ -17,6 +17,7 @@ module tb_reenc_env #(
     parameter bit LOCK_MID = 1'b0,
     parameter bit LOCK_WAIT = 1'b0,
     parameter bit MAC_ERROR = 1'b0,
+    parameter bit MAC_NO_LOCK = 1'b0,
     parameter bit RESET_MID = 1'b0,
     parameter bit CHECK_TIME = 1'b0
 );
@@ -478,7 +479,7 @@ module tb_reenc_env #(
       locked <= 1'b1;
     end else if (lock_at >= 0 && cycle >= lock_at) begin
       locked <= 1'b1;
-    end else if (mac_failed_at >= 0 && cycle >= mac_failed_at + 2) begin
+    end else if (mac_failed_at >= 0 && cycle >= mac_failed_at + 2 && !MAC_NO_LOCK) begin
       // The MAC cache logs its own fatal fill, and the lock follows
       locked <= 1'b1;
     end
@@ -505,9 +506,25 @@ module tb_reenc_env #(
   int done_count = 0;
   page_idx_t last_done_page;
   int new_iv_seen[logic [IV_W-1:0]];
+  int old_hashes[LINES_PER_PAGE];
+  int new_hashes[LINES_PER_PAGE];
+  int stray_hashes = 0;
   int rd_taken = 0;
-  int writes_after_lock = 0;
-  bit page_active = 1'b0;
+
+  // Name the line and direction of a GHASH pass from the text it covers
+  function automatic void count_hash(input line_t data);
+    for (int line = 0; line < LINES_PER_PAGE; line++) begin
+      if (data === case_old_text[line]) begin
+        old_hashes[line]++;
+        return;
+      end
+      if (data === case_new_text[line]) begin
+        new_hashes[line]++;
+        return;
+      end
+    end
+    stray_hashes++;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -573,6 +590,7 @@ module tb_reenc_env #(
         if (gh_req.key.tree || gh_req.key.slot != case_key_id)
           fail("GHASH pass with the wrong key");
         if (gh_req.mode != GH_MODE_LINE) fail("GHASH pass not in line mode");
+        count_hash(gh_req.data);
       end
     end
   end
@@ -591,6 +609,9 @@ module tb_reenc_env #(
       mac_mem[case_win_line(line)] = case_old_tag[line];
     end
     new_iv_seen.delete();
+    old_hashes   = '{default: 0};
+    new_hashes   = '{default: 0};
+    stray_hashes = 0;
     attempts.delete();
     fail_run.delete();
     errs.delete();
@@ -643,12 +664,41 @@ module tb_reenc_env #(
     end
     if (errs.size() != 0) fail("error reported on a clean page");
     if (new_iv_seen.size() != LINES_PER_PAGE - 1) fail("not every line got new pads");
+    check_hashes(1'b1);
     $display("%s: %0d lines and tags compared, %0d wrong", NAME, 2 * LINES_PER_PAGE, wrong);
+  endtask
+
+  // One GHASH pass per line in each direction, none for the overflowing line or other text
+  task automatic check_hashes(input bit whole);
+    int wrong = 0;
+    for (int line = 0; line < LINES_PER_PAGE; line++) begin
+      int expected = (line == case_skip) ? 0 : 1;
+      bit bad;
+      if (whole) bad = (old_hashes[line] != expected) || (new_hashes[line] != expected);
+      else bad = (old_hashes[line] > expected) || (new_hashes[line] > expected);
+      if (bad) begin
+        wrong++;
+        if (wrong < 5) begin
+          fail($sformatf(
+               "line %0d hashed %0d times under the old counter and %0d under the new",
+               line,
+               old_hashes[line],
+               new_hashes[line]
+               ));
+        end
+      end
+    end
+    if (stray_hashes > ((tamper_line >= 0) ? 1 : 0)) begin
+      fail($sformatf("%0d GHASH passes over text of no line", stray_hashes));
+    end
+    $display("%s: GHASH passes checked, %0d lines wrong, %0d over other text", NAME, wrong,
+             stray_hashes);
   endtask
 
   // Each line holds either its old or its new text and tag, never anything else
   task automatic check_partial(output int converted);
     converted = 0;
+    check_hashes(1'b0);
     for (int line = 0; line < LINES_PER_PAGE; line++) begin
       line_t text = dram[case_line_addr(line)];
       mac_t  tag = mac_mem[case_win_line(line)];
@@ -951,6 +1001,17 @@ module tb_reenc_mac_error;
       .NAME("reenc_mac_error"),
       .FIRST_CASE("reenc_b"),
       .MAC_ERROR(1'b1)
+  ) env ();
+endmodule
+
+// A failed tag fill stops the page but no lock follows, and the next page comes at once
+module tb_reenc_mac_error_next;
+  tb_reenc_env #(
+      .NAME("reenc_mac_error_next"),
+      .FIRST_CASE("reenc_b"),
+      .SECOND_CASE("reenc_a"),
+      .MAC_ERROR(1'b1),
+      .MAC_NO_LOCK(1'b1)
   ) env ();
 endmodule
 

@@ -4,7 +4,8 @@ SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
 SYNTH_UNIT_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,$(SYNTH_CELL_LIBS)) \
-  $(SYNTH_LIB_DIR)/fakeram7_64x256.lib $(SYNTH_LIB_DIR)/fakeram7_256x256.lib
+  $(SYNTH_LIB_DIR)/fakeram7_64x256.lib $(SYNTH_LIB_DIR)/fakeram7_256x256.lib \
+  $(SYNTH_LIB_DIR)/fakeregfile_64x64.lib
 SYNTH_UNIT_SDC ?= syn/unit.sdc
 SYNTH_UNIT_DIR = $(BUILD)/synth/$(UNIT)
 UNIT_PARAMS ?= -

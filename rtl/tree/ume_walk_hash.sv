@@ -49,6 +49,20 @@ module ume_walk_hash
   logic [JOB_W-1:0] pick_job;
   line_t pick_line;
 
+  logic [SOURCES-1:0] held_grant_r;
+  logic stalled_r;
+
+  // Keep a stalled request on the same source until GHASH takes it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stalled_r <= 1'b0;
+      held_grant_r <= '0;
+    end else begin
+      stalled_r <= o_gh_req_valid && !i_gh_req_ready;
+      held_grant_r <= grant;
+    end
+  end
+
   always_comb begin
     grant = '0;
     pick_job = '0;
@@ -58,6 +72,9 @@ module ume_walk_hash
         grant = '0;
         grant[s] = 1'b1;
       end
+    end
+    if (stalled_r && |(held_grant_r & i_src_valid)) begin
+      grant = held_grant_r;
     end
     for (int s = 0; s < SOURCES; s++) begin
       if (grant[s]) begin
@@ -128,6 +145,15 @@ module ume_walk_hash
   assign o_busy = hash_valid_r || aes_valid_r;
 
   // Handshakes
+  property p_gh_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_gh_req_valid && !i_gh_req_ready) |=> (o_gh_req_valid && $stable(
+        o_gh_req
+    ));
+  endproperty
+  a_gh_stable :
+  assert property (p_gh_stable);
+
   property p_aes_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
       (o_aes_req_valid && !i_aes_req_ready) |=> (o_aes_req_valid && $stable(

@@ -220,7 +220,7 @@ module ume_walk_wb
   assign o_err_valid = err_pick;
   assign o_err = '{
           cause: CAUSE_DN_FATAL,
-          level: wb_r[err_idx].level,
+          level: 3'd0,
           addr: {wb_r[err_idx].line_addr, {LINE_OFS_W{1'b0}}}
       };
 

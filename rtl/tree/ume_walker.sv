@@ -432,6 +432,7 @@ module ume_walker
   logic [LINE_ADDR_W-LOW_W-1:0] node_base_next_r;
   logic [LOW_W:0] miss_low;
   line_addr_t miss_line_addr;
+  line_addr_t level6_line_r, level7_line_r;
 
   always_ff @(posedge gclk) begin
     node_base_r <= LINE_ADDR_W'((page_base(meta_base_r) + META_NODE_OFS - LEVEL_ONE) >> LINE_OFS_W);
@@ -509,7 +510,6 @@ module ume_walker
       end
     end
   end
-
 
   always_comb begin
     flush_active   = 1'b0;
@@ -653,6 +653,7 @@ module ume_walker
     logic [SLOT_W-1:0] slot_id;
     logic [MSHR_W-1:0] entry_id;
     logic overwrite_hit;
+    logic [SLOT_W-1:0] write_pick;
     tree_node_t modified;
 
     slot_nxt = slot_r;
@@ -913,7 +914,7 @@ module ume_walker
     if (picked) begin
       o_top_rd_level = (slot_r[slot_id].level == 3'd7) ? LEVEL_ROOT : slot_r[slot_id].level + 1'b1;
       o_top_rd_index = TOP_IDX_W'(slot_r[slot_id].index >> 3);
-      o_top_wr_valid = 1'b1;
+      o_top_wr_valid = i_rst_n;
       o_top_wr_level = o_top_rd_level;
       o_top_wr_index = o_top_rd_index;
       o_top_wr_entry = (slot_r[slot_id].level == 3'd7) ? {2'b00, slot_r[slot_id].index[0]} : slot_r[slot_id].index[2:0];
@@ -929,8 +930,8 @@ module ume_walker
         update_line_nxt = modified;
         slot_nxt[slot_id].level = slot_r[slot_id].level + 1'b1;
         slot_nxt[slot_id].line_addr =
-            line_addr_t'(node_addr(meta_base_r, slot_r[slot_id].level + 1'b1,
-                                   NODE_IDX_W'(slot_r[slot_id].index >> 3)) >> LINE_OFS_W);
+            ((slot_r[slot_id].level == TOP_LEVEL) ? level6_line_r : level7_line_r) |
+            line_addr_t'(TOP_IDX_W'(slot_r[slot_id].index >> 3));
         slot_nxt[slot_id].index = slot_r[slot_id].index >> 3;
         slot_nxt[slot_id].state = SLOT_UP_HASH;
         slot_nxt[slot_id].hash_busy = 1'b1;
@@ -992,7 +993,7 @@ module ume_walker
           if (entry_r[commit_pick].raise) begin
             commit_err_nxt = '{
                 cause: entry_r[commit_pick].cause,
-                level: entry_r[commit_pick].fail_level,
+                level: (entry_r[commit_pick].cause == CAUSE_TREE_MAC) ? entry_r[commit_pick].fail_level : 3'd0,
                 addr: {entry_r[commit_pick].line_addr, {LINE_OFS_W{1'b0}}}
             };
             commit_state_nxt = COMMIT_ERR;
@@ -1193,17 +1194,19 @@ module ume_walker
         port_pick = REQ_W'(r);
       end
     end
+
+    // Pick the update write alone to keep the MAC mux off the arbiter path
+    write_pick = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (port_update[s]) write_pick = SLOT_W'(s);
+    end
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (port_update[s] && (REQ_W'(s) >= update_next_r)) write_pick = SLOT_W'(s);
+    end
+    cache_cmd_entry = slot_r[write_pick].index[2:0];
+    cache_cmd_mac = slot_r[write_pick].mac;
     if (|port_update) begin
-      for (int r = REQS - 1; r >= 0; r--) begin
-        if (port_update[r]) begin
-          port_pick = REQ_W'(r);
-        end
-      end
-      for (int r = REQS - 1; r >= 0; r--) begin
-        if (port_update[r] && (REQ_W'(r) >= update_next_r)) begin
-          port_pick = REQ_W'(r);
-        end
-      end
+      port_pick = REQ_W'(write_pick);
     end
 
     // Track the first new verify walk that found too few entries
@@ -1229,8 +1232,6 @@ module ume_walker
       cache_cmd_index = NODE_IDX_W'(slot_r[slot_id].index >> 3);
       if (slot_r[slot_id].state == SLOT_UP_WRITE) begin
         cache_cmd_op = NODE_WRITE;
-        cache_cmd_entry = slot_r[slot_id].index[2:0];
-        cache_cmd_mac = slot_r[slot_id].mac;
       end
       if (cache_cmd_ready) begin
         if (slot_r[slot_id].state == SLOT_UP_WRITE) begin
@@ -1261,7 +1262,6 @@ module ume_walker
       end
     end
     picked   = 1'b0;
-
 
     slot_id  = '0;
     entry_id = '0;
@@ -1478,6 +1478,13 @@ module ume_walker
     err_r <= err_nxt;
   end
 
+  // Keep the on-chip node addresses ready, because an update walk that climbs
+  // to level 6 or 7 has no time left for the metadata base add.
+  always_ff @(posedge gclk) begin
+    level6_line_r <= line_addr_t'(node_addr(meta_base_r, 3'd6, '0) >> LINE_OFS_W);
+    level7_line_r <= line_addr_t'(node_addr(meta_base_r, 3'd7, '0) >> LINE_OFS_W);
+  end
+
   assign o_walk_rsp_valid = rsp_valid_r;
   assign o_walk_rsp = rsp_r;
   assign o_err_valid = err_valid_r;
@@ -1554,5 +1561,27 @@ module ume_walker
   endproperty
   a_no_dn_rsp_when_idle :
   assert property (p_no_dn_rsp_when_idle);
+
+  // An update never meets a node entry that holds its expected MAC. A miss on
+  // a node is held while an update carries the node's MAC, and an update that
+  // finds the node in flight joins its entry, so the entry overwrite above is
+  // kept only as a guard.
+  logic entry_overwrite;
+
+  always_comb begin
+    entry_overwrite = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      for (int e = 0; e < MSHRS; e++) begin
+        entry_overwrite |= overwrite_valid[k] && entry_r[e].valid && (entry_r[e].parent == PARENT_EXP) &&
+            (entry_r[e].level == overwrite_level[k]) && (entry_r[e].index == NODE_IDX_W'(overwrite_index[k]));
+      end
+    end
+  end
+
+  property p_entry_overwrite_unreached;
+    @(posedge i_clk) disable iff (!i_rst_n) !entry_overwrite;
+  endproperty
+  a_entry_overwrite_unreached :
+  assert property (p_entry_overwrite_unreached);
 
 endmodule

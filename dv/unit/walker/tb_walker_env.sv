@@ -13,6 +13,8 @@ module tb_walker_env
 
   localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
   localparam int unsigned MAX_WALK_CYCLES = 4000;
+  localparam int unsigned MAX_TEST_CYCLES = 100000;
+  localparam int unsigned MAX_ERRORS = 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -22,6 +24,15 @@ module tb_walker_env
 
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Stop a run that hangs or has already failed many times
+  always @(posedge clk) begin
+    if ((cycle > MAX_TEST_CYCLES) || (errors > MAX_ERRORS)) begin
+      $error("%s: stopped after %0d cycles with %0d errors", NAME, cycle, errors);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
 
   // Walker ports
   logic [PAGE_ADDR_W-1:0] meta_base;
@@ -254,54 +265,63 @@ module tb_walker_env
     longint unsigned due;
     logic [JOB_W-1:0] job;
     block_t value;
+    bit held;
   } crypto_item_t;
 
   crypto_item_t gh_queue[$];
   crypto_item_t aes_queue[$];
   int gh_ready_percent = 80;
   int aes_ready_percent = 80;
+  bit aes_hold_next = 1'b0;
 
   always @(posedge clk) begin
-    gh_req_ready <= ($urandom_range(99) < gh_ready_percent);
-    if (gh_req_valid && gh_req_ready) begin
-      crypto_item_t item;
-      if (!gh_req.key.tree || (gh_req.mode != GH_MODE_NODE)) begin
-        errors++;
-        $error("GHASH request without tree key or node mode");
+    if (!rst_n) begin
+      gh_req_ready <= 1'b0;
+      gh_rsp_valid <= 1'b0;
+      gh_queue.delete();
+    end else begin
+      gh_req_ready <= ($urandom_range(99) < gh_ready_percent);
+      if (gh_req_valid && gh_req_ready) begin
+        crypto_item_t item;
+        if (!gh_req.key.tree || (gh_req.mode != GH_MODE_NODE)) begin
+          errors++;
+          $error("GHASH request without tree key or node mode");
+        end
+        item.due = cycle + $urandom_range(2, 9);
+        item.job = gh_req.job;
+        item.held = 1'b0;
+        item.value = ghash4(
+          tree_h,
+          line_block(
+            gh_req.data, 0
+          ),
+          line_block(
+            gh_req.data, 1
+          ),
+          line_block(
+            gh_req.data, 2
+          ),
+          line_block(
+            gh_req.data, 3
+          ),
+          {
+            64'd512, 64'd0
+          }
+        );
+        gh_queue.push_back(item);
       end
-      item.due = cycle + $urandom_range(2, 9);
-      item.job = gh_req.job;
-      item.value = ghash4(
-        tree_h,
-        line_block(
-          gh_req.data, 0
-        ),
-        line_block(
-          gh_req.data, 1
-        ),
-        line_block(
-          gh_req.data, 2
-        ),
-        line_block(
-          gh_req.data, 3
-        ),
-        {
-          64'd512, 64'd0
-        }
-      );
-      gh_queue.push_back(item);
-    end
-    if (gh_rsp_valid && gh_rsp_ready) begin
-      gh_rsp_valid <= 1'b0;
-    end
-    if (!gh_rsp_valid || gh_rsp_ready) begin
-      gh_rsp_valid <= 1'b0;
-      foreach (gh_queue[i]) begin
-        if (gh_queue[i].due <= cycle) begin
-          gh_rsp_valid <= 1'b1;
-          gh_rsp <= '{job: gh_queue[i].job, hash: gh_queue[i].value};
-          gh_queue.delete(i);
-          break;
+      if (gh_rsp_valid && gh_rsp_ready) begin
+        gh_rsp_valid <= 1'b0;
+      end
+      if (!gh_rsp_valid || gh_rsp_ready) begin
+        gh_rsp_valid <= 1'b0;
+        foreach (gh_queue[i]) begin
+          if (gh_queue[i].due <= cycle) begin
+            gh_rsp_valid <= 1'b1;
+            gh_rsp <= '{job: gh_queue[i].job, hash: gh_queue[i].value};
+            gh_queue.delete(i);
+            break;
+          end
         end
       end
     end
@@ -309,31 +329,39 @@ module tb_walker_env
 
   always @(posedge clk) begin
     int lane;
-    aes_req_ready <= ($urandom_range(99) < aes_ready_percent);
-    if (aes_req_valid && aes_req_ready) begin
-      crypto_item_t item;
-      if (!aes_req.raw || !aes_req.key.tree) begin
-        errors++;
-        $error("AES request not raw or not under the tree key");
-      end
-      item.due   = cycle + $urandom_range(5, 24);
-      item.job   = aes_req.job;
-      item.value = tree_aes(aes_req.data);
-      aes_queue.push_back(item);
-    end
-    aes_rsp_valid <= '0;
-    lane = 0;
-    for (int i = 0; i < aes_queue.size() && lane < AES_LANES; i++) begin
-      if (aes_queue[i].due <= cycle && ($urandom_range(3) != 0)) begin
-        if (aes_rsp_ready != '1) begin
+    if (!rst_n) begin
+      aes_req_ready <= 1'b0;
+      aes_rsp_valid <= '0;
+      aes_queue.delete();
+    end else begin
+      aes_req_ready <= ($urandom_range(99) < aes_ready_percent);
+      if (aes_req_valid && aes_req_ready) begin
+        crypto_item_t item;
+        if (!aes_req.raw || !aes_req.key.tree) begin
           errors++;
-          $error("walker not ready for AES results");
+          $error("AES request not raw or not under the tree key");
         end
-        aes_rsp_valid[lane] <= 1'b1;
-        aes_rsp[lane] <= '{job: aes_queue[i].job, counter: 3'd0, result: aes_queue[i].value};
-        aes_queue.delete(i);
-        i--;
-        lane++;
+        item.due   = cycle + $urandom_range(5, 24);
+        item.job   = aes_req.job;
+        item.value = tree_aes(aes_req.data);
+        item.held = aes_hold_next;
+        aes_hold_next = 1'b0;
+        aes_queue.push_back(item);
+      end
+      aes_rsp_valid <= '0;
+      lane = 0;
+      for (int i = 0; i < aes_queue.size() && lane < AES_LANES; i++) begin
+        if (aes_queue[i].due <= cycle && !aes_queue[i].held && ($urandom_range(3) != 0)) begin
+          if (aes_rsp_ready != '1) begin
+            errors++;
+            $error("walker not ready for AES results");
+          end
+          aes_rsp_valid[lane] <= 1'b1;
+          aes_rsp[lane] <= '{job: aes_queue[i].job, counter: 3'd0, result: aes_queue[i].value};
+          aes_queue.delete(i);
+          i--;
+          lane++;
+        end
       end
     end
   end
@@ -364,68 +392,75 @@ module tb_walker_env
   longint unsigned last_read_rsp[line_addr_t];
 
   always @(posedge clk) begin
-    dn_req_ready <= ($urandom_range(99) < dn_ready_percent);
-    if (dn_req_valid && dn_req_ready) begin
-      dram_item_t item;
-      item.tag   = dn_req.tag;
-      item.write = dn_req.cls == DN_META_WR;
-      item.addr  = dn_req.line_addr;
-      item.data  = dn_req.data;
-      item.beat  = 0;
-      item.resp  = RESP_OKAY;
-      item.due   = cycle + $urandom_range(latency_min, latency_max);
-      if (!(dn_req.cls inside {DN_META_RD, DN_META_WR})) begin
-        errors++;
-        $error("walker request of class %s", dn_req.cls.name());
-      end
-      if (item.write) begin
-        if (dn_req.strb != '1) begin
+    if (!rst_n) begin
+      dn_req_ready <= 1'b0;
+      dn_rsp_valid <= 1'b0;
+      dram_queue.delete();
+      reads_in_flight = 0;
+    end else begin
+      dn_req_ready <= ($urandom_range(99) < dn_ready_percent);
+      if (dn_req_valid && dn_req_ready) begin
+        dram_item_t item;
+        item.tag   = dn_req.tag;
+        item.write = dn_req.cls == DN_META_WR;
+        item.addr  = dn_req.line_addr;
+        item.data  = dn_req.data;
+        item.beat  = 0;
+        item.resp  = RESP_OKAY;
+        item.due   = cycle + $urandom_range(latency_min, latency_max);
+        if (!(dn_req.cls inside {DN_META_RD, DN_META_WR})) begin
           errors++;
-          $error("write-back with partial strobes");
+          $error("walker request of class %s", dn_req.cls.name());
         end
-        writes[item.addr] = writes.exists(item.addr) ? writes[item.addr] + 1 : 1;
-        if (write_errors.exists(item.addr) && write_errors[item.addr] > 0) begin
-          write_errors[item.addr]--;
-          item.resp = RESP_SLVERR;
-        end
-      end else begin
-        reads[item.addr] = reads.exists(item.addr) ? reads[item.addr] + 1 : 1;
-        if (read_delay.exists(item.addr)) item.due += read_delay[item.addr];
-        if (read_errors.exists(item.addr) && read_errors[item.addr] > 0) begin
-          read_errors[item.addr]--;
-          item.resp = RESP_SLVERR;
-        end
-        item.data = mem.exists(item.addr) ? mem[item.addr] : '0;
-        reads_in_flight++;
-        if (reads_in_flight > most_reads_in_flight) most_reads_in_flight = reads_in_flight;
-      end
-      dram_queue.push_back(item);
-    end
-    dn_rsp_valid <= 1'b0;
-    foreach (dram_queue[i]) begin
-      if (dram_queue[i].due <= cycle) begin
-        dn_rsp_valid <= 1'b1;
-        dn_rsp.tag   <= dram_queue[i].tag;
-        dn_rsp.write <= dram_queue[i].write;
-        dn_rsp.resp  <= dram_queue[i].resp;
-        if (dram_queue[i].write) begin
-          dn_rsp.beat <= 1'b0;
-          dn_rsp.data <= '0;
-          if (dram_queue[i].resp == RESP_OKAY) mem[dram_queue[i].addr] = dram_queue[i].data;
-          dram_queue.delete(i);
+        if (item.write) begin
+          if (dn_req.strb != '1) begin
+            errors++;
+            $error("write-back with partial strobes");
+          end
+          writes[item.addr] = writes.exists(item.addr) ? writes[item.addr] + 1 : 1;
+          if (write_errors.exists(item.addr) && write_errors[item.addr] > 0) begin
+            write_errors[item.addr]--;
+            item.resp = RESP_SLVERR;
+          end
         end else begin
-          dn_rsp.beat <= 1'(dram_queue[i].beat);
-          dn_rsp.data <= dram_queue[i].data[DATA_W*dram_queue[i].beat+:DATA_W];
-          if (dram_queue[i].beat == 1) begin
-            last_read_rsp[dram_queue[i].addr] = cycle;
-            reads_in_flight--;
+          reads[item.addr] = reads.exists(item.addr) ? reads[item.addr] + 1 : 1;
+          if (read_delay.exists(item.addr)) item.due += read_delay[item.addr];
+          if (read_errors.exists(item.addr) && read_errors[item.addr] > 0) begin
+            read_errors[item.addr]--;
+            item.resp = RESP_SLVERR;
+          end
+          item.data = mem.exists(item.addr) ? mem[item.addr] : '0;
+          reads_in_flight++;
+          if (reads_in_flight > most_reads_in_flight) most_reads_in_flight = reads_in_flight;
+        end
+        dram_queue.push_back(item);
+      end
+      dn_rsp_valid <= 1'b0;
+      foreach (dram_queue[i]) begin
+        if (dram_queue[i].due <= cycle) begin
+          dn_rsp_valid <= 1'b1;
+          dn_rsp.tag   <= dram_queue[i].tag;
+          dn_rsp.write <= dram_queue[i].write;
+          dn_rsp.resp  <= dram_queue[i].resp;
+          if (dram_queue[i].write) begin
+            dn_rsp.beat <= 1'b0;
+            dn_rsp.data <= '0;
+            if (dram_queue[i].resp == RESP_OKAY) mem[dram_queue[i].addr] = dram_queue[i].data;
             dram_queue.delete(i);
           end else begin
-            dram_queue[i].beat = 1;
-            dram_queue[i].due  = cycle + $urandom_range(1, 3);
+            dn_rsp.beat <= 1'(dram_queue[i].beat);
+            dn_rsp.data <= dram_queue[i].data[DATA_W*dram_queue[i].beat+:DATA_W];
+            if (dram_queue[i].beat == 1) begin
+              last_read_rsp[dram_queue[i].addr] = cycle;
+              reads_in_flight--;
+              dram_queue.delete(i);
+            end else begin
+              dram_queue[i].beat = 1;
+              dram_queue[i].due  = cycle + $urandom_range(1, 3);
+            end
           end
+          break;
         end
-        break;
       end
     end
   end
@@ -446,11 +481,12 @@ module tb_walker_env
   bit mixed_phase = 1'b0;
   int hazard_holds = 0;
   int overwrites = 0;
+  int slot_overwrites = 0;
   int rsp_ready_percent = 100;
 
   always @(posedge clk) begin
-    walk_rsp_ready <= ($urandom_range(99) < rsp_ready_percent);
-    if (walk_rsp_valid && walk_rsp_ready) begin
+    walk_rsp_ready <= rst_n && ($urandom_range(99) < rsp_ready_percent);
+    if (walk_rsp_valid && walk_rsp_ready && rst_n) begin
       if (results.exists(walk_rsp.tag)) begin
         errors++;
         $error("second response for tag %0d", walk_rsp.tag);
@@ -478,6 +514,14 @@ module tb_walker_env
       hazard_holds++;
     end
     for (int k = 0; k < 2; k++) begin
+      if (u_walker.overwrite_valid[k] && u_walker.overwrite_level[k] == 3'd0) begin
+        for (int s = 0; s < WALK_SLOTS; s++) begin
+          if (u_walker.slot_r[s].state == 4'd3 && u_walker.slot_r[s].expected_valid &&
+              u_walker.slot_r[s].index == u_walker.overwrite_index[k]) begin
+            slot_overwrites++;
+          end
+        end
+      end
       if (u_walker.overwrite_valid[k]) begin
         for (int e = 0; e < MSHRS; e++) begin
           if (u_walker.entry_r[e].valid && u_walker.entry_r[e].parent == 3'd4 &&
@@ -664,6 +708,13 @@ module tb_walker_env
     line_t block;
     line_t current[int];
     int busy_page[int];
+    int verify_tag;
+    int first_tag;
+    int old_tags;
+    walk_op_e ops[$];
+    bit update_out;
+    bit verify_out;
+    bit in_flight;
 
     load_image("dv/tests/cases/tree_base.hex", 1'b0);
     load_image("dv/tests/cases/tree_final.hex", 1'b1);
@@ -788,6 +839,32 @@ module tb_walker_env
     expect_result("read after failed read", tag, 1'b0);
     check_clock_drop("downstream read errors");
 
+    // Update walk whose node fetch fails past its retries, then a verify walk
+    // in the same slot and entry
+    $display("%s: update walk with a failing node fetch", NAME);
+    walker_reset();
+    err_seen.delete();
+    read_errors[node_line(1, 300>>3)] = DN_RETRIES + 1;
+    issue(WALK_UPDATE, 300, base_ctr[300], tag);
+    wait_result(tag);
+    if (results.exists(tag) && !results[tag].fail) begin
+      errors++;
+      $error("failed update fetch: update walk answered without a failure");
+    end
+    expect_error("failed update fetch", CAUSE_DN_FATAL, 3'd0, node_address[node_key(1, 300>>3)]);
+    walker_reset();
+    err_seen.delete();
+    read_errors[node_line(1, 420>>3)] = DN_RETRIES + 1;
+    issue(WALK_VERIFY, 420, base_ctr[420], tag);
+    expect_result("failed verify fetch", tag, 1'b1, 3'd1);
+    if (err_seen.size() != 0) begin
+      errors++;
+      $error("failed verify fetch: error event %s level %0d addr %h", err_seen[0].cause.name(),
+             err_seen[0].level, err_seen[0].addr);
+      err_seen.delete();
+    end
+    check_clock_drop("failing node fetches");
+
     // Replayed level-1 node, level-2 node and counter blocks, level 3 delayed
     $display("%s: replay with a delayed level-3 fetch", NAME);
     walker_reset();
@@ -826,6 +903,151 @@ module tb_walker_env
     expect_error("replay", CAUSE_TREE_MAC, 3'd3, node_address[node_key(2, 0)]);
     read_delay.delete();
     check_clock_drop("replay");
+
+    // Reset with walks, updates and fetches in flight. The updates rewrite
+    // unchanged blocks, so the tree stays valid wherever the reset lands.
+    $display("%s: reset in mid-traffic, then a walk in the first cycle", NAME);
+    walker_reset();
+    @(posedge clk);
+    cold_rst_n <= 1'b0;
+    @(posedge clk);
+    cold_rst_n <= 1'b1;
+    load_dram(1'b0);
+    load_top(1'b0);
+    err_seen.delete();
+    tags.delete();
+    ops.delete();
+    first_tag = next_tag;
+    fork
+      begin
+        for (int i = 0; i < 24; i++) begin
+          page = (37 + 53 * i) % int'(win_pages);
+          issue((i % 3 == 2) ? WALK_UPDATE : WALK_VERIFY, page, base_ctr[page], tag);
+          tags.push_back(tag);
+          ops.push_back((i % 3 == 2) ? WALK_UPDATE : WALK_VERIFY);
+        end
+      end
+    join_none
+    repeat ($urandom_range(10, 80)) @(posedge clk);
+
+    // Wait until a verify walk, an update walk and a node fetch are all open
+    in_flight = 1'b0;
+    for (int c = 0; c < 4000 && !in_flight; c++) begin
+      @(posedge clk);
+      update_out = 1'b0;
+      verify_out = 1'b0;
+      foreach (tags[i]) begin
+        if (!results.exists(tags[i])) begin
+          if (ops[i] == WALK_UPDATE) update_out = 1'b1;
+          else verify_out = 1'b1;
+        end
+      end
+      in_flight = update_out && verify_out && (reads_in_flight > 0);
+    end
+    if (!in_flight) begin
+      errors++;
+      $error("mid-traffic reset: walks, updates and fetches were never in flight together");
+    end
+    disable fork;
+    old_tags = (next_tag - first_tag + 256) % 256;
+    $display("%s: reset with %0d walks accepted and %0d node reads in flight", NAME, old_tags,
+             reads_in_flight);
+
+    // Hold reset for four cycles and check that no port offers a transfer
+    rst_n <= 1'b0;
+    walk_req_valid <= 1'b0;
+    issuing = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      @(negedge clk);
+      if (walk_req_ready || top_wr_valid) begin
+        errors++;
+        $error("reset cycle %0d: walk request ready or tree top write asserted", c);
+      end
+      if ((c > 0) && (walk_rsp_valid || dn_req_valid || gh_req_valid || aes_req_valid ||
+                      walker_err_valid)) begin
+        errors++;
+        $error("reset cycle %0d: a valid output is asserted", c);
+      end
+      @(posedge clk);
+    end
+    for (int i = 0; i < old_tags; i++) results.delete((first_tag + i) % 256);
+
+    // Present a walk in the first cycle after reset
+    page = 250;
+    tag = next_tag;
+    next_tag = (next_tag + 1) % 256;
+    rst_n <= 1'b1;
+    walk_req_valid <= 1'b1;
+    walk_req <= '{
+        tag: JOB_W'(tag),
+        op: WALK_VERIFY,
+        page: page_idx_t'(page),
+        block: ctr_block_t'(base_ctr[page])
+    };
+    do @(posedge clk); while (!walk_req_ready);
+    issued_at[tag] = cycle;
+    walk_req_valid <= 1'b0;
+    expect_result("first walk after reset", tag, 1'b0);
+
+    // Carry on with normal traffic
+    tags.delete();
+    for (int i = 0; i < 6; i++) begin
+      page = (101 + 67 * i) % int'(win_pages);
+      issue((i % 2 == 1) ? WALK_UPDATE : WALK_VERIFY, page, base_ctr[page], tag);
+      tags.push_back(tag);
+    end
+    foreach (tags[i]) expect_result("walk after reset", tags[i], 1'b0);
+    wait_idle("after mid-traffic reset");
+    for (int i = 0; i < old_tags; i++) begin
+      if (results.exists((first_tag + i) % 256)) begin
+        errors++;
+        $error("mid-traffic reset: walk with tag %0d answered after the reset", (first_tag + i) % 256);
+      end
+    end
+    if (err_seen.size() != 0) begin
+      errors++;
+      $error("mid-traffic reset: error event %s level %0d addr %h", err_seen[0].cause.name(),
+             err_seen[0].level, err_seen[0].addr);
+      err_seen.delete();
+    end
+
+    // An update walk writes entry (N, c) while a verify walk waits to check
+    // the new block against the old (N, c). The verify walk's MAC is held in
+    // the AES model until the update has written N.
+    $display("%s: update overwrites the expected MAC of a waiting verify walk", NAME);
+    page = 212;
+    issue(WALK_VERIFY, page ^ 1, base_ctr[page^1], tag);
+    expect_result("overwrite setup", tag, 1'b0);
+    wait_idle("overwrite setup");
+    block = base_ctr[page];
+    block[300] = !block[300];
+    slot_overwrites = 0;
+    aes_hold_next = 1'b1;
+    issue(WALK_VERIFY, page, block, verify_tag);
+    repeat (40) @(posedge clk);
+    issue(WALK_UPDATE, page, block, tag);
+    expect_result("overwriting update", tag, 1'b0);
+    foreach (aes_queue[i]) aes_queue[i].held = 1'b0;
+    expect_result("verify against the overwritten MAC", verify_tag, 1'b0);
+    if (slot_overwrites == 0) begin
+      errors++;
+      $error("overwrite: the update did not meet a waiting verify walk");
+    end
+    issue(WALK_FLUSH, 0, '0, tag);
+    expect_result("flush after the overwrite", tag, 1'b0);
+    walker_reset();
+    issue(WALK_VERIFY, page, block, tag);
+    expect_result("cold verify of the new block", tag, 1'b0);
+    issue(WALK_VERIFY, page, base_ctr[page], tag);
+    expect_result("cold verify of the old block", tag, 1'b1, 3'd1);
+    expect_error("old block", CAUSE_TREE_MAC, 3'd1, ctr_addr[page]);
+    if (err_seen.size() != 0) begin
+      errors++;
+      $error("overwrite: error event %s level %0d addr %h", err_seen[0].cause.name(),
+             err_seen[0].level, err_seen[0].addr);
+      err_seen.delete();
+    end
+    check_clock_drop("overwrite");
 
     // Update walks racing verify walks, then a flush
     $display("%s: update walks with racing verify walks", NAME);
@@ -960,7 +1182,7 @@ module tb_walker_env
     write_errors[node_line(1, 77>>3)] = DN_RETRIES + 1;
     issue(WALK_FLUSH, 0, '0, tag);
     expect_result("failing flush", tag, 1'b1, 3'd0);
-    expect_error("failing flush", CAUSE_DN_FATAL, 3'd1, node_address[node_key(1, 77>>3)]);
+    expect_error("failing flush", CAUSE_DN_FATAL, 3'd0, node_address[node_key(1, 77>>3)]);
     check_clock_drop("failing flush");
     @(posedge clk);
     if (!locked) begin
@@ -974,8 +1196,8 @@ module tb_walker_env
         NAME, longest_walk, longest_mixed_walk, latency_max);
     $display(
         "%s: %0d fetches held behind a write-back or an update, %0d waiting expected MACs overwritten",
-        NAME, hazard_holds, overwrites);
-    $display("%s: %0d errors", NAME, errors);
+        NAME, hazard_holds, overwrites + slot_overwrites);
+    $display("%s: %0d errors in %0d cycles", NAME, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

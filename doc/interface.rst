@@ -1661,6 +1661,34 @@ enable is high while any of its stages holds a valid item or a request waits
 for it. The idle-gating target below counts consecutive idle cycles. A RAM's
 enable is high only in cycles in which it makes an access.
 
+Clock-gate enables
+~~~~~~~~~~~~~~~~~~
+
+You can read the clock-gate enables in simulation at the paths below, relative
+to ``ume_top``. An enable is high in every cycle in which its clock runs, and
+also while either reset is asserted. ``i_test_en`` opens the gates but does not
+raise these signals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Unit
+     - Path
+     - Width
+   * - AES lanes
+     - ``u_aes_pool.o_lane_clk_en``
+     - ``AES_LANES``, bit l for lane l
+   * - GHASH unit
+     - ``u_ghash.o_clk_en``
+     - 1
+   * - Walker and node cache
+     - ``u_walker.o_clk_en``
+     - 1
+   * - Re-encryption engine
+     - ``u_reenc.o_clk_en``
+     - 1
+
 Performance
 -----------
 

@@ -7,4 +7,7 @@
 -f rtl/reenc/reenc.f
 -f rtl/front/front.f
 -f rtl/tree/tree.f
+rtl/top/ume_cmd_once.sv
+rtl/top/ume_activity.sv
+rtl/top/ume_reenc_line.sv
 rtl/ume_top.sv

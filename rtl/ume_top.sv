@@ -129,109 +129,992 @@ module ume_top
     input  logic i_test_en
 );
 
-  // Idle ports until the units are connected
-  assign o_s_awready = 1'b0;
-  assign o_s_wready = 1'b0;
-  assign o_s_bvalid = 1'b0;
-  assign o_s_bid = '0;
-  assign o_s_bresp = '0;
-  assign o_s_arready = 1'b0;
-  assign o_s_rvalid = 1'b0;
-  assign o_s_rid = '0;
-  assign o_s_rdata = '0;
-  assign o_s_rresp = '0;
-  assign o_s_rlast = 1'b0;
+  localparam int unsigned ERR_SOURCES = 6;
+  localparam int unsigned ERR_TRACKER = 0;
+  localparam int unsigned ERR_CTR = 1;
+  localparam int unsigned ERR_MAC = 2;
+  localparam int unsigned ERR_WALKER = 3;
+  localparam int unsigned ERR_INIT = 4;
+  localparam int unsigned ERR_REENC = 5;
+  localparam int unsigned INT_COUNT = 5;
+  localparam int unsigned STATS = int'(STAT_COUNT);
+  localparam int unsigned STAT_INC_W = 2;
+  localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
+  localparam int unsigned POW_OPERANDS = 4;
+  localparam int unsigned POW_RESULTS = 2;
 
-  assign o_m_awvalid = 1'b0;
-  assign o_m_awid = '0;
-  assign o_m_awaddr = '0;
-  assign o_m_awlen = '0;
-  assign o_m_awsize = '0;
-  assign o_m_awburst = '0;
-  assign o_m_awcache = '0;
-  assign o_m_awprot = '0;
-  assign o_m_wvalid = 1'b0;
-  assign o_m_wdata = '0;
-  assign o_m_wstrb = '0;
-  assign o_m_wlast = 1'b0;
-  assign o_m_bready = 1'b1;
-  assign o_m_arvalid = 1'b0;
-  assign o_m_arid = '0;
-  assign o_m_araddr = '0;
-  assign o_m_arlen = '0;
-  assign o_m_arsize = '0;
-  assign o_m_arburst = '0;
-  assign o_m_arcache = '0;
-  assign o_m_arprot = '0;
-  assign o_m_rready = 1'b1;
+  // Resets
+  // The warm reset acts as a cold reset until the Q-channel controller can
+  // grant a clean quiesce, so the retained state is cleared by both.
+  logic rst_n;
+  logic cold_rst_n;
 
-  assign o_pready = 1'b1;
-  assign o_prdata = '0;
-  assign o_pslverr = 1'b0;
-  assign o_key_ready = 1'b0;
-  assign o_qaccept_n = 1'b1;
-  assign o_qdeny = 1'b0;
-  assign o_qactive = 1'b0;
-  assign o_irq = 1'b0;
+  assign rst_n = i_rst_n && i_warm_rst_n;
+  assign cold_rst_n = rst_n;
 
-  // Inputs of units not yet connected
-  logic unused_inputs;
-  assign unused_inputs = ^{
-      i_clk,
-      i_rst_n,
-      i_warm_rst_n,
-      i_s_awvalid,
-      i_s_awid,
-      i_s_awaddr,
-      i_s_awlen,
-      i_s_awsize,
-      i_s_awburst,
-      i_s_awlock,
-      i_s_awcache,
-      i_s_awprot,
-      i_s_awqos,
-      i_s_awuser,
-      i_s_wvalid,
-      i_s_wdata,
-      i_s_wstrb,
-      i_s_wlast,
-      i_s_bready,
-      i_s_arvalid,
-      i_s_arid,
-      i_s_araddr,
-      i_s_arlen,
-      i_s_arsize,
-      i_s_arburst,
-      i_s_arlock,
-      i_s_arcache,
-      i_s_arprot,
-      i_s_arqos,
-      i_s_aruser,
-      i_s_rready,
-      i_m_awready,
-      i_m_wready,
-      i_m_bvalid,
-      i_m_bid,
-      i_m_bresp,
-      i_m_arready,
-      i_m_rvalid,
-      i_m_rid,
-      i_m_rdata,
-      i_m_rresp,
-      i_m_rlast,
-      i_psel,
-      i_penable,
-      i_pwrite,
-      i_paddr,
-      i_pwdata,
-      i_pstrb,
-      i_pprot,
-      i_key_valid,
-      i_key_id,
-      i_key_tree,
-      i_key_value,
-      i_qreq_n,
-      i_test_en
+  // Configuration and engine state
+  cfg_t cfg;
+  logic tree_valid;
+  logic clean;
+  logic locked;
+  major_t hwm;
+  logic tree_key_valid;
+  logic key_load_busy;
+  logic key_refused;
+  logic [NUM_KEYS-1:0] slot_valid;
+  logic [NUM_KEYS-1:0] slot_hold;
+  logic [NUM_KEYS-1:0] slot_busy;
+  logic [NUM_KEYS-1:0] tracker_slot_busy;
+  logic [NUM_KEYS-1:0] front_slot_busy;
+
+  // Front end to tracker
+  logic rd_alloc_valid;
+  logic rd_alloc_ready;
+  trk_alloc_t rd_alloc;
+  logic wr_alloc_valid;
+  logic wr_alloc_ready;
+  trk_alloc_t wr_alloc;
+  line_t wr_data;
+  logic [LINE_BYTES-1:0] wr_strb;
+  logic rd_rsp_valid;
+  logic rd_rsp_ready;
+  line_t rd_rsp_data;
+  axi_resp_e rd_rsp_resp;
+  logic wr_rsp_valid;
+  logic wr_rsp_ready;
+  axi_resp_e wr_rsp_resp;
+  logic rd_refuse_valid;
+  refuse_e rd_refuse_reason;
+  logic wr_refuse_valid;
+  refuse_e wr_refuse_reason;
+  logic front_busy;
+
+  // Tracker to counter cache and MAC cache
+  logic ctr_req_valid;
+  logic ctr_req_ready;
+  ctr_req_t ctr_req;
+  logic ctr_rsp_valid;
+  logic ctr_rsp_ready;
+  ctr_rsp_t ctr_rsp;
+  logic mac_req_valid;
+  logic mac_req_ready;
+  mac_req_t mac_req;
+  logic mac_rsp_valid;
+  logic mac_rsp_ready;
+  mac_rsp_t mac_rsp;
+  logic trk_refuse_valid;
+  refuse_e trk_refuse_reason;
+  logic reenc_hold;
+  logic tracker_busy;
+
+  // Counter cache to walker
+  logic walk_req_valid;
+  logic walk_req_ready;
+  walk_req_t walk_req;
+  logic walk_rsp_valid;
+  logic walk_rsp_ready;
+  walk_rsp_t walk_rsp;
+
+  // Walker to tree top
+  level_t top_rd_level;
+  logic [TOP_IDX_W-1:0] top_rd_index;
+  tree_node_t top_rd_node;
+  logic top_wr_valid;
+  level_t top_wr_level;
+  logic [TOP_IDX_W-1:0] top_wr_index;
+  logic [2:0] top_wr_entry;
+  mac_t top_wr_mac;
+
+  // AES pool clients
+  logic [AES_CLIENTS-1:0] aes_req_valid;
+  logic [AES_CLIENTS-1:0] aes_req_ready;
+  aes_req_t [AES_CLIENTS-1:0] aes_req;
+  logic [AES_CLIENTS-1:0][AES_LANES-1:0] aes_rsp_valid;
+  logic [AES_CLIENTS-1:0][AES_LANES-1:0] aes_rsp_ready;
+  aes_rsp_t [AES_LANES-1:0] aes_rsp;
+  logic aes_key_rd_valid;
+  logic aes_key_rd_ready;
+  key_sel_t aes_key_rd_sel;
+  key_t aes_key;
+
+  // GHASH clients
+  logic [GH_CLIENTS-1:0] gh_req_valid;
+  logic [GH_CLIENTS-1:0] gh_req_ready;
+  gh_req_t [GH_CLIENTS-1:0] gh_req;
+  logic [GH_CLIENTS-1:0] gh_rsp_valid;
+  logic [GH_CLIENTS-1:0] gh_rsp_ready;
+  gh_rsp_t gh_rsp;
+  logic gh_key_rd_valid;
+  logic gh_key_rd_ready;
+  key_sel_t gh_key_rd_sel;
+  block_t [NUM_POWERS-1:0] gh_powers;
+  logic pow_valid;
+  logic pow_ready;
+  block_t [POW_OPERANDS-1:0] pow_operand;
+  logic pow_rsp_valid;
+  logic pow_rsp_ready;
+  block_t [POW_RESULTS-1:0] pow_result;
+
+  // Downstream masters
+  logic [DN_SOURCES-1:0] dn_req_valid;
+  logic [DN_SOURCES-1:0] dn_req_ready;
+  dn_req_t [DN_SOURCES-1:0] dn_req;
+  logic [DN_SOURCES-1:0] dn_rsp_valid;
+  dn_rsp_t [DN_SOURCES-1:0] dn_rsp;
+
+  // Errors and log
+  logic [ERR_SOURCES-1:0] err_valid;
+  err_evt_t [ERR_SOURCES-1:0] err;
+  logic err_clear;
+  logic log_valid;
+  cause_e log_cause;
+  level_t log_level;
+  logic [ADDR_W-1:0] log_addr;
+
+  // Initialization
+  logic init_cmd_valid;
+  logic init_cmd_ready;
+  page_idx_t init_cmd_page;
+  logic [WIN_PAGES_W-1:0] init_cmd_pages;
+  key_id_t init_cmd_key_id;
+  logic init_busy;
+  key_id_t init_key_id;
+  logic init_done;
+  logic init_refused;
+  logic init_failed;
+  logic init_region_valid;
+  page_idx_t init_region_page;
+  logic [WIN_PAGES_W-1:0] init_region_pages;
+  logic init_region_drained;
+  logic init_ctr_drop;
+  logic init_mac_drop;
+  logic init_node_drop;
+  logic ctr_inv_valid;
+  logic ctr_inv_ready;
+  logic ctr_inv_done;
+  logic mac_inv_valid;
+  logic mac_inv_ready;
+  logic mac_inv_done;
+  logic init_hwm_valid;
+  major_t init_hwm_value;
+  logic init_top_valid;
+  level_t init_top_level;
+  logic [TOP_IDX_W-1:0] init_top_index;
+  tree_node_t init_top_node;
+  logic init_tree_valid_set;
+  logic init_clean_clear;
+  logic init_whole_window;
+  logic quiesce_req;
+
+  // Counter cache side ports
+  logic ctr_hwm_valid;
+  major_t ctr_hwm_major;
+  logic hwm_valid;
+  major_t hwm_value;
+  logic reenc_valid;
+  logic reenc_ready;
+  reenc_req_t reenc;
+  logic reenc_start_valid;
+  logic reenc_start_ready;
+  logic [LINE_IN_PAGE_W-1:0] reenc_line;
+  logic reenc_done;
+  page_idx_t reenc_done_page;
+  logic reenc_trk_active;
+  page_idx_t reenc_trk_page;
+  logic reenc_busy;
+  logic [NUM_KEYS-1:0] reenc_slot_busy;
+  logic reenc_clk_en;
+  logic re_mac_req_valid;
+  logic re_mac_req_ready;
+  mac_req_t re_mac_req;
+  logic re_mac_rsp_valid;
+  logic re_mac_rsp_ready;
+  mac_rsp_t re_mac_rsp;
+  logic ctr_flush_ready;
+  logic ctr_flush_done;
+  logic mac_flush_ready;
+  logic mac_flush_done;
+
+  // Statistics, interrupts and power
+  logic ctr_stat_hit;
+  logic ctr_stat_miss;
+  logic ctr_stat_overflow;
+  logic mac_stat_hit;
+  logic mac_stat_miss;
+  logic node_stat_hit;
+  logic node_stat_miss;
+  logic dn_stat_meta_rd;
+  logic dn_stat_meta_wr;
+  logic [1:0] dn_stat_errors;
+  logic [STATS-1:0][STAT_INC_W-1:0] stat_event;
+  logic [INT_COUNT-1:0] int_event;
+  logic err_logged_r;
+  logic [AES_LANES-1:0] aes_clk_en;
+  logic ghash_clk_en;
+  logic walker_clk_en;
+  logic engine_busy;
+  logic port_valid;
+  logic active;
+  logic irq;
+  logic qdeny;
+
+  // Port handshakes before the reset gate
+  logic s_awready;
+  logic s_wready;
+  logic s_bvalid;
+  logic s_arready;
+  logic s_rvalid;
+  logic m_awvalid;
+  logic m_wvalid;
+  logic m_bready;
+  logic m_arvalid;
+  logic m_rready;
+  logic pready;
+  logic key_ready;
+
+  // Upstream front end
+  ume_front_end u_front_end (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_s_awvalid       (i_s_awvalid),
+      .o_s_awready       (s_awready),
+      .i_s_awid          (i_s_awid),
+      .i_s_awaddr        (i_s_awaddr),
+      .i_s_awlen         (i_s_awlen),
+      .i_s_awsize        (i_s_awsize),
+      .i_s_awburst       (i_s_awburst),
+      .i_s_awlock        (i_s_awlock),
+      .i_s_awcache       (i_s_awcache),
+      .i_s_awprot        (i_s_awprot),
+      .i_s_awqos         (i_s_awqos),
+      .i_s_awuser        (i_s_awuser),
+      .i_s_wvalid        (i_s_wvalid),
+      .o_s_wready        (s_wready),
+      .i_s_wdata         (i_s_wdata),
+      .i_s_wstrb         (i_s_wstrb),
+      .i_s_wlast         (i_s_wlast),
+      .o_s_bvalid        (s_bvalid),
+      .i_s_bready        (i_s_bready),
+      .o_s_bid           (o_s_bid),
+      .o_s_bresp         (o_s_bresp),
+      .i_s_arvalid       (i_s_arvalid),
+      .o_s_arready       (s_arready),
+      .i_s_arid          (i_s_arid),
+      .i_s_araddr        (i_s_araddr),
+      .i_s_arlen         (i_s_arlen),
+      .i_s_arsize        (i_s_arsize),
+      .i_s_arburst       (i_s_arburst),
+      .i_s_arlock        (i_s_arlock),
+      .i_s_arcache       (i_s_arcache),
+      .i_s_arprot        (i_s_arprot),
+      .i_s_arqos         (i_s_arqos),
+      .i_s_aruser        (i_s_aruser),
+      .o_s_rvalid        (s_rvalid),
+      .i_s_rready        (i_s_rready),
+      .o_s_rid           (o_s_rid),
+      .o_s_rdata         (o_s_rdata),
+      .o_s_rresp         (o_s_rresp),
+      .o_s_rlast         (o_s_rlast),
+      .i_cfg             (cfg),
+      .i_locked          (locked),
+      .i_tree_valid      (tree_valid),
+      .i_slot_valid      (slot_valid),
+      .i_slot_hold       (slot_hold),
+      .i_init_active     (init_region_valid),
+      .i_init_page       (init_region_page),
+      .i_init_pages      (init_region_pages),
+      .o_rd_alloc_valid  (rd_alloc_valid),
+      .i_rd_alloc_ready  (rd_alloc_ready),
+      .o_rd_alloc        (rd_alloc),
+      .o_wr_alloc_valid  (wr_alloc_valid),
+      .i_wr_alloc_ready  (wr_alloc_ready),
+      .o_wr_alloc        (wr_alloc),
+      .o_wr_data         (wr_data),
+      .o_wr_strb         (wr_strb),
+      .i_rd_rsp_valid    (rd_rsp_valid),
+      .o_rd_rsp_ready    (rd_rsp_ready),
+      .i_rd_rsp_data     (rd_rsp_data),
+      .i_rd_rsp_resp     (rd_rsp_resp),
+      .i_wr_rsp_valid    (wr_rsp_valid),
+      .o_wr_rsp_ready    (wr_rsp_ready),
+      .i_wr_rsp_resp     (wr_rsp_resp),
+      .o_rd_refuse_valid (rd_refuse_valid),
+      .o_rd_refuse_reason(rd_refuse_reason),
+      .o_wr_refuse_valid (wr_refuse_valid),
+      .o_wr_refuse_reason(wr_refuse_reason),
+      .o_slot_busy       (front_slot_busy),
+      .o_busy            (front_busy)
+  );
+
+  // Request tracker
+  ume_tracker u_tracker (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_locked        (locked),
+      .i_rd_alloc_valid(rd_alloc_valid),
+      .o_rd_alloc_ready(rd_alloc_ready),
+      .i_rd_alloc      (rd_alloc),
+      .i_wr_alloc_valid(wr_alloc_valid),
+      .o_wr_alloc_ready(wr_alloc_ready),
+      .i_wr_alloc      (wr_alloc),
+      .i_wr_data       (wr_data),
+      .i_wr_strb       (wr_strb),
+      .o_rd_rsp_valid  (rd_rsp_valid),
+      .i_rd_rsp_ready  (rd_rsp_ready),
+      .o_rd_rsp_data   (rd_rsp_data),
+      .o_rd_rsp_resp   (rd_rsp_resp),
+      .o_wr_rsp_valid  (wr_rsp_valid),
+      .i_wr_rsp_ready  (wr_rsp_ready),
+      .o_wr_rsp_resp   (wr_rsp_resp),
+      .o_ctr_req_valid (ctr_req_valid),
+      .i_ctr_req_ready (ctr_req_ready),
+      .o_ctr_req       (ctr_req),
+      .i_ctr_rsp_valid (ctr_rsp_valid),
+      .o_ctr_rsp_ready (ctr_rsp_ready),
+      .i_ctr_rsp       (ctr_rsp),
+      .o_mac_req_valid (mac_req_valid),
+      .i_mac_req_ready (mac_req_ready),
+      .o_mac_req       (mac_req),
+      .i_mac_rsp_valid (mac_rsp_valid),
+      .o_mac_rsp_ready (mac_rsp_ready),
+      .i_mac_rsp       (mac_rsp),
+      .o_aes_req_valid (aes_req_valid[AES_CL_TRACKER]),
+      .i_aes_req_ready (aes_req_ready[AES_CL_TRACKER]),
+      .o_aes_req       (aes_req[AES_CL_TRACKER]),
+      .i_aes_rsp_valid (aes_rsp_valid[AES_CL_TRACKER]),
+      .o_aes_rsp_ready (aes_rsp_ready[AES_CL_TRACKER]),
+      .i_aes_rsp       (aes_rsp),
+      .o_gh_req_valid  (gh_req_valid[GH_CL_TRACKER]),
+      .i_gh_req_ready  (gh_req_ready[GH_CL_TRACKER]),
+      .o_gh_req        (gh_req[GH_CL_TRACKER]),
+      .i_gh_rsp_valid  (gh_rsp_valid[GH_CL_TRACKER]),
+      .o_gh_rsp_ready  (gh_rsp_ready[GH_CL_TRACKER]),
+      .i_gh_rsp        (gh_rsp),
+      .o_dn_req_valid  (dn_req_valid[DN_SRC_TRACKER]),
+      .i_dn_req_ready  (dn_req_ready[DN_SRC_TRACKER]),
+      .o_dn_req        (dn_req[DN_SRC_TRACKER]),
+      .i_dn_rsp_valid  (dn_rsp_valid[DN_SRC_TRACKER]),
+      .i_dn_rsp        (dn_rsp[DN_SRC_TRACKER]),
+      .o_err_valid     (err_valid[ERR_TRACKER]),
+      .o_err           (err[ERR_TRACKER]),
+      .o_refuse_valid  (trk_refuse_valid),
+      .o_refuse_reason (trk_refuse_reason),
+      .o_slot_busy     (tracker_slot_busy),
+      .i_reenc_active  (reenc_trk_active),
+      .i_reenc_page    (reenc_trk_page),
+      .o_reenc_hold    (reenc_hold),
+      .o_busy          (tracker_busy)
+  );
+
+  // Counter cache
+  ume_ctr_cache u_ctr_cache (
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_req_valid      (ctr_req_valid),
+      .o_req_ready      (ctr_req_ready),
+      .i_req            (ctr_req),
+      .o_rsp_valid      (ctr_rsp_valid),
+      .i_rsp_ready      (ctr_rsp_ready),
+      .o_rsp            (ctr_rsp),
+      .o_walk_valid     (walk_req_valid),
+      .i_walk_ready     (walk_req_ready),
+      .o_walk           (walk_req),
+      .i_walk_rsp_valid (walk_rsp_valid),
+      .o_walk_rsp_ready (walk_rsp_ready),
+      .i_walk_rsp       (walk_rsp),
+      .o_dn_valid       (dn_req_valid[DN_SRC_CTR]),
+      .i_dn_ready       (dn_req_ready[DN_SRC_CTR]),
+      .o_dn             (dn_req[DN_SRC_CTR]),
+      .i_dn_rsp_valid   (dn_rsp_valid[DN_SRC_CTR]),
+      .i_dn_rsp         (dn_rsp[DN_SRC_CTR]),
+      .o_reenc_valid    (reenc_valid),
+      .i_reenc_ready    (reenc_ready),
+      .o_reenc          (reenc),
+      .i_reenc_done     (reenc_done),
+      .i_reenc_done_page(reenc_done_page),
+      .o_hwm_valid      (ctr_hwm_valid),
+      .o_hwm_major      (ctr_hwm_major),
+      .i_flush_valid    (1'b0),
+      .o_flush_ready    (ctr_flush_ready),
+      .o_flush_done     (ctr_flush_done),
+      .i_inv_valid      (ctr_inv_valid),
+      .o_inv_ready      (ctr_inv_ready),
+      .i_inv_first_page (init_region_page),
+      .i_inv_pages      (init_region_pages),
+      .o_inv_done       (ctr_inv_done),
+      .o_stat_hit       (ctr_stat_hit),
+      .o_stat_miss      (ctr_stat_miss),
+      .o_stat_overflow  (ctr_stat_overflow),
+      .o_err_valid      (err_valid[ERR_CTR]),
+      .o_err            (err[ERR_CTR])
+  );
+
+  // MAC cache
+  ume_mac_cache u_mac_cache (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_trk_req_valid (mac_req_valid),
+      .o_trk_req_ready (mac_req_ready),
+      .i_trk_req       (mac_req),
+      .o_trk_rsp_valid (mac_rsp_valid),
+      .i_trk_rsp_ready (mac_rsp_ready),
+      .o_trk_rsp       (mac_rsp),
+      .i_re_req_valid  (re_mac_req_valid),
+      .o_re_req_ready  (re_mac_req_ready),
+      .i_re_req        (re_mac_req),
+      .o_re_rsp_valid  (re_mac_rsp_valid),
+      .i_re_rsp_ready  (re_mac_rsp_ready),
+      .o_re_rsp        (re_mac_rsp),
+      .o_dn_valid      (dn_req_valid[DN_SRC_MAC]),
+      .i_dn_ready      (dn_req_ready[DN_SRC_MAC]),
+      .o_dn            (dn_req[DN_SRC_MAC]),
+      .i_dn_rsp_valid  (dn_rsp_valid[DN_SRC_MAC]),
+      .i_dn_rsp        (dn_rsp[DN_SRC_MAC]),
+      .i_flush_valid   (1'b0),
+      .o_flush_ready   (mac_flush_ready),
+      .o_flush_done    (mac_flush_done),
+      .i_inv_valid     (mac_inv_valid),
+      .o_inv_ready     (mac_inv_ready),
+      .i_inv_first_page(init_region_page),
+      .i_inv_pages     (init_region_pages),
+      .o_inv_done      (mac_inv_done),
+      .o_stat_hit      (mac_stat_hit),
+      .o_stat_miss     (mac_stat_miss),
+      .o_err_valid     (err_valid[ERR_MAC]),
+      .o_err           (err[ERR_MAC])
+  );
+
+  // Tree walker and node cache
+  ume_walker u_walker (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_test_en       (i_test_en),
+      .i_meta_base     (cfg.meta_base),
+      .i_locked        (locked),
+      .i_inval         (init_node_drop),
+      .i_walk_req_valid(walk_req_valid),
+      .o_walk_req_ready(walk_req_ready),
+      .i_walk_req      (walk_req),
+      .o_walk_rsp_valid(walk_rsp_valid),
+      .i_walk_rsp_ready(walk_rsp_ready),
+      .o_walk_rsp      (walk_rsp),
+      .o_top_rd_level  (top_rd_level),
+      .o_top_rd_index  (top_rd_index),
+      .i_top_rd_node   (top_rd_node),
+      .o_top_wr_valid  (top_wr_valid),
+      .o_top_wr_level  (top_wr_level),
+      .o_top_wr_index  (top_wr_index),
+      .o_top_wr_entry  (top_wr_entry),
+      .o_top_wr_mac    (top_wr_mac),
+      .o_dn_req_valid  (dn_req_valid[DN_SRC_WALKER]),
+      .i_dn_req_ready  (dn_req_ready[DN_SRC_WALKER]),
+      .o_dn_req        (dn_req[DN_SRC_WALKER]),
+      .i_dn_rsp_valid  (dn_rsp_valid[DN_SRC_WALKER]),
+      .i_dn_rsp        (dn_rsp[DN_SRC_WALKER]),
+      .o_gh_req_valid  (gh_req_valid[GH_CL_WALKER]),
+      .i_gh_req_ready  (gh_req_ready[GH_CL_WALKER]),
+      .o_gh_req        (gh_req[GH_CL_WALKER]),
+      .i_gh_rsp_valid  (gh_rsp_valid[GH_CL_WALKER]),
+      .o_gh_rsp_ready  (gh_rsp_ready[GH_CL_WALKER]),
+      .i_gh_rsp        (gh_rsp),
+      .o_aes_req_valid (aes_req_valid[AES_CL_WALKER]),
+      .i_aes_req_ready (aes_req_ready[AES_CL_WALKER]),
+      .o_aes_req       (aes_req[AES_CL_WALKER]),
+      .i_aes_rsp_valid (aes_rsp_valid[AES_CL_WALKER]),
+      .o_aes_rsp_ready (aes_rsp_ready[AES_CL_WALKER]),
+      .i_aes_rsp       (aes_rsp),
+      .o_err_valid     (err_valid[ERR_WALKER]),
+      .o_err           (err[ERR_WALKER]),
+      .o_stat_node_hit (node_stat_hit),
+      .o_stat_node_miss(node_stat_miss),
+      .o_clk_en        (walker_clk_en)
+  );
+
+  // Keep the higher of two marks raised in one cycle
+  assign hwm_valid = ctr_hwm_valid || init_hwm_valid;
+
+  always_comb begin
+    if (ctr_hwm_valid && (!init_hwm_valid || (ctr_hwm_major > init_hwm_value))) begin
+      hwm_value = ctr_hwm_major;
+    end else begin
+      hwm_value = init_hwm_value;
+    end
+  end
+
+  // A command over the whole window rebuilds the tree
+  assign init_whole_window = (init_region_page == '0) && (init_region_pages == cfg.win_pages);
+
+  // On-chip tree levels, flags and error log
+  ume_tree_top #(
+      .ERR_SOURCES(ERR_SOURCES)
+  ) u_tree_top (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_cold_rst_n      (cold_rst_n),
+      .i_rd_level        (top_rd_level),
+      .i_rd_index        (top_rd_index),
+      .o_rd_node         (top_rd_node),
+      .i_wr_valid        (top_wr_valid),
+      .i_wr_level        (top_wr_level),
+      .i_wr_index        (top_wr_index),
+      .i_wr_entry        (top_wr_entry),
+      .i_wr_mac          (top_wr_mac),
+      .i_init_valid      (init_top_valid),
+      .i_init_level      (init_top_level),
+      .i_init_index      (init_top_index),
+      .i_init_node       (init_top_node),
+      .i_hwm_valid       (hwm_valid),
+      .i_hwm_value       (hwm_value),
+      .o_hwm             (hwm),
+      .i_tree_valid_set  (init_tree_valid_set),
+      .i_tree_valid_clear(init_clean_clear && init_whole_window),
+      .i_clean_set       (1'b0),
+      .i_clean_clear     (init_clean_clear),
+      .o_tree_valid      (tree_valid),
+      .o_clean           (clean),
+      .o_locked          (locked),
+      .i_err_valid       (err_valid),
+      .i_err             (err),
+      .i_err_clear       (err_clear),
+      .o_err_valid       (log_valid),
+      .o_err_cause       (log_cause),
+      .o_err_level       (log_level),
+      .o_err_addr        (log_addr)
+  );
+
+  // AES pool
+  ume_aes_pool u_aes_pool (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_test_en     (i_test_en),
+      .i_req_valid   (aes_req_valid),
+      .o_req_ready   (aes_req_ready),
+      .i_req         (aes_req),
+      .o_rsp_valid   (aes_rsp_valid),
+      .i_rsp_ready   (aes_rsp_ready),
+      .o_rsp         (aes_rsp),
+      .o_key_rd_valid(aes_key_rd_valid),
+      .i_key_rd_ready(aes_key_rd_ready),
+      .o_key_rd_sel  (aes_key_rd_sel),
+      .i_key         (aes_key),
+      .o_lane_clk_en (aes_clk_en)
+  );
+
+  // GHASH unit
+  ume_ghash u_ghash (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_test_en      (i_test_en),
+      .i_req_valid    (gh_req_valid),
+      .o_req_ready    (gh_req_ready),
+      .i_req          (gh_req),
+      .o_rsp_valid    (gh_rsp_valid),
+      .i_rsp_ready    (gh_rsp_ready),
+      .o_rsp          (gh_rsp),
+      .i_pow_valid    (pow_valid),
+      .o_pow_ready    (pow_ready),
+      .i_pow_operand  (pow_operand),
+      .o_pow_rsp_valid(pow_rsp_valid),
+      .i_pow_rsp_ready(pow_rsp_ready),
+      .o_pow_result   (pow_result),
+      .o_key_rd_valid (gh_key_rd_valid),
+      .i_key_rd_ready (gh_key_rd_ready),
+      .o_key_rd_sel   (gh_key_rd_sel),
+      .i_powers       (gh_powers),
+      .o_clk_en       (ghash_clk_en)
+  );
+
+  // A slot is in use by requests taken before a reload, by re-encryption and
+  // by a running initialization
+  always_comb begin
+    slot_busy = front_slot_busy | tracker_slot_busy | reenc_slot_busy;
+    if (init_busy) begin
+      slot_busy[init_key_id] = 1'b1;
+    end
+  end
+
+  // Key table
+  // A tree key load is refused while a tree is valid or being built, and a
+  // start still waiting in the register block counts as being built.
+  ume_key_table u_key_table (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_cold_rst_n    (cold_rst_n),
+      .i_key_valid     (i_key_valid),
+      .o_key_ready     (key_ready),
+      .i_key_id        (i_key_id),
+      .i_key_tree      (i_key_tree),
+      .i_key_value     (i_key_value),
+      .i_tree_valid    (tree_valid || init_busy || init_cmd_valid),
+      .o_tree_key_valid(tree_key_valid),
+      .o_load_busy     (key_load_busy),
+      .o_key_refused   (key_refused),
+      .o_slot_valid    (slot_valid),
+      .o_slot_hold     (slot_hold),
+      .i_slot_busy     (slot_busy),
+      .i_aes_rd_valid  (aes_key_rd_valid),
+      .o_aes_rd_ready  (aes_key_rd_ready),
+      .i_aes_rd_sel    (aes_key_rd_sel),
+      .o_aes_key       (aes_key),
+      .i_gh_rd_valid   (gh_key_rd_valid),
+      .o_gh_rd_ready   (gh_key_rd_ready),
+      .i_gh_rd_sel     (gh_key_rd_sel),
+      .o_gh_powers     (gh_powers),
+      .o_aes_req_valid (aes_req_valid[AES_CL_KEYS]),
+      .i_aes_req_ready (aes_req_ready[AES_CL_KEYS]),
+      .o_aes_req       (aes_req[AES_CL_KEYS]),
+      .i_aes_rsp_valid (aes_rsp_valid[AES_CL_KEYS]),
+      .o_aes_rsp_ready (aes_rsp_ready[AES_CL_KEYS]),
+      .i_aes_rsp       (aes_rsp),
+      .o_pow_valid     (pow_valid),
+      .i_pow_ready     (pow_ready),
+      .o_pow_operand   (pow_operand),
+      .i_pow_rsp_valid (pow_rsp_valid),
+      .o_pow_rsp_ready (pow_rsp_ready),
+      .i_pow_result    (pow_result)
+  );
+
+  // Cache drops for initialization
+  // The engine holds each drop request until it sees the done pulse, one
+  // cycle after the cache is ready again, so each drop is sent only once.
+  ume_cmd_once u_ctr_drop (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_req  (init_ctr_drop),
+      .o_valid(ctr_inv_valid),
+      .i_ready(ctr_inv_ready)
+  );
+
+  ume_cmd_once u_mac_drop (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_req  (init_mac_drop),
+      .o_valid(mac_inv_valid),
+      .i_ready(mac_inv_ready)
+  );
+
+  // Wait for earlier requests, walks and re-encryption before the region is
+  // written
+  assign init_region_drained = !front_busy && !tracker_busy && !walker_clk_en && !reenc_busy;
+
+  // Initialization engine, whole-window commands only
+  ume_init u_init (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_cmd_valid     (init_cmd_valid),
+      .o_cmd_ready     (init_cmd_ready),
+      .i_cmd_page      (init_cmd_page),
+      .i_cmd_pages     (init_cmd_pages),
+      .i_cmd_key_id    (init_cmd_key_id),
+      .o_busy          (init_busy),
+      .o_key_id        (init_key_id),
+      .o_done          (init_done),
+      .o_refused       (init_refused),
+      .o_failed        (init_failed),
+      .i_locked        (locked),
+      .i_quiesce_req   (quiesce_req),
+      .i_slot_valid    (slot_valid),
+      .i_slot_hold     (slot_hold),
+      .i_tree_key_valid(tree_key_valid),
+      .o_region_valid  (init_region_valid),
+      .o_region_page   (init_region_page),
+      .o_region_pages  (init_region_pages),
+      .i_region_drained(init_region_drained),
+      .o_ctr_drop      (init_ctr_drop),
+      .i_ctr_drop_done (ctr_inv_done),
+      .o_mac_drop      (init_mac_drop),
+      .i_mac_drop_done (mac_inv_done),
+      .o_node_drop     (init_node_drop),
+      .i_node_drop_done(init_node_drop),
+      .i_hwm           (hwm),
+      .o_hwm_valid     (init_hwm_valid),
+      .o_hwm_value     (init_hwm_value),
+      .o_top_valid     (init_top_valid),
+      .o_top_level     (init_top_level),
+      .o_top_index     (init_top_index),
+      .o_top_node      (init_top_node),
+      .o_tree_valid_set(init_tree_valid_set),
+      .o_clean_clear   (init_clean_clear),
+      .o_aes_req_valid (aes_req_valid[AES_CL_INIT]),
+      .i_aes_req_ready (aes_req_ready[AES_CL_INIT]),
+      .o_aes_req       (aes_req[AES_CL_INIT]),
+      .i_aes_rsp_valid (aes_rsp_valid[AES_CL_INIT]),
+      .o_aes_rsp_ready (aes_rsp_ready[AES_CL_INIT]),
+      .i_aes_rsp       (aes_rsp),
+      .o_gh_req_valid  (gh_req_valid[GH_CL_INIT]),
+      .i_gh_req_ready  (gh_req_ready[GH_CL_INIT]),
+      .o_gh_req        (gh_req[GH_CL_INIT]),
+      .i_gh_rsp_valid  (gh_rsp_valid[GH_CL_INIT]),
+      .o_gh_rsp_ready  (gh_rsp_ready[GH_CL_INIT]),
+      .i_gh_rsp        (gh_rsp),
+      .o_dn_req_valid  (dn_req_valid[DN_SRC_INIT]),
+      .i_dn_req_ready  (dn_req_ready[DN_SRC_INIT]),
+      .o_dn_req        (dn_req[DN_SRC_INIT]),
+      .i_dn_rsp_valid  (dn_rsp_valid[DN_SRC_INIT]),
+      .i_dn_rsp        (dn_rsp[DN_SRC_INIT]),
+      .o_err_valid     (err_valid[ERR_INIT]),
+      .o_err           (err[ERR_INIT])
+  );
+
+  // Overflowing line for the re-encryption engine
+  // The counter cache hands over the old block without the line that
+  // overflowed, so the line is taken from the overflow response by its tag.
+  ume_reenc_line u_reenc_line (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_ctr_req_fire    (ctr_req_valid && ctr_req_ready),
+      .i_ctr_req_tag     (ctr_req.tag),
+      .i_ctr_req_line    (ctr_req.line),
+      .i_ctr_rsp_fire    (ctr_rsp_valid && ctr_rsp_ready),
+      .i_ctr_rsp_tag     (ctr_rsp.tag),
+      .i_ctr_rsp_overflow(ctr_rsp.overflow),
+      .i_valid           (reenc_valid),
+      .o_ready           (reenc_ready),
+      .o_valid           (reenc_start_valid),
+      .i_ready           (reenc_start_ready),
+      .o_line            (reenc_line)
+  );
+
+  // Re-encryption engine
+  ume_reenc u_reenc (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_test_en      (i_test_en),
+      .i_cfg          (cfg),
+      .i_locked       (locked),
+      .i_req_valid    (reenc_start_valid),
+      .o_req_ready    (reenc_start_ready),
+      .i_req          (reenc),
+      .i_req_line     (reenc_line),
+      .o_done         (reenc_done),
+      .o_done_page    (reenc_done_page),
+      .o_trk_active   (reenc_trk_active),
+      .o_trk_page     (reenc_trk_page),
+      .i_trk_hold     (reenc_hold),
+      .o_mac_req_valid(re_mac_req_valid),
+      .i_mac_req_ready(re_mac_req_ready),
+      .o_mac_req      (re_mac_req),
+      .i_mac_rsp_valid(re_mac_rsp_valid),
+      .o_mac_rsp_ready(re_mac_rsp_ready),
+      .i_mac_rsp      (re_mac_rsp),
+      .o_aes_req_valid(aes_req_valid[AES_CL_REENC]),
+      .i_aes_req_ready(aes_req_ready[AES_CL_REENC]),
+      .o_aes_req      (aes_req[AES_CL_REENC]),
+      .i_aes_rsp_valid(aes_rsp_valid[AES_CL_REENC]),
+      .o_aes_rsp_ready(aes_rsp_ready[AES_CL_REENC]),
+      .i_aes_rsp      (aes_rsp),
+      .o_gh_req_valid (gh_req_valid[GH_CL_REENC]),
+      .i_gh_req_ready (gh_req_ready[GH_CL_REENC]),
+      .o_gh_req       (gh_req[GH_CL_REENC]),
+      .i_gh_rsp_valid (gh_rsp_valid[GH_CL_REENC]),
+      .o_gh_rsp_ready (gh_rsp_ready[GH_CL_REENC]),
+      .i_gh_rsp       (gh_rsp),
+      .o_dn_req_valid (dn_req_valid[DN_SRC_REENC]),
+      .i_dn_req_ready (dn_req_ready[DN_SRC_REENC]),
+      .o_dn_req       (dn_req[DN_SRC_REENC]),
+      .i_dn_rsp_valid (dn_rsp_valid[DN_SRC_REENC]),
+      .i_dn_rsp       (dn_rsp[DN_SRC_REENC]),
+      .o_err_valid    (err_valid[ERR_REENC]),
+      .o_err          (err[ERR_REENC]),
+      .o_busy         (reenc_busy),
+      .o_slot_busy    (reenc_slot_busy),
+      .o_clk_en       (reenc_clk_en)
+  );
+
+  // Downstream arbiter
+  ume_dn_arbiter u_dn_arbiter (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_locked        (locked),
+      .i_req_valid     (dn_req_valid),
+      .o_req_ready     (dn_req_ready),
+      .i_req           (dn_req),
+      .o_rsp_valid     (dn_rsp_valid),
+      .o_rsp           (dn_rsp),
+      .o_m_awvalid     (m_awvalid),
+      .i_m_awready     (i_m_awready),
+      .o_m_awid        (o_m_awid),
+      .o_m_awaddr      (o_m_awaddr),
+      .o_m_awlen       (o_m_awlen),
+      .o_m_awsize      (o_m_awsize),
+      .o_m_awburst     (o_m_awburst),
+      .o_m_awcache     (o_m_awcache),
+      .o_m_awprot      (o_m_awprot),
+      .o_m_wvalid      (m_wvalid),
+      .i_m_wready      (i_m_wready),
+      .o_m_wdata       (o_m_wdata),
+      .o_m_wstrb       (o_m_wstrb),
+      .o_m_wlast       (o_m_wlast),
+      .i_m_bvalid      (i_m_bvalid),
+      .o_m_bready      (m_bready),
+      .i_m_bid         (i_m_bid),
+      .i_m_bresp       (i_m_bresp),
+      .o_m_arvalid     (m_arvalid),
+      .i_m_arready     (i_m_arready),
+      .o_m_arid        (o_m_arid),
+      .o_m_araddr      (o_m_araddr),
+      .o_m_arlen       (o_m_arlen),
+      .o_m_arsize      (o_m_arsize),
+      .o_m_arburst     (o_m_arburst),
+      .o_m_arcache     (o_m_arcache),
+      .o_m_arprot      (o_m_arprot),
+      .i_m_rvalid      (i_m_rvalid),
+      .o_m_rready      (m_rready),
+      .i_m_rid         (i_m_rid),
+      .i_m_rdata       (i_m_rdata),
+      .i_m_rresp       (i_m_rresp),
+      .i_m_rlast       (i_m_rlast),
+      .o_stat_meta_rd  (dn_stat_meta_rd),
+      .o_stat_meta_wr  (dn_stat_meta_wr),
+      .o_stat_dn_errors(dn_stat_errors)
+  );
+
+  // Raise an interrupt for an error that reached the empty log
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      err_logged_r <= 1'b0;
+    end else begin
+      err_logged_r <= (|err_valid) && (!log_valid || err_clear);
+    end
+  end
+
+  always_comb begin
+    int_event = '0;
+    int_event[INT_INTEGRITY] = err_logged_r &&
+        (log_cause inside {CAUSE_DATA_TAG, CAUSE_TREE_MAC, CAUSE_REENC_TAG});
+    int_event[INT_DN_FATAL] = err_logged_r && (log_cause == CAUSE_DN_FATAL);
+    int_event[INT_KEY_REFUSED] = key_refused;
+    int_event[INT_REFUSED] = rd_refuse_valid || wr_refuse_valid || trk_refuse_valid;
+  end
+
+  // Count statistics events
+  always_comb begin
+    stat_event = '0;
+    stat_event[STAT_RD_LINES] = STAT_INC_W'(rd_alloc_valid && rd_alloc_ready &&
+                                            (rd_alloc.cls == TRK_PROT));
+    stat_event[STAT_WR_LINES] = STAT_INC_W'(wr_alloc_valid && wr_alloc_ready &&
+                                            (wr_alloc.cls == TRK_PROT));
+    stat_event[STAT_PASS_LINES] =
+        STAT_INC_W'(rd_alloc_valid && rd_alloc_ready && (rd_alloc.cls == TRK_PASS)) +
+        STAT_INC_W'(wr_alloc_valid && wr_alloc_ready && (wr_alloc.cls == TRK_PASS));
+    stat_event[STAT_CTR_HITS] = STAT_INC_W'(ctr_stat_hit);
+    stat_event[STAT_CTR_MISSES] = STAT_INC_W'(ctr_stat_miss);
+    stat_event[STAT_MAC_HITS] = STAT_INC_W'(mac_stat_hit);
+    stat_event[STAT_MAC_MISSES] = STAT_INC_W'(mac_stat_miss);
+    stat_event[STAT_NODE_HITS] = STAT_INC_W'(node_stat_hit);
+    stat_event[STAT_NODE_MISSES] = STAT_INC_W'(node_stat_miss);
+    stat_event[STAT_META_RD_LINES] = STAT_INC_W'(dn_stat_meta_rd);
+    stat_event[STAT_META_WR_LINES] = STAT_INC_W'(dn_stat_meta_wr);
+    stat_event[STAT_REFUSED] = STAT_INC_W'(rd_refuse_valid) + STAT_INC_W'(wr_refuse_valid) +
+        STAT_INC_W'(trk_refuse_valid);
+    stat_event[STAT_DN_ERRORS] = dn_stat_errors;
+    stat_event[STAT_OVERFLOWS] = STAT_INC_W'(ctr_stat_overflow);
+  end
+
+  // Activity for QACTIVE
+  assign port_valid = i_s_arvalid || i_s_awvalid || i_s_wvalid || i_key_valid ||
+      o_m_arvalid || o_m_awvalid || o_m_wvalid;
+  assign engine_busy = front_busy || tracker_busy || key_load_busy || init_busy ||
+      init_cmd_valid || walker_clk_en || reenc_busy;
+
+  ume_activity u_activity (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_port_valid   (port_valid),
+      .i_busy         (engine_busy),
+      .i_m_ar_fire    (o_m_arvalid && i_m_arready),
+      .i_m_r_last_fire(i_m_rvalid && o_m_rready && i_m_rlast),
+      .i_m_aw_fire    (o_m_awvalid && i_m_awready),
+      .i_m_b_fire     (i_m_bvalid && o_m_bready),
+      .o_active       (active)
+  );
+
+  // Register block, Q-channel denies every request
+  ume_regs #(
+      .STAT_INC_W        (STAT_INC_W),
+      .DATA_WEIGHT_RESET (4'd4),
+      .META_WEIGHT_RESET (4'd2),
+      .META_CREDITS_RESET(5'd8)
+  ) u_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_cold_rst_n    (cold_rst_n),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .i_pprot         (i_pprot),
+      .o_pready        (pready),
+      .o_prdata        (o_prdata),
+      .o_pslverr       (o_pslverr),
+      .o_cfg           (cfg),
+      .i_tree_valid    (tree_valid),
+      .i_locked        (locked),
+      .i_clean         (clean),
+      .i_tree_key_valid(tree_key_valid),
+      .i_key_load_busy (key_load_busy),
+      .i_reenc_busy    (reenc_busy),
+      .i_slot_valid    (slot_valid),
+      .i_slot_hold     (slot_hold),
+      .o_init_valid    (init_cmd_valid),
+      .i_init_ready    (init_cmd_ready),
+      .o_init_page     (init_cmd_page),
+      .o_init_pages    (init_cmd_pages),
+      .o_init_key_id   (init_cmd_key_id),
+      .i_init_busy     (init_busy),
+      .i_init_done     (init_done),
+      .i_init_refused  (init_refused),
+      .i_init_failed   (init_failed),
+      .i_err_cause     (log_valid ? log_cause : CAUSE_NONE),
+      .i_err_level     (log_valid ? log_level : '0),
+      .i_err_addr      (log_valid ? log_addr : '0),
+      .o_err_clear     (err_clear),
+      .i_int_event     (int_event),
+      .o_irq           (irq),
+      .i_stat_event    (stat_event),
+      .i_qreq_n        (i_qreq_n),
+      .o_qaccept_n     (o_qaccept_n),
+      .o_qdeny         (qdeny),
+      .o_qactive       (o_qactive),
+      .i_active        (active),
+      .o_quiesce_req   (quiesce_req)
+  );
+
+  // Quiet every handshake while either reset is asserted
+  assign o_s_awready = s_awready && rst_n;
+  assign o_s_wready = s_wready && rst_n;
+  assign o_s_bvalid = s_bvalid && rst_n;
+  assign o_s_arready = s_arready && rst_n;
+  assign o_s_rvalid = s_rvalid && rst_n;
+  assign o_m_awvalid = m_awvalid && rst_n;
+  assign o_m_wvalid = m_wvalid && rst_n;
+  assign o_m_bready = m_bready && rst_n;
+  assign o_m_arvalid = m_arvalid && rst_n;
+  assign o_m_rready = m_rready && rst_n;
+  assign o_pready = pready && rst_n;
+  assign o_key_ready = key_ready && rst_n;
+  assign o_irq = irq && rst_n;
+  assign o_qdeny = qdeny && rst_n;
+
+  // Outputs of idle ports and the clock-gate enables
+  logic unused_outputs;
+  assign unused_outputs = ^{
+      reenc_clk_en,
+      ctr_flush_ready,
+      ctr_flush_done,
+      mac_flush_ready,
+      mac_flush_done,
+      rd_refuse_reason,
+      wr_refuse_reason,
+      trk_refuse_reason,
+      aes_clk_en,
+      ghash_clk_en
   };
 
 endmodule

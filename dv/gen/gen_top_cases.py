@@ -41,10 +41,11 @@ REG_STAT_BASE = 0x080
 ST_TREE_VALID = 1 << 0
 ST_LOCKED = 1 << 1
 ST_INIT_BUSY = 1 << 2
-ST_TREE_KEY_VALID = 1 << 4
 ST_CLEAN = 1 << 3
+ST_TREE_KEY_VALID = 1 << 4
 ST_KEY_LOAD_BUSY = 1 << 5
 ST_REENC_BUSY = 1 << 6
+ST_QUIESCED = 1 << 7
 
 INT_INTEGRITY = 1 << 0
 INT_DN_FATAL = 1 << 1
@@ -57,6 +58,14 @@ INIT_DONE = 1 << 1
 INIT_REFUSED = 1 << 2
 INIT_FAILED = 1 << 3
 INIT_FIELDS = 0x3F0F
+
+ERR_VALID = 1 << 0
+ERR_CAUSE_SHIFT = 4
+ERR_LEVEL_SHIFT = 8
+ERR_FIELDS = 0x7F1
+
+ARB_SHARE_RESET = 0x0824
+ARB_SHARE_FIELDS = 0x1FFF
 
 CAUSE_DATA_TAG = 1
 CAUSE_TREE_MAC = 2
@@ -150,10 +159,11 @@ class Engine:
 
     def cold_reset(self):
         self.init_done = False
+        self.init_refused = False
         self.init_page = 0
         self.init_pages = 0
         self.init_key = 0
-        self.arb_share = 0x413
+        self.arb_share = ARB_SHARE_RESET
         self.win_base = 0
         self.win_pages = 0
         self.meta_base = 0
@@ -165,6 +175,7 @@ class Engine:
         self.locked = False
         self.clean = False
         self.err = None
+        self.err_reset = True
         self.int_status = 0
         self.pages = {}
         self.macs = {}
@@ -173,6 +184,7 @@ class Engine:
 
     def warm_reset(self):
         self.init_done = False
+        self.init_refused = False
         self.init_page = 0
         self.init_pages = 0
         self.init_key = 0
@@ -221,9 +233,9 @@ class Engine:
     def log(self, cause, level, addr):
         if self.err is None:
             self.err = (cause, level, addr)
-        self.int_status |= INT_DN_FATAL if cause == CAUSE_DN_FATAL else INT_INTEGRITY
+            self.err_reset = False
+            self.int_status |= INT_DN_FATAL if cause == CAUSE_DN_FATAL else INT_INTEGRITY
         self.locked = True
-        self.clean = False
 
     # Granted quiesce: a flush leaves DRAM holding every metadata line, a lock drops them
     def quiesce(self):
@@ -429,6 +441,10 @@ class Engine:
         page, wline = self.page(addr), self.window_line(addr)
         major, key_id, minors = self.pages[page]
         merged = bytearray(64)
+
+        # A failed counter fill of a full write is answered without retry, like a read's
+        if strobes == (1 << 64) - 1 and self.take_dram_error(False, self.ctr_addr(page)) != OKAY:
+            return SLVERR
         if strobes != (1 << 64) - 1:
             # Scenarios inject MAC fill errors only where the MAC line is not cached
             if not (self.attempts(False, addr) and self.attempts(False, self.mac_line_addr(wline))):
@@ -507,8 +523,8 @@ class Scenario:
         return value
 
     def check_status(self):
-        mask = ST_TREE_VALID | ST_LOCKED | ST_INIT_BUSY | ST_CLEAN | ST_TREE_KEY_VALID | ST_KEY_LOAD_BUSY
-        self.apb_read(REG_STATUS, self.status(), mask)
+        """Every bit but REENC_BUSY, which may still be set after the last response."""
+        self.apb_read(REG_STATUS, self.status(), 0xFFFF_FFFF & ~ST_REENC_BUSY)
 
     def check_registers(self, statistics=False):
         """Every register against the model, statistics only where they must read 0."""
@@ -522,7 +538,9 @@ class Scenario:
         self.apb_read(REG_META_BASE_HI, m.meta_base >> 32)
         self.apb_read(REG_INIT_PAGE, m.init_page)
         self.apb_read(REG_INIT_PAGES, m.init_pages)
-        self.apb_read(REG_INIT_CMD, m.init_key << 8 | (INIT_DONE if m.init_done else 0), INIT_FIELDS)
+        command = m.init_key << 8 | (INIT_DONE if m.init_done else 0)
+        command |= INIT_REFUSED if m.init_refused else 0
+        self.apb_read(REG_INIT_CMD, command)
         self.check_error_log()
         self.apb_read(REG_ERR_CLEAR, 0)
         self.apb_read(REG_INT_STATUS, m.int_status)
@@ -533,10 +551,20 @@ class Scenario:
                 self.apb_read(REG_STAT_BASE + 4 * index, 0)
 
     def check_error_log(self):
-        cause, level, addr = self.model.err or (0, 0, 0)
-        self.apb_read(REG_ERR_INFO, cause | level << 8, 0x70F)
+        """The logged error, or after a clear only VALID and the reserved bits."""
+        m = self.model
+        if m.err is None and not m.err_reset:
+            self.apb_read(REG_ERR_INFO, 0, 0xFFFF_FFFF & ~(ERR_FIELDS & ~ERR_VALID))
+            return
+        cause, level, addr = m.err or (0, 0, 0)
+        valid = ERR_VALID if m.err else 0
+        self.apb_read(REG_ERR_INFO, valid | cause << ERR_CAUSE_SHIFT | level << ERR_LEVEL_SHIFT)
         self.apb_read(REG_ERR_ADDR_LO, addr & 0xFFFF_FFFF)
-        self.apb_read(REG_ERR_ADDR_HI, addr >> 32, 0xFF)
+        self.apb_read(REG_ERR_ADDR_HI, addr >> 32)
+
+    def clear_error_log(self):
+        self.apb_write(REG_ERR_CLEAR, 1)
+        self.model.err = None
 
     def check_interrupts(self, mask):
         self.apb_read(REG_INT_STATUS, self.model.int_status, mask)
@@ -574,6 +602,7 @@ class Scenario:
         m = self.model
         count = m.win_pages - first if count is None else count
         m.init_page, m.init_pages, m.init_key, m.init_done = first, count, key_id, True
+        m.init_refused = False
         self.apb_write(REG_INIT_PAGE, first)
         self.apb_write(REG_INIT_PAGES, count)
         self.apb_write(REG_INIT_CMD, key_id << 8 | 1)
@@ -812,8 +841,9 @@ def scenario_protected():
     s.apb_write(REG_INIT_PAGES, 16)
     s.apb_write(REG_INIT_CMD, 5 << 8 | 1)
     s.op("idle", 4)
-    s.apb_read(REG_INIT_CMD, INIT_REFUSED, INIT_BUSY | INIT_DONE | INIT_REFUSED | INIT_FAILED)
+    s.apb_read(REG_INIT_CMD, 5 << 8 | INIT_REFUSED)
     s.model.int_status |= INT_INIT_DONE
+    s.model.init_pages, s.model.init_key, s.model.init_refused = 16, 5, True
     s.check_interrupts(INT_INIT_DONE | INT_REFUSED)
     s.check_status()
     s.bring_up(16, [5, 12], 5)
@@ -821,8 +851,12 @@ def scenario_protected():
     s.expect_metadata()
     s.expect_window(sample=None)
     s.note("layout registers are frozen under a live tree")
-    s.apb_write(REG_WIN_PAGES, 32, error=1)
+    s.apb_write(REG_WIN_PAGES, 32)
+    s.apb_write(REG_WIN_BASE_LO, 0x1000)
+    s.apb_write(REG_META_BASE_HI, 0x3)
     s.apb_read(REG_WIN_PAGES, 16)
+    s.apb_read(REG_WIN_BASE_LO, WIN_BASE & 0xFFFF_F000)
+    s.apb_read(REG_META_BASE_HI, META_BASE >> 32)
     s.note("reads of initialized lines return zeros")
     for n in range(8):
         s.read_lines(WIN_BASE + s.rng.randrange(1024) * LINE, 1, user=5)
@@ -1076,8 +1110,7 @@ def scenario_lock():
     s.op("dram_watch_check", 1, 1_000_000, 0)
     s.check_status()
     s.note("the log clears, the lock stays")
-    s.apb_write(REG_ERR_CLEAR, 1)
-    m.err = None
+    s.clear_error_log()
     s.check_error_log()
     s.check_status()
     s.read_lines(kept, 1, user=5)
@@ -1296,6 +1329,16 @@ def scenario_dn_read_error():
     s.sync()
     s.read_lines(WIN_BASE + 4 * PAGE + 17 * LINE, 1, user=5)
     s.sync()
+    s.note("a failed counter block fill of a full write answers SLVERR and changes nothing")
+    s.dram_error(False, m.ctr_addr(5), SLVERR, 1)
+    s.write_lines(WIN_BASE + 5 * PAGE + 2 * LINE, 1, user=5)
+    s.sync()
+    s.read_lines(WIN_BASE + 5 * PAGE + 2 * LINE, 1, user=5)
+    s.sync()
+    s.write_lines(WIN_BASE + 5 * PAGE + 2 * LINE, 1, user=5)
+    s.sync()
+    s.read_lines(WIN_BASE + 5 * PAGE + 2 * LINE, 1, user=5)
+    s.sync()
     s.op("idle", 8)
     s.check_status()
     s.check_error_log()
@@ -1382,6 +1425,9 @@ def scenario_overflow_retry_order():
     s.write_lines(page + 5 * LINE, 1, user=5)
     preload_minor(s, [page], 127)
     s.note("a read busy behind the overflow, then two younger writes to its line")
+    slowed = [page + line * LINE for line in range(1, 64) if line != 5]
+    for addr in slowed:
+        s.op("dram_delay", addr, 100)
     s.write_lines(page, 1, user=5, ident=1)
     s.read_lines(page + 5 * LINE, 1, user=5, ident=2, ordered=True)
     s.write_lines(page + 5 * LINE, 1, user=5, ident=3, ordered=True)
@@ -1389,6 +1435,8 @@ def scenario_overflow_retry_order():
     s.read_lines(page + 5 * LINE, 1, user=5, ident=5, ordered=True)
     s.sync()
     wait_reencryption(s)
+    for addr in slowed:
+        s.op("dram_delay", addr, 0)
     s.check_status()
     s.expect_line(page + 5 * LINE)
     s.expect_line(page)
@@ -1404,7 +1452,9 @@ def scenario_overflow_three_pages():
         s.write_lines(page + 9 * LINE, 1, user=5)
     s.note("line 0 of three pages to minor 127 in rotation")
     preload_minor(s, pages, 127)
-    s.note("three overflows with reads of one ID spread over the pages")
+    s.note("three overflows with reads of one ID spread over the pages, the first page slow")
+    for line in range(64):
+        s.op("dram_delay", pages[0] + line * LINE, 100)
     s.write_lines(pages[0], 1, user=5, ident=10)
     s.read_lines(pages[0] + 9 * LINE, 1, user=5, ident=3)
     s.read_lines(pages[1] + 9 * LINE, 1, user=5, ident=3)
@@ -1413,6 +1463,8 @@ def scenario_overflow_three_pages():
     s.read_lines(pages[2] + 9 * LINE, 1, user=5, ident=3)
     s.sync()
     wait_reencryption(s)
+    for line in range(64):
+        s.op("dram_delay", pages[0] + line * LINE, 0)
     s.check_status()
     for page in pages:
         for line in range(64):
@@ -1492,6 +1544,9 @@ def scenario_evict_refetch():
     s.op("dram_watch", 0, m.ctr_addr(96), m.ctr_addr(104))
     s.stream(True, WIN_BASE, 96, 2, 16, 5, False, 0x7E57, stride=PAGE)
     s.stream(True, WIN_BASE + 104 * PAGE, pages - 104, 2, 16, 5, False, 0x7E57, stride=PAGE)
+
+    # Wait for the stream, or the targets may still be read back from the cache's write-back path
+    s.sync()
     for addr in targets:
         s.read_lines(addr, 1, user=5)
     s.sync()
@@ -1597,12 +1652,26 @@ def scenario_reset_first_cycle():
     s.stress()
     s.note("register values after the first reset")
     s.check_registers(statistics=True)
-    s.apb_read(0x01C, 0, error=1)
-    s.apb_read(0x0B8, 0, error=1)
-    s.apb_write(REG_ID, 0, error=1)
-    s.apb_write(REG_STATUS, 0xFF, error=1)
-    s.apb_write(REG_ERR_INFO, 1, error=1)
-    s.apb_write(REG_WIN_PAGES, 0x40_0001, error=1)
+    s.note("unmapped offsets answer PSLVERR, read 0 and change nothing")
+    for offset in (0x01C, 0x02C, 0x04C, 0x07C, 0x0B8, 0xFFC):
+        s.apb_read(offset, 0, error=1)
+        s.apb_write(offset, 0xFFFF_FFFF, error=1)
+    s.apb_read(REG_ID | 3, ID_VALUE)
+    s.note("writes to read-only registers are ignored without an error")
+    s.apb_write(REG_ID, 0)
+    s.apb_write(REG_STATUS, 0xFF)
+    s.apb_write(REG_ERR_INFO, 0x7F1)
+    s.apb_write(REG_ERR_ADDR_LO, 0xFFFF_FFC0)
+    s.apb_write(REG_INIT_CMD, 0x3F0E)
+    s.apb_write(REG_ERR_CLEAR, 1)
+    s.check_registers(statistics=True)
+    s.note("reserved bits read 0")
+    s.apb_write(REG_WIN_PAGES, 0xFF80_0000)
+    s.apb_write(REG_WIN_BASE_LO, 0x0000_0FFF)
+    s.apb_write(REG_ARB_SHARE, 0xFFFF_FFFF)
+    m.arb_share = ARB_SHARE_FIELDS
+    s.apb_write(REG_INT_ENABLE, 0xFFFF_FFE0)
+    s.check_registers()
     s.apb_write(REG_INT_ENABLE, INT_REFUSED)
     m.int_enable = INT_REFUSED
     s.apb_write(REG_ARB_SHARE, 0x0F21)
@@ -1871,6 +1940,273 @@ def scenario_read_behind_write():
     s.save()
 
 
+def model_setup(name, seed, pages):
+    """Quiet timing, key ID 1 in slot 1, and the integrity interrupts enabled."""
+    s = Scenario(name, seed)
+    s.quiet_timing()
+    s.op("watchdog", 200000)
+    s.bring_up(pages, [1, 2], 1)
+    s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
+    s.model.int_enable = INT_INTEGRITY | INT_DN_FATAL
+    return s
+
+
+def model_end(s):
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    s.save()
+
+
+def page_line(page, line=0):
+    return WIN_BASE + page * PAGE + line * LINE
+
+
+def watch(s, slot, addr):
+    s.op("dram_watch", slot, addr, addr + LINE)
+
+
+def reached(s, slot, reads, writes, what):
+    """The cache index is not specified, so check that the evictions took place.
+
+    A round whose delay is shorter than the fills may hit before the eviction, so
+    a sweep only needs one round that evicts.
+    """
+    s.note("%s written back and fetched again" % what)
+    s.op("dram_watch_least", slot, reads, writes)
+
+
+def evict_counter(s, page, group=0):
+    """Line 0 of eight pages that share the counter cache set of page.
+
+    Alternate rounds use two groups of pages, because pages of the last round
+    would still be cached and hit instead of filling the set.
+    """
+    for k in range(1 + 8 * (group % 2), 9 + 8 * (group % 2)):
+        s.read_lines(page_line(page + 64 * k), 1, user=1, ident=0)
+
+
+def evict_level1(s, page, group=0):
+    """Line 0 of eight pages whose level-1 nodes share the node cache set of page's."""
+    for k in range(1 + 8 * (group % 2), 9 + 8 * (group % 2)):
+        s.read_lines(page_line(page + 256 * k), 1, user=1, ident=0)
+
+
+def scenario_ctr_refetch_races_update_walk():
+    s = model_setup("ctr_refetch_races_update_walk", 1061, 4112)
+    m = s.model
+    s.op("dram_delay", m.node_addr(1, 1), 300)
+    watch(s, 0, m.ctr_addr(8))
+    watch(s, 1, m.node_addr(1, 1))
+    for delay in range(0, 101, 10):
+        s.note("counter block of page 8 refetched %d cycles after its eviction" % delay)
+        s.write_lines(page_line(8), 1, user=1, ident=0)
+        s.sync()
+        evict_level1(s, 9, delay // 10)
+        s.sync()
+        evict_counter(s, 8, delay // 10)
+        s.op("accepted")
+        s.op("idle", delay)
+        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.sync()
+    reached(s, 0, 2, 1, "counter block of page 8")
+    reached(s, 1, 2, 0, "level-1 node 1")
+    model_end(s)
+
+
+def scenario_node_refetch_races_update_walk():
+    s = model_setup("node_refetch_races_update_walk", 1062, 4112)
+    m = s.model
+    watch(s, 0, m.node_addr(1, 1))
+    watch(s, 1, m.node_addr(2, 0))
+    for delay in range(200, 801, 100):
+        s.note("level-1 node 1 refetched while level-2 node 0 is held %d cycles" % delay)
+        s.op("dram_delay", m.node_addr(2, 0), 0)
+        s.write_lines(page_line(8), 1, user=1, ident=0)
+        s.sync()
+        evict_level1(s, 0, delay // 100)
+        s.sync()
+        s.op("dram_delay", m.node_addr(2, 0), delay)
+        evict_counter(s, 8, delay // 100)
+        evict_level1(s, 9, delay // 100)
+        s.read_lines(page_line(9), 1, user=1, ident=0)
+        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.sync()
+    reached(s, 0, 2, 1, "level-1 node 1")
+    reached(s, 1, 2, 0, "level-2 node 0")
+    model_end(s)
+
+
+def scenario_update_overwrites_sampled_expected_mac():
+    s = model_setup("update_overwrites_sampled_expected_mac", 1063, 1040)
+    watch(s, 0, s.model.ctr_addr(8))
+    for delay in range(0, 61, 4):
+        s.note("stream on page 7, page 8 read %d cycles after its counter eviction" % delay)
+        s.write_lines(page_line(8), 1, user=1, ident=0)
+        s.sync()
+        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.sync()
+        for line in range(32):
+            s.read_lines(page_line(7, line), 1, user=1, ident=5)
+        group = 8 * (delay // 4 % 2)
+        for k in range(1 + group, 9 + group):
+            s.read_lines(page_line(8 + 64 * k), 1, user=1, ident=0)
+            s.read_lines(page_line(7, 32 + 2 * (k - group)), 1, user=1, ident=5)
+            s.read_lines(page_line(7, 33 + 2 * (k - group)), 1, user=1, ident=5)
+        s.op("accepted")
+        s.op("idle", delay)
+        s.read_lines(page_line(8), 1, user=1, ident=0)
+        for line in range(64):
+            s.read_lines(page_line(7, line), 1, user=1, ident=5)
+        s.sync()
+        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.sync()
+    reached(s, 0, 2, 1, "counter block of page 8")
+    model_end(s)
+
+
+def scenario_replay_subtree_delayed():
+    s = model_setup("replay_subtree_delayed", 1064, 64)
+    m = s.model
+    lines = [page_line(8), page_line(9)]
+    s.note("first versions of pages 8 and 9 flushed by a quiesce")
+    for addr in lines:
+        s.write_lines(addr, 1, user=1, ident=0)
+    s.sync()
+    s.op("quiesce", 1)
+    m.quiesce()
+    replayed = [m.ctr_addr(8), m.ctr_addr(9), m.node_addr(1, 1), m.node_addr(2, 0)]
+    replayed += [m.mac_line_addr(m.window_line(addr)) for addr in lines] + lines
+    old = {}
+    for index, addr in enumerate(replayed):
+        s.op("dram_snap", "old%d" % index, addr)
+        old[addr] = m.dram_line(addr)
+    s.note("second versions flushed, then the first put back")
+    for addr in lines:
+        s.write_lines(addr, 1, user=1, ident=0)
+    s.sync()
+    s.op("quiesce", 1)
+    m.quiesce()
+    for index, addr in enumerate(replayed):
+        s.op("dram_restore", "old%d" % index, addr)
+        m.dram_put(addr, old[addr])
+    for page in (8, 9):
+        m.stale_pages[page] = (3, m.node_addr(2, 0))
+    s.note("reads of both pages while level-3 node 0 is late")
+    s.op("dram_delay", m.node_addr(3, 0), 500)
+    s.read_lines(lines[0], 1, user=1, ident=0)
+    s.op("idle", 50)
+    s.read_lines(lines[1], 1, user=1, ident=1)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY | INT_DN_FATAL)
+    s.save()
+
+
+def scenario_evict_walk_race():
+    s = model_setup("evict_walk_race", 1065, 2112)
+    m = s.model
+    s.note("dirty counter block of page 8 in a full set, level-1 node 1 evicted")
+    watch(s, 0, m.ctr_addr(8))
+    watch(s, 1, m.node_addr(1, 1))
+    s.write_lines(page_line(8), 1, user=1, ident=0)
+    s.sync()
+    for k in range(1, 8):
+        s.read_lines(page_line(8 + 64 * k), 1, user=1, ident=0)
+    evict_level1(s, 9)
+    s.sync()
+    s.note("a fill that evicts page 8 races a walk of page 9 to their parent")
+    s.op("dram_delay", m.node_addr(1, 1), 100)
+    s.read_lines(page_line(520), 1, user=1, ident=0)
+    s.read_lines(page_line(9), 1, user=1, ident=0)
+    s.sync()
+    s.read_lines(page_line(8), 1, user=1, ident=0)
+    s.sync()
+    reached(s, 0, 2, 1, "counter block of page 8")
+    reached(s, 1, 2, 0, "level-1 node 1")
+    model_end(s)
+
+
+def scenario_key_mismatch_write():
+    s = model_setup("key_mismatch_write", 1066, 16)
+    target = page_line(8)
+    s.write_lines(target, 1, user=1, ident=0)
+    s.sync()
+    s.apb_write(REG_STAT_BASE + 4 * 11, 0)
+    s.note("a write with key ID 2 to a page of key ID 1 is refused and leaves the counter")
+    s.write_lines(target, 1, user=2, ident=0)
+    s.sync()
+    s.apb_read(REG_STAT_BASE + 4 * 11, 1)
+    s.read_lines(target, 1, user=1, ident=0)
+    s.sync()
+    s.expect_line(target)
+    s.note("the owner's next write takes the next minor")
+    s.write_lines(target, 1, user=1, ident=0)
+    s.sync()
+    s.expect_line(target)
+    s.read_lines(target, 1, user=1, ident=0)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    s.save()
+
+
+def scenario_read_copy_behind_writes():
+    s = model_setup("read_copy_behind_writes", 1067, 16)
+    for page in (8, 9, 10):
+        target = page_line(page)
+        s.note("read between two writes of line 0 of page %d, first B held" % page)
+        s.op("dram_write_delay", target, 200)
+        s.write_lines(target, 1, user=1, ident=1)
+        s.read_lines(target, 1, user=1, ident=2, ordered=True)
+        s.write_lines(target, 1, user=1, ident=3, ordered=True)
+        s.sync()
+        s.op("dram_write_delay", target, 0)
+        s.read_lines(target, 1, user=1, ident=0)
+        s.sync()
+        s.expect_line(target)
+    model_end(s)
+
+
+def scenario_ctr_waiters_drain_back_to_back():
+    s = model_setup("ctr_waiters_drain_back_to_back", 1068, 528)
+    for page in (8, 9, 10, 11):
+        s.note("waiters on the evicted counter block of page %d" % page)
+        evict_counter(s, page)
+        s.sync()
+        s.write_lines(page_line(page, 0), 1, user=1, ident=1)
+        s.read_lines(page_line(page, 0), 1, user=1, ident=2, ordered=True)
+        s.write_lines(page_line(page, 1), 1, user=1, ident=3)
+        s.write_lines(page_line(page, 2), 1, user=1, ident=4)
+        s.sync()
+        for line in range(3):
+            s.read_lines(page_line(page, line), 1, user=1, ident=0)
+        s.sync()
+        for line in range(3):
+            s.expect_line(page_line(page, line))
+    model_end(s)
+
+
+def scenario_ctr_update_meets_expected_in_flight():
+    s = model_setup("ctr_update_meets_expected_in_flight", 1069, 1040)
+    watch(s, 0, s.model.ctr_addr(8))
+    for delay in range(41):
+        s.note("page 8 read %d cycles after its counter eviction" % delay)
+        s.write_lines(page_line(8), 1, user=1, ident=0)
+        s.sync()
+        evict_counter(s, 8, delay)
+        s.op("accepted")
+        s.op("idle", delay)
+        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.sync()
+    reached(s, 0, 2, 1, "counter block of page 8")
+    model_end(s)
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -1926,6 +2262,15 @@ def main():
     scenario_meta_traffic(False)
     scenario_meta_traffic(True)
     scenario_idle_gating()
+    scenario_ctr_refetch_races_update_walk()
+    scenario_node_refetch_races_update_walk()
+    scenario_update_overwrites_sampled_expected_mac()
+    scenario_replay_subtree_delayed()
+    scenario_evict_walk_race()
+    scenario_key_mismatch_write()
+    scenario_read_copy_behind_writes()
+    scenario_ctr_waiters_drain_back_to_back()
+    scenario_ctr_update_meets_expected_in_flight()
 
 
 if __name__ == "__main__":

@@ -102,6 +102,7 @@ module tb_dram
   line_data_t snapshots[string];
   longint last_beat_cycle[line_index_t];
   int unsigned extra_delay[line_index_t];
+  int unsigned extra_write_delay[line_index_t];
   error_rule rules[$];
   bit read_ids[logic [ID_W-1:0]];
   bit write_ids[logic [ID_W-1:0]];
@@ -317,6 +318,9 @@ module tb_dram
           end
         end
         req.ready_cycle = i_cycle + longint'(write_latency) + jitter();
+        if (extra_write_delay.exists(req.addr[39:6])) begin
+          req.ready_cycle += longint'(extra_write_delay[req.addr[39:6]]);
+        end
         b_pending.push_back(req);
       end
 

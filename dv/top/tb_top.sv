@@ -1,5 +1,19 @@
 // Top-level testbench
 
+// Clock-gate enables at their documented paths under the DUT
+`ifdef UME_TB_GATE_PATHS
+`ifndef UME_TB_AES_LANE_EN
+`define UME_TB_AES_LANE_EN u_dut.u_aes_pool.o_lane_clk_en
+`endif
+`define UME_TB_AES_EN (|`UME_TB_AES_LANE_EN)
+`ifndef UME_TB_GHASH_EN
+`define UME_TB_GHASH_EN u_dut.u_ghash.o_clk_en
+`endif
+`ifndef UME_TB_WALKER_EN
+`define UME_TB_WALKER_EN u_dut.u_walker.o_clk_en
+`endif
+`endif
+
 module tb_top;
   import ume_pkg::*;
   import ume_tb_top_pkg::*;
@@ -543,6 +557,18 @@ module tb_top;
     if (assert_hits[5] <= REPORT_LIMIT)
       $error("QACTIVE low after a cycle with traffic at the ports");
   end
+
+`ifdef UME_TB_GATE_PATHS
+  // Enables are high while either reset is asserted
+  assert property (@(posedge clk) cycle > 1 && !dut_rst_n && $past(
+      !dut_rst_n
+  ) |-> &`UME_TB_AES_LANE_EN && `UME_TB_GHASH_EN && `UME_TB_WALKER_EN)
+  else begin
+    tb_errors++;
+    assert_hits[6]++;
+    if (assert_hits[6] <= REPORT_LIMIT) $error("a clock-gate enable is low in reset");
+  end
+`endif
 
   // Enables after 16 idle cycles, counted from QACTIVE
   always @(posedge clk) begin
@@ -1104,6 +1130,11 @@ module tb_top;
           addr = 40'(number());
           u_dram.extra_delay[addr[39:6]] = int'(number());
         end
+        "dram_write_delay": begin
+          logic [39:0] addr;
+          addr = 40'(number());
+          u_dram.extra_write_delay[addr[39:6]] = int'(number());
+        end
         "dram_quiet": begin
           longint span;
           span = longint'(number());
@@ -1143,11 +1174,12 @@ module tb_top;
           slot = int'(number());
           min_reads = longint'(number());
           min_writes = longint'(number());
+          $display("[%0d] %0d DRAM reads and %0d writes in %h..%h, at least %0d and %0d expected",
+                   cycle, u_dram.watch_reads[slot], u_dram.watch_writes[slot],
+                   u_dram.watch_lo[slot], u_dram.watch_hi[slot], min_reads, min_writes);
           if (u_dram.watch_reads[slot] < min_reads || u_dram.watch_writes[slot] < min_writes) begin
             tb_errors++;
-            $error("%0d DRAM reads and %0d writes in %h..%h, at least %0d and %0d expected",
-                   u_dram.watch_reads[slot], u_dram.watch_writes[slot], u_dram.watch_lo[slot],
-                   u_dram.watch_hi[slot], min_reads, min_writes);
+            $error("too few DRAM accesses in %h..%h", u_dram.watch_lo[slot], u_dram.watch_hi[slot]);
           end
         end
         "count_clear": u_dram.clear_counts();

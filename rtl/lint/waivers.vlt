@@ -3,3 +3,7 @@
 lint_off -file "*rtl/models/*"
 // The package holds constants for every unit, and each unit uses a subset
 lint_off -rule UNUSEDPARAM -file "*rtl/ume_pkg.sv"
+// The walker's tree-top read address comes from registered slot state only.
+// The linter sees one combinational block that also reads the returned node,
+// and the synthesis reader finds no loop there.
+lint_off -rule UNOPTFLAT -file "*rtl/ume_top.sv" -match "*top_rd_*"

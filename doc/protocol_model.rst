@@ -1,0 +1,709 @@
+Protocol models
+===============
+
+The counter cache, the walker, the tracker's counter copies and the
+re-encryption engine share one protocol. Counters, tree nodes and data lines
+move between DRAM, two caches, write-back buffers and walk slots, and every
+accepted line must match the counter and tree state that wrote it. Two Murphi
+models check this protocol before the RTL of those units is written.
+
+- ``dv/model/ume_protocol.m`` is a message model. Every unit is a set of
+  rules that fire in any order, and a message that arrives in a state that
+  does not expect it is an error.
+- ``dv/model/ume_pipeline.m`` is a cycle model of the counter cache pipeline
+  with its MSHR table, waiter lists, write-back entry and the walker's
+  expected-MAC store. Every stage moves in one rule per clock cycle.
+
+Each model carries switches that select the rules of the plan before the
+review, so that you can see each faulty rule fail on its own case.
+
+Running the models
+------------------
+
+``make model`` builds every configuration with rumur, compiles the verifier
+with ``cc -O2 -mcx16``, runs it and stops at the first configuration that
+fails. A configuration fails on any error, counterexample, unreached cover
+point or run past five minutes. ``make -C dv/model long`` runs two larger
+configurations of about two minutes each. The generated files and logs go to
+``$(BUILD)/model`` (``build/model`` by default). Rumur comes from the Debian
+package ``rumur``, and ``make model`` is not part of CI.
+
+The configurations in the first table must pass. Times were measured on an
+idle machine with eight threads and grow several-fold when the machine is
+loaded. The configurations in the second table select an earlier rule and
+must fail with the stated message. They run single-threaded, so that the
+search is breadth first and reports the same shortest trace every time. Each
+finds its trace in about a minute or less, and the log of each run in
+``$(BUILD)/model`` holds it. A whole ``make model`` takes about 15 minutes,
+most of it spent compiling the verifiers.
+
+.. list-table:: Configurations that must pass
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - States
+     - Time
+   * - ``tree``
+     - 2 pages under one level-1 node, 2 node levels in DRAM, 1-line counter
+       and node caches, 2 walk slots, 3 entries, 3 requests
+     - 2,978,741
+     - 25 s
+   * - ``tree_merge``
+     - as ``tree`` with 3 walk slots, 2 entries and 3 requests, so that two
+       verify walks merge on one node
+     - 1,425,313
+     - 42 s
+   * - ``reenc``
+     - 2 pages of 2 lines, counters that overflow on the first write,
+       wrong key IDs, 3 entries, 3 requests
+     - 713,624
+     - 8 s
+   * - ``reenc_long``
+     - as ``reenc`` with 1 page and 4 requests
+     - 1,036,989
+     - 13 s
+   * - ``order``
+     - 1 line, 3 entries, 3 requests
+     - 1,997
+     - under 1 s
+   * - ``overflow_chain``
+     - 3 pages of 1 line, counters that overflow on the first write, one read
+       ID, a fixed order of 5 requests
+     - 8,243
+     - under 1 s
+   * - ``line_errors``
+     - 1 page of 2 lines, partial writes, 2 read errors, 1 retry, 3 requests
+     - 440,080
+     - 7 s
+   * - ``pipeline``
+     - 2 pages, 1-line cache, 3 stages, 6 requests
+     - 523,383
+     - 21 s
+   * - ``tree_long`` (``long``)
+     - as ``tree`` with 2 entries and 4 requests
+     - 10,916,813
+     - 118 s
+   * - ``line_errors_long`` (``long``)
+     - as ``line_errors`` with 4 requests
+     - 5,215,385
+     - 109 s
+
+.. list-table:: Earlier rules that must fail
+   :header-rows: 1
+
+   * - Run
+     - Rule it selects
+     - Message
+     - Test
+   * - ``tree_no_snoop``
+     - no overwrite of a waiting expected MAC (DR-01)
+     - false mismatch on a counter block
+     - ``update_overwrites_sampled_expected_mac``
+   * - ``tree_refetch_early``
+     - a fetch waits only for the write-back (second review, case 1)
+     - false mismatch on a counter block
+     - ``ctr_refetch_races_update_walk``
+   * - ``tree_node_refetch_early``
+     - as above, for nodes only
+     - false mismatch on a tree node
+     - ``node_refetch_races_update_walk``
+   * - ``tree_install_early``
+     - a node is installed when its own check passes (case 2)
+     - data returned without a verified chain
+     - ``replayed_node_installed_early``
+   * - ``reenc_busy_at_alloc``
+     - the busy page is checked at allocation (DR-03)
+     - false mismatch on a data tag
+     - ``overflow_read_behind_increment``
+   * - ``reenc_busy_retry``
+     - busy answer and retry when re-encryption ends (case 3)
+     - false mismatch on a data tag
+     - ``overflow_retry_behind_younger_write``
+   * - ``reenc_busy_hold``
+     - busy answer, younger requests to the page held in the tracker while
+       an older one waits to retry, retries first
+     - false mismatch on a data tag
+     - ``overflow_retry_behind_younger_write``
+   * - ``reenc_no_discard``
+     - no refetch when re-encryption ends (case 5)
+     - false mismatch on a data tag
+     - ``overflow_end_under_fetched_line``
+   * - ``reenc_inc_before_key``
+     - increment before the key ID compare (DR-05)
+     - invariant "every line decrypts to its latest value at rest" failed
+     - ``wrong_key_write_keeps_counter``
+   * - ``order_late_copy``
+     - a read asks for its counter when it may fetch (DR-06)
+     - false mismatch on a data tag
+     - ``read_copy_behind_writes``
+   * - ``overflow_chain_plan``
+     - busy retry, and the engine waits for responses (case 4)
+     - deadlock
+     - ``overflow_chain_same_id``
+   * - ``line_errors_skip``
+     - the engine skips a line whose read failed (case 6)
+     - false mismatch on a data tag
+     - ``reenc_read_error_retried``, ``reenc_read_error_fatal``
+   * - ``partial_errors_skip``
+     - a partial write gives up when its old-line read fails (case 6)
+     - false mismatch on a data tag
+     - ``partial_write_read_error_retried``
+   * - ``pipeline_no_forward``
+     - no forwarding into the compare stage
+     - miss joins a free MSHR
+     - ``ctr_waiters_drain_back_to_back``
+   * - ``pipeline_snoop_settled``
+     - the snoop misses an expected MAC still in flight
+     - false mismatch on a counter block
+     - ``ctr_update_meets_expected_in_flight``
+
+The requirements' case of a dirty counter eviction racing a walk to its
+parent has no earlier rule to fail. The ``tree`` runs reach it (a cover
+point), and ``dirty_eviction_races_parent_walk`` tests it.
+
+Message model
+-------------
+
+The message model holds the following parts, at the sizes set by each
+configuration.
+
+- Tracker entries. A read keeps its expected value, its counter copy, its
+  fetched line and tag, and its ID. A write keeps its value, its old and new
+  counters and its key ID, and can be partial. Entries are ranked by
+  allocation age.
+- The counter channel, one FIFO in allocation order.
+- The counter cache. Lines hold the counter block, a dirty bit and its
+  version. One MSHR per page keeps its waiters in arrival order. The busy page
+  is a register beside the lines.
+- The walker. Verify walks hold the fetched block, the expected MAC and a
+  flag that the parent is verified. Node fetches are shared by every walk
+  that needs the node, which is how walks merge. Update walks carry the new
+  MAC of their child up one level per step, with one hashing step between
+  levels. The last walk slot is kept for update walks.
+- The node cache, with nothing pinned.
+- The write-back buffer for counter blocks and nodes, and the queue of update
+  walks that wait for a slot.
+- The re-encryption engine, one line at a time.
+- DRAM, which answers every request in any order and can fail a read.
+
+Values are abstracted as follows.
+
+- A data line holds the number of the write that produced it and the counter
+  it was encrypted under. A tag holds the same three fields, and a tag check
+  passes when line, tag and the entry's counter copy agree.
+- A MAC is a version number. Every change to a counter block or node raises
+  its version, a parent entry holds the version its MAC was computed over,
+  and a check passes when the fetched version equals the expected one.
+- The MAC cache always hits, so a tag is read from and written to one store.
+
+.. list-table:: Checks of the message model
+   :header-rows: 1
+
+   * - Property
+     - How it is checked
+   * - No false mismatch
+     - Any failed data tag, counter block, node or re-encryption check is an
+       error, because the models contain no attacker.
+   * - No stale acceptance
+     - A read must return the value of the last write to its line allocated
+       before it. A counter block or node must equal the latest version the
+       engine wrote when it is installed.
+   * - No data without a verified chain
+     - Every cached block and node carries a ghost bit that is set only when
+       its check used a parent that was itself verified. A read may only
+       return data whose counter copy came from such a block.
+   * - Per-line order and no lost line
+     - When the model is at rest, every line decrypts under its current
+       counter to its latest value, and the tree authenticates every block
+       and node that is not cached.
+   * - No (key, IV) pair used twice
+     - Every encryption marks its (line, major, minor). A second use is an
+       error.
+   * - Exclusive ownership of a dirty line
+     - A block or node is never cached twice, and never cached while its
+       write-back is pending.
+   * - No deadlock
+     - A state with no enabled rule is an error unless the model is at rest
+       or locked.
+   * - Races reached
+     - Cover points mark each race of the review and the requirements' case
+       of a dirty counter eviction racing a walk to its parent. A cover point
+       that is never hit fails the run.
+
+Pipeline model
+--------------
+
+The pipeline model clocks the counter cache as three stages.
+
+.. list-table:: Counter cache stages in the model
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S1
+     - Issue (a fill first, then a drained waiter, then a new request) and
+       read of the tag and data RAM
+   * - S2
+     - Tag compare, increment and MSHR lookup
+   * - S3
+     - RAM write, response, MSHR allocation or join, fill install with
+       eviction
+
+A miss allocates an MSHR, which reads the expected MAC from the parent in one
+cycle (it is in flight for that cycle) and fetches the block once no
+write-back or update walk of that block is pending. A dirty victim takes the
+write-back entry and starts an update walk that writes the parent entry
+later. DRAM answers, write-backs and update writes happen in any cycle. The
+model checks that every increment returns a new value, that every read
+returns the latest count, that answers leave in arrival order per block, that
+no block has two MSHRs, that no check fails, and that it never stalls for
+good.
+
+Rules confirmed
+---------------
+
+The specification keeps the following rules. The models pass with all of
+them, and a model fails as listed above when the rule of a marked case is
+dropped. Rules 1, 2, 10 (for a settled expected MAC), 12 and 14 are the
+plan's own. The others are new or sharpen a rule of the plan. Rules 7 and 8
+come from counterexamples of the pipeline model while it was built, a
+request that overtook the waiters of its block and a fill that evicted a
+block whose waiters were still draining.
+
+#. Counter requests leave the tracker in allocation order at allocation, and
+   each entry keeps its copy for its whole life. A read takes its copy even
+   while an older write to its line is still in flight (DR-06).
+#. The counter cache compares the key ID before it increments, so a refused
+   write changes nothing (DR-05).
+#. The counter cache owns the busy state of a page under re-encryption. A
+   request that reaches it for that page joins the block's waiter list in
+   arrival order and is answered when re-encryption ends (DR-03, case 3).
+#. When re-encryption of a page ends, every entry on that page without a
+   counter copy drops its fetched or in-flight line and tag and fetches them
+   again. The tracker must apply this before it accepts the next counter
+   response for that page (case 5).
+#. The re-encryption engine, and a younger write to the same line, wait for
+   an older entry with an old copy only until that entry has verified its
+   line (a read) or had its line write acknowledged (a write), never until
+   its response has been returned (case 4).
+#. A read error on a line whose counter has already moved (a re-encryption
+   read, or the old-line read or MAC fill of a partial write) is retried up
+   to the retry count. After that the engine logs a downstream-fatal error
+   with the line's address and locks (case 6).
+#. A request whose block has an MSHR joins that MSHR even when the block is
+   already installed, so that waiters keep arrival order. The MSHR stays
+   allocated until its last waiter has left the pipeline.
+#. A fill never evicts a block whose MSHR still has waiters to answer.
+#. A fetch of a counter block or node waits until its write-back has been
+   acknowledged and until no update walk, queued or running, still carries
+   the item's MAC to its parent (case 1, both levels).
+#. An update walk that writes entry c of node N, or an on-chip entry,
+   overwrites the expected MAC of every walk or node fetch still waiting to
+   check a child against (N, c). This includes an expected MAC whose read
+   from the node cache is still in flight (DR-01).
+#. A node is installed in the node cache, and a counter block is accepted,
+   only after its parent has been verified. Fetches and checks still run in
+   parallel, and installs follow from the top down (case 2).
+#. Two update walks that reach one node write it in the order they started.
+   A later walk writes a node only after every older one has written it.
+#. The compare stage of the counter cache decides hit, data and MSHR join on
+   the block as the operations ahead of it leave it. It takes the result of
+   the operation in the write stage, and of the operation that left it one
+   cycle before, when their block matches.
+#. An overflow waits at the increment while the engine works on another
+   page. With rules 3 and 5 this cannot deadlock.
+
+Decisions
+---------
+
+The plan left the following open, and the models settle them as stated.
+
+- A request for a busy page waits in the counter cache instead of being
+  answered busy. With a busy answer and a retry, a younger request that is
+  already in the counter channel reaches the counter cache after
+  re-encryption ends but before the older retry. Holding younger requests in
+  the tracker and sending retries first does not help, because that request
+  has already left (``reenc_busy_hold``). The tracker therefore never sees
+  the busy status, and ``CTR_ST_BUSY`` is no longer needed.
+- The busy page is one register in the counter cache, so a block under
+  re-encryption can be evicted like any other.
+- A verify walk starts at the miss. The walker fetches the ancestors while
+  the counter cache fetches the block.
+- A node fetch takes its expected MAC from its parent as soon as the parent
+  is cached or has arrived, even before the parent is verified. Rule 11 keeps
+  this safe.
+- The data RAM returns old data when it is read and written in one cycle, so
+  the compare stage needs the result of the operation that left the write
+  stage one cycle before.
+- A lock ends the run of a model, because after a lock the engine issues no
+  protected or metadata write.
+
+What the models leave out
+-------------------------
+
+The following are outside the models, and the tests must cover them.
+
+- The front end, burst splitting, write IDs and AXI response order. Read IDs
+  are kept only to order read responses.
+- MAC cache misses and evictions, key loads and reloads, initialization, the
+  Q-channel flush and both resets.
+- Attacks. The chain property stands in for replay and splicing, and the
+  directed test for case 2 mounts the replay.
+- Downstream errors on ordinary reads, fills and writes, and write retries.
+- More than one node per level, more than one line in the tree
+  configurations' caches, more than two lines per page and more than three
+  pages. Each further entry or request multiplies the states by four to
+  fourteen. The overflow case with three pages runs with a fixed request
+  order, because with free requests it runs past five minutes (14 million
+  states and growing). Three walk slots with three entries pass in 265 s on
+  an idle machine, which is too close to the limit for ``make model``.
+- AES and GHASH resources and arbitration. A MAC computation is one step.
+- Four lines in flight in the re-encryption engine (the model has one).
+- Livelock. A cycle of states that never reaches rest is not reported.
+- An increment with a wrong key ID at minor 127 in the variant that
+  increments before the compare.
+
+Directed tests
+--------------
+
+Each counterexample becomes one top-level test below. A test stays in the
+suite from the start and is listed as a known issue until the units it needs
+have landed.
+
+Common setup
+~~~~~~~~~~~~
+
+Every test starts with these steps.
+
+#. Apply the cold reset.
+#. Over APB, set the window base to 0x4000_0000 with 4096 pages and the
+   metadata base to 0x2_0000_0000.
+#. Load the tree key, then a data key into slot 1.
+#. Initialize the whole window and wait until initialization is done and the
+   tree is valid.
+
+Unless a step says otherwise, every access is one 64-byte line (``AxLEN`` 1,
+``AxSIZE`` 5, INCR) with all strobes set, key ID 1 and AXI ID 0, and the DRAM
+model answers after 40 cycles. Unless its expected outcome says otherwise,
+each test ends with the following checks.
+
+- Every read returned OKAY with the data last written to its line before it
+  was accepted, and every write returned OKAY.
+- The error log is empty, the engine is not locked and no interrupt is
+  pending.
+
+The testbench also checks every line and tag that reaches DRAM against the
+reference model, which catches a reused (key, IV) pair.
+
+The addresses follow the layout of the specification.
+
+.. list-table:: Addresses used by the tests
+   :header-rows: 1
+
+   * - Item
+     - Address
+   * - Page P of the window
+     - 0x4000_0000 + P * 0x1000
+   * - Counter block of page P
+     - 0x2_8000_0000 + P * 0x40
+   * - Level-1 node 1 (pages 8 to 15)
+     - 0x2_9000_0040
+   * - Level-2 node 0 (pages 0 to 63)
+     - 0x2_9200_0000
+   * - Level-3 node 0
+     - 0x2_9400_0000
+
+Eviction steps assume that the counter cache set is page[5:0] and that the
+node cache set is the node index[4:0] at every level. Reading line 0 of pages
+P + 64k for k = 1 to 8 then evicts the counter block of page P, and reading
+line 0 of the pages 256k + 8n for k = 1 to 8 evicts level-1 node n. If the
+specification indexes the caches otherwise, use pages that fall into the same
+set. A test whose race depends on internal timing sweeps the stated delay and
+must pass at every value.
+
+``ctr_refetch_races_update_walk``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A counter block is evicted dirty, and a read refetches it while its update
+walk still waits for the parent (case 1).
+
+#. Write line 0 of page 8 (0x4000_8000) with pattern A.
+#. Evict level-1 node 1 by reading line 0 of pages 9 + 256k, k = 1 to 8.
+#. Make the DRAM model hold every read of level-1 node 1 for 300 cycles.
+#. Evict the counter block of page 8 by reading line 0 of pages 8 + 64k,
+   k = 1 to 8.
+#. D cycles after the last read of step 4 is accepted, read line 0 of
+   page 8. Sweep D from 0 to 100 in steps of 10.
+
+Expected: the read returns A.
+
+``node_refetch_races_update_walk``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A dirty level-1 node is evicted and refetched before its new MAC reaches its
+parent (case 1, one level up).
+
+#. Write line 0 of page 8 with pattern A.
+#. Evict level-2 node 0 by reading line 0 of pages 256k, k = 1 to 8.
+#. Make the DRAM model hold every read of level-2 node 0 for D cycles.
+   Sweep D from 200 to 800 in steps of 100.
+#. Evict the counter block of page 8 by reading line 0 of pages 8 + 64k,
+   k = 1 to 8. Its update walk writes level-1 node 1 and waits for level-2
+   node 0.
+#. Evict level-1 node 1 by reading line 0 of pages 9 + 256k, k = 1 to 8.
+#. Read line 0 of page 9, whose counter block is not cached, so that
+   level-1 node 1 is fetched again.
+#. Read line 0 of page 8.
+
+Expected: step 6 returns zeros and step 7 returns A.
+
+``update_overwrites_sampled_expected_mac``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read misses on a counter block whose write-back has been acknowledged, and
+its verify walk takes the expected MAC from the cached parent before the
+update walk writes the new one (DR-01).
+
+#. Write line 0 of page 8 with pattern A. Level-1 node 1 is now cached.
+#. Start a stream of reads of line 0 to 63 of page 7, repeated, at one line
+   every two cycles with ID 5. These hit in every cache and keep the AES pool
+   busy, which slows the update walk.
+#. Evict the counter block of page 8 by reading line 0 of pages 8 + 64k,
+   k = 1 to 8.
+#. D cycles after the last read of step 3 is accepted, read line 0 of
+   page 8. Sweep D from 0 to 60 in steps of 4.
+#. Stop the stream and read line 0 of page 8 again.
+
+Expected: both reads of page 8 return A, and every read of the stream
+returns zeros.
+
+``replayed_node_installed_early``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A replayed level-1 node passes against its replayed parent while the
+grandparent is late, and a second read must not trust it (case 2). The test
+uses a quiesce to flush and empty the caches.
+
+#. Write line 0 of pages 8 and 9 with patterns A8 and A9.
+#. Request a quiesce, wait for the grant and wake the block.
+#. Snapshot in the DRAM model the counter blocks of pages 8 and 9, level-1
+   node 1, level-2 node 0, the MAC lines of the two lines and the two data
+   lines.
+#. Write line 0 of pages 8 and 9 with patterns B8 and B9.
+#. Request a quiesce, wait for the grant and wake the block.
+#. Restore the snapshot of step 3.
+#. Make the DRAM model hold every read of level-3 node 0 for 500 cycles.
+#. Read line 0 of page 8 with ID 0, and 50 cycles later read line 0 of
+   page 9 with ID 1.
+
+Expected: both reads return SLVERR and neither returns A8 or A9 with OKAY.
+The error log holds a tree MAC error at level 3 for 0x2_9200_0000, and the
+engine is locked.
+
+``dirty_eviction_races_parent_walk``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the requirements' case of a dirty counter block that is evicted
+while a walk of a sibling page fetches their common parent.
+
+#. Write line 0 of page 8 with pattern A.
+#. Read line 0 of pages 8 + 64k, k = 1 to 7, which fills the counter set of
+   page 8.
+#. Evict level-1 node 1 by reading line 0 of pages 9 + 256k, k = 1 to 8.
+#. Make the DRAM model hold every read of level-1 node 1 for 100 cycles.
+#. In back-to-back cycles, read line 0 of page 520 (its fill evicts the block
+   of page 8) and line 0 of page 9.
+#. Read line 0 of page 8.
+
+Expected: step 5 returns zeros for both lines and step 6 returns A.
+
+``overflow_read_behind_increment``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read of another line of a page is allocated while the write that overflows
+the page is still on its way to the counter cache (DR-03).
+
+#. Write line 1 of page 8 with pattern C.
+#. Write line 0 of page 8 127 times, each with a new pattern, waiting for
+   each B. Its minor is now 127.
+#. In back-to-back cycles, write line 0 of page 8 with pattern A (the
+   overflow) and read line 1 of page 8 with ID 1.
+#. Read every line of page 8.
+
+Expected: the read of step 3 returns C, step 4 returns A for line 0, C for
+line 1 and zeros elsewhere.
+
+``overflow_retry_behind_younger_write``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An older read of a page under re-encryption must get its counter before a
+younger write to its line (case 3).
+
+#. Write line 1 of page 8 with pattern C.
+#. Write line 0 of page 8 127 times, waiting for each B.
+#. Make the DRAM model hold every read of lines 2 to 63 of page 8 for 100
+   cycles, which slows re-encryption.
+#. In consecutive cycles: write line 0 of page 8 with pattern A (the
+   overflow), read line 1 of page 8 with ID 1, and write line 1 of page 8
+   with pattern D and ID 2.
+#. Read line 1 of page 8.
+
+Expected: the read of step 4 returns C, and step 5 returns D.
+
+``overflow_chain_same_id``
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three pages overflow in turn while two reads of one ID hold old and no
+counters (case 4).
+
+#. Write line 0 of pages 8, 9 and 10 127 times each, in rotation, waiting
+   for each B.
+#. Make the DRAM model hold every read of page 8 for 100 cycles.
+#. In consecutive cycles: write line 0 of page 8 (overflow of page 8), read
+   line 1 of page 8 with ID 3, read line 1 of page 9 with ID 3, write line 0
+   of page 9 (overflow of page 9) and write line 0 of page 10 (overflow of
+   page 10).
+#. Read line 0 of pages 8, 9 and 10.
+
+Expected: every transfer completes within 20,000 cycles, and both reads of
+step 3 return zeros in order.
+
+``overflow_end_under_fetched_line``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read fetches its line under the old counter, and its counter request is
+answered only after re-encryption has rewritten that line (case 5).
+
+#. Write line 40 of page 8 with pattern C.
+#. Write line 0 of pages 8 and 9 127 times each, waiting for each B.
+#. In consecutive cycles: write line 0 of page 8 (overflow, re-encryption of
+   page 8 starts), write line 0 of page 9 (overflow, waits at the increment)
+   and read line 40 of page 8.
+#. Read line 40 of page 8 again.
+
+Expected: both reads of line 40 return C.
+
+``reenc_read_error_retried``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A transient read error hits a line during re-encryption (case 6).
+
+#. Write line 17 of page 8 with pattern C.
+#. Write line 3 of page 8 127 times, waiting for each B.
+#. Make the DRAM model answer the next read of line 17 of page 8 with
+   SLVERR, once.
+#. Write line 3 of page 8 (the overflow), and wait until re-encryption is
+   done.
+#. Read line 17 of page 8.
+
+Expected: step 5 returns C.
+
+``reenc_read_error_fatal``
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+As ``reenc_read_error_retried``, but the DRAM model answers every read of
+line 17 of page 8 with SLVERR from step 3 on.
+
+Expected: the error log holds a downstream-fatal error for 0x4000_8440 and
+the engine is locked. The read of step 5 returns SLVERR.
+
+``partial_write_read_error_retried``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A transient read error hits the old-line read of a partial write, whose
+counter has already moved (case 6). This test needs read-modify-write.
+
+#. Write line 5 of page 8 with pattern C.
+#. Make the DRAM model answer the next read of line 5 of page 8 with SLVERR,
+   once.
+#. Write the low 32 bytes of line 5 of page 8 with pattern D (strobes of
+   beat 1 clear).
+#. Read line 5 of page 8.
+
+Expected: the write returns OKAY and the read returns D in bytes 0 to 31 and
+C in bytes 32 to 63. A second variant that fails every read of the line from
+step 2 on must lock the engine with a downstream-fatal error for
+0x4000_8140.
+
+``wrong_key_write_keeps_counter``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write with the wrong key ID must not move the page's counter (DR-05).
+
+#. Load a second data key into slot 2.
+#. Write line 0 of page 8 with pattern A.
+#. Write line 0 of page 8 with pattern B and key ID 2.
+#. Read line 0 of page 8.
+
+Expected: step 3 returns SLVERR and is counted as refused, and step 4
+returns A. The error log is empty and the engine is not locked.
+
+``read_copy_behind_writes``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read between two writes of its line takes its counter at allocation
+(DR-06).
+
+#. Make the DRAM model hold every write acknowledgment of line 0 of page 8
+   for 200 cycles.
+#. In consecutive cycles: write line 0 of page 8 with pattern A (ID 1), read
+   line 0 of page 8 (ID 2) and write line 0 of page 8 with pattern B (ID 3).
+#. Read line 0 of page 8.
+
+Expected: the read of step 2 returns A, and step 3 returns B.
+
+``ctr_waiters_drain_back_to_back``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Waiters on one counter block leave the MSHR in consecutive cycles, and each
+must see the increment of the one before it. A request that arrives as the
+MSHR drains must see the MSHR as the operation ahead leaves it (pipeline
+forwarding).
+
+#. Evict the counter block of page 8 by reading line 0 of pages 8 + 64k,
+   k = 1 to 8.
+#. In consecutive cycles: write line 0 of page 8 with pattern A, read line 0
+   of page 8, write line 1 of page 8 with pattern B and write line 2 of
+   page 8 with pattern C.
+#. Read lines 0 to 2 of page 8.
+#. Evict the counter block of page 8 again. Read line 4 of page 8, and D
+   cycles later read line 5 of page 8, so that the second read reaches the
+   counter cache as the MSHR of the first one drains. Sweep D from 0 to 80
+   in steps of 2.
+
+Expected: the read of step 2 returns A, step 3 returns A, B and C, and every
+read of step 4 completes with zeros. Each write is encrypted under minor 1
+of its own line.
+
+``fill_evicts_draining_block``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fill must not evict a block whose waiters are still being answered
+(rule 8).
+
+#. Read line 0 of pages 8 + 64k, k = 1 to 7, which fills the counter set of
+   page 8 with clean blocks.
+#. Make the DRAM model hold the reads of the counter blocks of pages 8 and
+   520 and release both in the same cycle.
+#. In consecutive cycles, read lines 0 to 3 of page 8 with IDs 0 to 3 and
+   line 0 of page 520 with ID 4.
+
+Expected: every read completes with zeros. The fill of page 520 meets the
+draining block of page 8 only when the replacement policy can choose a block
+that was just filled (for example a pseudo-LRU tree). Under true LRU the test
+checks only that nothing hangs.
+
+``ctr_update_meets_expected_in_flight``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An update walk writes a parent entry in the cycle in which a new miss on the
+same block reads it as its expected MAC (pipeline snoop).
+
+#. Write line 0 of page 8 with pattern A.
+#. Evict the counter block of page 8 by reading line 0 of pages 8 + 64k,
+   k = 1 to 8.
+#. D cycles after the last read of step 2 is accepted, read line 0 of
+   page 8. Sweep D from 0 to 40 in steps of 1.
+
+Expected: the read returns A.

@@ -1,0 +1,78 @@
+# Protocol and pipeline models
+
+ROOT := $(abspath ../..)
+BUILD ?= build
+OUT := $(abspath $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD)))/model
+RUN := OUT=$(OUT) ./run.sh
+
+PROTOCOL := ume_protocol.m stuck
+PIPELINE := ume_pipeline.m stuttering
+
+# Configurations, each at the smallest size where its requests collide
+TREE := ENTRIES=3 OPS=3
+TREE_MERGE := SLOTS=3 ENTRIES=2 OPS=3
+TREE_LONG := ENTRIES=2 OPS=4
+OVERFLOW := TREE=false LINES=2 LEVELS=1 MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=2 ENTRIES=3 \
+  WRONG_KEY=true OVERFLOW_RACES=true COPY_RACES=true
+REENC := $(OVERFLOW) PAGES=2 CTR_LINES=2 OPS=3
+REENC_LONG := $(OVERFLOW) PAGES=1 CTR_LINES=1 OPS=4
+ORDER := TREE=false PAGES=1 LINES=1 LEVELS=1 CTR_LINES=1 ENTRIES=3 OPS=3 \
+  MINOR_MAX=3 MAJOR_MAX=1 COPY_RACES=true
+CHAIN := TREE=false PAGES=3 LINES=1 LEVELS=1 CTR_LINES=3 ENTRIES=5 OPS=5 \
+  MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=1 SCENARIO=1
+ERRORS := TREE=false PAGES=1 LINES=2 LEVELS=1 CTR_LINES=1 ENTRIES=3 OPS=3 \
+  MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=2 OVERFLOW_RACES=true DN_ERRORS=2 PARTIAL=true
+ERRORS_LONG := $(ERRORS) OPS=4
+
+.PHONY: all rules variants long
+
+all: rules variants
+
+# The rules the specification keeps
+rules:
+	@$(RUN) tree $(PROTOCOL) pass $(TREE)
+	@$(RUN) tree_merge $(PROTOCOL) pass $(TREE_MERGE)
+	@$(RUN) reenc $(PROTOCOL) pass $(REENC)
+	@$(RUN) reenc_long $(PROTOCOL) pass $(REENC_LONG)
+	@$(RUN) order $(PROTOCOL) pass $(ORDER)
+	@$(RUN) overflow_chain $(PROTOCOL) pass $(CHAIN)
+	@$(RUN) line_errors $(PROTOCOL) pass $(ERRORS)
+	@$(RUN) pipeline $(PIPELINE) pass
+
+# Earlier rules, each of which must still fail where its case says
+variants:
+	@$(RUN) tree_no_snoop $(PROTOCOL) "false mismatch on a counter block" \
+	  $(TREE) SNOOP_EXPECTED=false
+	@$(RUN) tree_refetch_early $(PROTOCOL) "false mismatch on a counter block" \
+	  $(TREE) FETCH_AFTER_PARENT=0
+	@$(RUN) tree_node_refetch_early $(PROTOCOL) "false mismatch on a tree node" \
+	  $(TREE) FETCH_AFTER_PARENT=1
+	@$(RUN) tree_install_early $(PROTOCOL) "data returned without a verified chain" \
+	  $(TREE) INSTALL_TOP_DOWN=false
+	@$(RUN) reenc_busy_at_alloc $(PROTOCOL) "false mismatch on a data tag" \
+	  $(REENC) BUSY_RULE=0
+	@$(RUN) reenc_busy_retry $(PROTOCOL) "false mismatch on a data tag" \
+	  $(REENC) BUSY_RULE=1
+	@$(RUN) reenc_busy_hold $(PROTOCOL) "false mismatch on a data tag" \
+	  $(REENC) BUSY_RULE=2
+	@$(RUN) reenc_no_discard $(PROTOCOL) "false mismatch on a data tag" \
+	  $(REENC) DISCARD_AT_DONE=false
+	@$(RUN) reenc_inc_before_key $(PROTOCOL) \
+	  'invariant "every line decrypts to its latest value at rest" failed' \
+	  $(REENC) KEY_BEFORE_INC=false
+	@$(RUN) order_late_copy $(PROTOCOL) "false mismatch on a data tag" \
+	  $(ORDER) COPY_AT_ALLOC=false
+	@$(RUN) overflow_chain_plan $(PROTOCOL) deadlock \
+	  $(CHAIN) BUSY_RULE=1 WAIT_VERIFIED=false
+	@$(RUN) line_errors_skip $(PROTOCOL) "false mismatch on a data tag" \
+	  $(ERRORS) RETRY_LINE_READS=false
+	@$(RUN) partial_errors_skip $(PROTOCOL) "false mismatch on a data tag" \
+	  $(ERRORS) RETRY_LINE_READS=false ENGINE_ERRORS=false
+	@$(RUN) pipeline_no_forward $(PIPELINE) "miss joins a free MSHR" FORWARD=false
+	@$(RUN) pipeline_snoop_settled $(PIPELINE) "false mismatch on a counter block" \
+	  SNOOP_IN_FLIGHT=false
+
+# Larger runs of about two minutes each on an idle machine
+long:
+	@$(RUN) tree_long $(PROTOCOL) pass $(TREE_LONG)
+	@$(RUN) line_errors_long $(PROTOCOL) pass $(ERRORS_LONG)

@@ -1,0 +1,1511 @@
+-- Metadata protocol model
+
+const
+  -- Sizes
+  PAGES : 2;
+  LINES : 1;
+  LEVELS : 2;
+  ENTRIES : 2;
+  CTR_LINES : 1;
+  NODE_LINES : 1;
+  SLOTS : 2;
+  WB_SIZE : 2;
+  UQ_SIZE : 2;
+  OPS : 3;
+  MINOR_MAX : 3;
+  INIT_MINOR : 0;
+  MAJOR_MAX : 1;
+  IDS : 1;
+  RETRIES : 1;
+
+  -- Features
+  TREE : true;
+  WRONG_KEY : false;
+  PARTIAL : false;
+  DN_ERRORS : 0;
+  ENGINE_ERRORS : true;
+  SCENARIO : 0;
+  OVERFLOW_RACES : false;
+  COPY_RACES : false;
+
+  -- Rule switches. True, or the highest value, selects the rule the
+  -- specification keeps.
+  SNOOP_EXPECTED : true;
+  BUSY_RULE : 3;
+  KEY_BEFORE_INC : true;
+  COPY_AT_ALLOC : true;
+  FETCH_AFTER_PARENT : 2;
+  INSTALL_TOP_DOWN : true;
+  WAIT_VERIFIED : true;
+  DISCARD_AT_DONE : true;
+  RETRY_LINE_READS : true;
+
+type
+  Page : 0..PAGES-1;
+  Line : 0..LINES-1;
+  Level : 1..LEVELS;
+  Pos : 1..LEVELS+1;
+  Item : 0..PAGES+LEVELS-1;
+  Major : 0..MAJOR_MAX;
+  Minor : 0..MINOR_MAX;
+  Value : 0..OPS;
+  Ver : 0..OPS;
+  Ent : 0..ENTRIES-1;
+  Count : 0..ENTRIES;
+  Slot : 0..SLOTS-1;
+  SlotCount : 0..SLOTS;
+  CtrIdx : 0..CTR_LINES-1;
+  NodeIdx : 0..NODE_LINES-1;
+  WbIdx : 0..WB_SIZE-1;
+  UqIdx : 0..UQ_SIZE-1;
+  UqCount : 0..UQ_SIZE;
+  Id : 0..IDS-1;
+  Tries : 0..RETRIES;
+  ErrCount : 0..DN_ERRORS;
+  OpCount : 0..OPS;
+
+  Meta : record
+    ver : Ver;
+    maj : Major;
+    min : array[Line] of Minor;
+    ent : array[Page] of Ver;
+  end;
+
+  Cipher : record
+    val : Value;
+    maj : Major;
+    min : Minor;
+  end;
+
+  CtrState : enum { C_HOLD, C_CHAN, C_WAIT, C_BUSY, C_HAVE, C_REFUSED };
+  DataState : enum { D_NONE, D_PEND, D_HAVE };
+  WriteState : enum { W_NONE, W_PEND };
+
+  Entry : record
+    live : boolean;
+    write : boolean;
+    page : Page;
+    line : Line;
+    id : Id;
+    age : Ent;
+    val : Value;
+    wrong_key : boolean;
+    partial : boolean;
+    cst : CtrState;
+    maj : Major;
+    min : Minor;
+    omaj : Major;
+    omin : Minor;
+    old_copy : boolean;
+    dst : DataState;
+    data : Cipher;
+    tag_valid : boolean;
+    tag : Cipher;
+    tries : Tries;
+    verified : boolean;
+    wst : WriteState;
+    gv : boolean;
+  end;
+
+  Queue : record
+    q : array[Ent] of Ent;
+    n : Count;
+  end;
+
+  MshrState : enum { M_IDLE, M_WAIT, M_WALK, M_DRAIN, M_PARK };
+
+  CtrLine : record
+    valid : boolean;
+    page : Page;
+    blk : Meta;
+    dirty : boolean;
+    gv : boolean;
+  end;
+
+  NodeLine : record
+    valid : boolean;
+    lvl : Level;
+    node : Meta;
+    dirty : boolean;
+    gv : boolean;
+  end;
+
+  FetchState : enum { N_IDLE, N_NEED, N_PEND, N_HAVE };
+
+  NodeFetch : record
+    st : FetchState;
+    node : Meta;
+    exp : Ver;
+    pok : boolean;
+    checked : boolean;
+    gv : boolean;
+  end;
+
+  WalkKind : enum { K_FREE, K_VERIFY, K_UPDATE };
+  BlockState : enum { B_NEED, B_PEND, B_HAVE };
+
+  Walk : record
+    kind : WalkKind;
+    page : Page;
+    bst : BlockState;
+    blk : Meta;
+    exp : Ver;
+    pok : boolean;
+    checked : boolean;
+    gv : boolean;
+    pos : Pos;
+    mac : Ver;
+    child : Item;
+    hashing : boolean;
+    uage : Slot;
+  end;
+
+  Update : record
+    page : Page;
+    mac : Ver;
+  end;
+
+  WriteBack : record
+    valid : boolean;
+    item : Item;
+    meta : Meta;
+  end;
+
+  Reach : enum { REACH_SNOOP, REACH_EVICT_RACE, REACH_EARLY_CHECK, REACH_MAC_WINDOW,
+                 REACH_BUSY, REACH_PARK, REACH_DROP, REACH_KEY, REACH_RETRY, REACH_COPY,
+                 REACH_CHANNEL_HELD };
+
+  ReencState : enum { R_IDLE, R_WAIT, R_NEXT, R_PEND, R_WRITE, R_WACK };
+
+  Reenc : record
+    st : ReencState;
+    page : Page;
+    skip : Line;
+    omaj : Major;
+    omin : array[Line] of Minor;
+    nmaj : Major;
+    line : Line;
+    done : array[Line] of boolean;
+    tries : Tries;
+    data : Cipher;
+    tag : Cipher;
+  end;
+
+var
+  ent : array[Ent] of Entry;
+  chan : Queue;
+  waiters : array[Page] of Queue;
+  mshr : array[Page] of MshrState;
+  cc : array[CtrIdx] of CtrLine;
+  nc : array[NodeIdx] of NodeLine;
+  nm : array[Level] of NodeFetch;
+  walk : array[Slot] of Walk;
+  uq : array[UqIdx] of Update;
+  uq_n : UqCount;
+  wb : array[WbIdx] of WriteBack;
+  re : Reenc;
+  dmeta : array[Item] of Meta;
+  droot : Ver;
+  ddata : array[Page] of array[Line] of Cipher;
+  tags : array[Page] of array[Line] of Cipher;
+  locked : boolean;
+  ops : OpCount;
+  errs : ErrCount;
+
+  -- Ghost state
+  gmeta : array[Item] of Meta;
+  latest : array[Page] of array[Line] of Value;
+  used : array[Page] of array[Line] of array[Major] of array[Minor] of boolean;
+
+-- Queries
+
+function live_count() : Count;
+var n : Count;
+begin
+  n := 0;
+  for e : Ent do
+    if ent[e].live then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function older(a : Ent; b : Ent) : boolean;
+begin
+  return ent[a].age < ent[b].age;
+end;
+
+function same_line(a : Ent; b : Ent) : boolean;
+begin
+  return ent[a].page = ent[b].page & ent[a].line = ent[b].line;
+end;
+
+-- Find an older write of the line that has not landed
+function older_write_live(e : Ent) : boolean;
+begin
+  for o : Ent do
+    if o != e & ent[o].live then
+      if ent[o].write & ent[o].cst != C_REFUSED & same_line(o, e) & older(o, e) then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- Tell whether a read or partial write still needs the line as DRAM holds it
+function needs_line(o : Ent) : boolean;
+begin
+  if !ent[o].live then return false; end;
+  if ent[o].write & !ent[o].partial then return false; end;
+  if ent[o].cst = C_REFUSED then return false; end;
+  if WAIT_VERIFIED then return !ent[o].verified; end;
+  return true;
+end;
+
+function write_may_land(e : Ent) : boolean;
+begin
+  for o : Ent do
+    if o != e & ent[o].live then
+      if same_line(o, e) & older(o, e) then
+        if ent[o].write & ent[o].cst != C_REFUSED then return false; end;
+        if !ent[o].write & needs_line(o) then return false; end;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+-- Find an older entry on the page that waits to retry
+function retry_waiting(e : Ent) : boolean;
+begin
+  for o : Ent do
+    if o != e & ent[o].live then
+      if ent[o].page = ent[e].page & ent[o].cst = C_BUSY & older(o, e) then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function busy_page(p : Page) : boolean;
+begin
+  return re.st != R_IDLE & re.page = p;
+end;
+
+function resident(p : Page) : boolean;
+begin
+  for i : CtrIdx do
+    if cc[i].valid then
+      if cc[i].page = p then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+function ctr_index(p : Page) : CtrIdx;
+begin
+  for i : CtrIdx do
+    if cc[i].valid then
+      if cc[i].page = p then return i; end;
+    end;
+  end;
+  error "counter block not resident";
+end;
+
+function node_cached(k : Level) : boolean;
+begin
+  for i : NodeIdx do
+    if nc[i].valid then
+      if nc[i].lvl = k then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+function node_index(k : Level) : NodeIdx;
+begin
+  for i : NodeIdx do
+    if nc[i].valid then
+      if nc[i].lvl = k then return i; end;
+    end;
+  end;
+  error "node not cached";
+end;
+
+function node_item(k : Level) : Item;
+begin
+  return PAGES + k - 1;
+end;
+
+function wb_holds(it : Item) : boolean;
+begin
+  for b : WbIdx do
+    if wb[b].valid then
+      if wb[b].item = it then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+function wb_free() : boolean;
+begin
+  for b : WbIdx do
+    if !wb[b].valid then return true; end;
+  end;
+  return false;
+end;
+
+-- Find an update walk, queued or running, that still carries the item's MAC
+function mac_pending(it : Item) : boolean;
+begin
+  for u : UqIdx do
+    if u < uq_n then
+      if uq[u].page = it then return true; end;
+    end;
+  end;
+  for s : Slot do
+    if walk[s].kind = K_UPDATE then
+      if walk[s].child = it then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+function fetch_allowed(it : Item) : boolean;
+begin
+  if wb_holds(it) then return false; end;
+  if FETCH_AFTER_PARENT = 2 | (FETCH_AFTER_PARENT = 1 & it < PAGES) then
+    return !mac_pending(it);
+  end;
+  return true;
+end;
+
+function update_count() : SlotCount;
+var n : SlotCount;
+begin
+  n := 0;
+  for s : Slot do
+    if walk[s].kind = K_UPDATE then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- Check that every older update walk has written node k
+function older_updates_past(s : Slot; k : Pos) : boolean;
+begin
+  for o : Slot do
+    if o != s & walk[o].kind = K_UPDATE then
+      if walk[o].uage < walk[s].uage & walk[o].pos <= k then return false; end;
+    end;
+  end;
+  return true;
+end;
+
+function line_ok(d : Cipher; t : Cipher; maj : Major; min : Minor) : boolean;
+begin
+  return d.maj = maj & d.min = min & t.maj = maj & t.min = min & d.val = t.val;
+end;
+
+-- Check that the victim can leave now
+function ctr_victim_ok(i : CtrIdx) : boolean;
+begin
+  if !cc[i].valid then return true; end;
+  if mshr[cc[i].page] != M_IDLE then return false; end;
+  if cc[i].dirty then return wb_free() & uq_n < UQ_SIZE; end;
+  return true;
+end;
+
+function node_victim_ok(i : NodeIdx) : boolean;
+begin
+  if !nc[i].valid then return true; end;
+  if nc[i].dirty then return wb_free(); end;
+  return true;
+end;
+
+function can_serve(e : Ent) : boolean;
+var i : CtrIdx;
+begin
+  if !ent[e].write | ent[e].wrong_key then return true; end;
+  i := ctr_index(ent[e].page);
+  if cc[i].blk.min[ent[e].line] = MINOR_MAX then return re.st = R_IDLE; end;
+  return true;
+end;
+
+function scenario_op(w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean) : boolean;
+begin
+  if SCENARIO = 0 then return true; end;
+  -- Allocate three overflows with two reads of one ID between them
+  if SCENARIO = 1 then
+    if bad | part | l != 0 | i != 0 then return false; end;
+    switch ops
+      case 0: return w & p = 0;
+      case 1: return !w & p = 0;
+      case 2: return !w & p = 1;
+      case 3: return w & p = 1;
+      case 4: return w & p = 2;
+    end;
+  end;
+  return false;
+end;
+
+-- Check that node k can take its expected MAC or fetch its parent
+function parent_ready(k : Level) : boolean;
+begin
+  if k = LEVELS then return true; end;
+  if node_cached(k + 1) then return true; end;
+  return nm[k + 1].st = N_HAVE | nm[k + 1].st = N_IDLE;
+end;
+
+function at_rest() : boolean;
+begin
+  if ops != OPS | chan.n != 0 | uq_n != 0 | re.st != R_IDLE then return false; end;
+  for e : Ent do
+    if ent[e].live then return false; end;
+  end;
+  for s : Slot do
+    if walk[s].kind != K_FREE then return false; end;
+  end;
+  for b : WbIdx do
+    if wb[b].valid then return false; end;
+  end;
+  for k : Level do
+    if nm[k].st != N_IDLE then return false; end;
+  end;
+  for p : Page do
+    if mshr[p] != M_IDLE then return false; end;
+  end;
+  return true;
+end;
+
+function ctr_major(p : Page) : Major;
+begin
+  if resident(p) then return cc[ctr_index(p)].blk.maj; end;
+  return dmeta[p].maj;
+end;
+
+function ctr_minor(p : Page; l : Line) : Minor;
+begin
+  if resident(p) then return cc[ctr_index(p)].blk.min[l]; end;
+  return dmeta[p].min[l];
+end;
+
+function ctr_version(p : Page) : Ver;
+begin
+  if resident(p) then return cc[ctr_index(p)].blk.ver; end;
+  return dmeta[p].ver;
+end;
+
+function node_version(k : Level) : Ver;
+begin
+  if node_cached(k) then return nc[node_index(k)].node.ver; end;
+  return dmeta[node_item(k)].ver;
+end;
+
+function node_entry(k : Level; index : Page) : Ver;
+begin
+  if node_cached(k) then return nc[node_index(k)].node.ent[index]; end;
+  return dmeta[node_item(k)].ent[index];
+end;
+
+-- Actions
+
+-- Mark the races the runs must reach
+procedure reached(r : Reach; hit : boolean);
+begin
+  switch r
+    case REACH_SNOOP: cover "an update overwrites a waiting expected MAC" hit;
+    case REACH_EVICT_RACE: cover "a dirty counter eviction races a walk to its parent" hit;
+    case REACH_EARLY_CHECK: cover "a node passes its own check before its parent" hit;
+    case REACH_MAC_WINDOW: cover "a write-back lands before its MAC reaches the parent" hit;
+    case REACH_BUSY: cover "a request reaches a page under re-encryption" hit;
+    case REACH_PARK: cover "a request queues behind a parked one" hit;
+    case REACH_DROP: cover "re-encryption ends under a fetched line without a copy" hit;
+    case REACH_KEY: cover "a wrong-key increment is refused" hit;
+    case REACH_RETRY: cover "a failed line read is retried" hit;
+    case REACH_COPY: cover "a read takes its copy behind an unfinished older write" hit;
+    case REACH_CHANNEL_HELD: cover "re-encryption ends with an overflow holding the channel" hit;
+  end;
+end;
+
+procedure encrypt(p : Page; l : Line; maj : Major; min : Minor);
+begin
+  if used[p][l][maj][min] then
+    error "key and IV used twice";
+  end;
+  used[p][l][maj][min] := true;
+end;
+
+procedure need_node(k : Level);
+begin
+  nm[k].st := N_NEED;
+  nm[k].checked := false;
+  nm[k].pok := false;
+  nm[k].gv := false;
+end;
+
+procedure push_chan(e : Ent);
+begin
+  chan.q[chan.n] := e;
+  chan.n := chan.n + 1;
+  ent[e].cst := C_CHAN;
+end;
+
+procedure pop_chan();
+begin
+  for j : Ent do
+    if j + 1 < chan.n then chan.q[j] := chan.q[j + 1]; end;
+  end;
+  chan.n := chan.n - 1;
+  undefine chan.q[chan.n];
+end;
+
+procedure push_waiter(p : Page; e : Ent);
+begin
+  reached(REACH_PARK, mshr[p] = M_PARK & waiters[p].n > 0);
+  waiters[p].q[waiters[p].n] := e;
+  waiters[p].n := waiters[p].n + 1;
+  ent[e].cst := C_WAIT;
+end;
+
+procedure pop_waiter(p : Page);
+begin
+  for j : Ent do
+    if j + 1 < waiters[p].n then waiters[p].q[j] := waiters[p].q[j + 1]; end;
+  end;
+  waiters[p].n := waiters[p].n - 1;
+  undefine waiters[p].q[waiters[p].n];
+end;
+
+procedure drop_line(e : Ent);
+begin
+  ent[e].dst := D_NONE;
+  undefine ent[e].data;
+  ent[e].tag_valid := false;
+  undefine ent[e].tag;
+end;
+
+procedure retire(e : Ent);
+begin
+  for o : Ent do
+    if ent[o].live & ent[o].age > ent[e].age then
+      ent[o].age := ent[o].age - 1;
+    end;
+  end;
+  undefine ent[e];
+  ent[e].live := false;
+end;
+
+procedure busy_answer(e : Ent);
+begin
+  assert ent[e].cst = C_CHAN | ent[e].cst = C_WAIT "busy answer not expected";
+  ent[e].cst := C_BUSY;
+  drop_line(e);
+end;
+
+procedure start_reenc(e : Ent; i : CtrIdx);
+begin
+  re.st := R_WAIT;
+  re.page := ent[e].page;
+  re.skip := ent[e].line;
+  re.omaj := cc[i].blk.maj;
+  for l : Line do
+    re.omin[l] := cc[i].blk.min[l];
+    re.done[l] := false;
+  end;
+  re.nmaj := cc[i].blk.maj + 1;
+  re.tries := 0;
+  for o : Ent do
+    if ent[o].live & o != e then
+      if ent[o].page = ent[e].page & ent[o].cst = C_HAVE then
+        ent[o].old_copy := true;
+      end;
+    end;
+  end;
+end;
+
+-- Answer one request from a resident block
+procedure serve(e : Ent);
+var i : CtrIdx;
+    p : Page;
+    l : Line;
+begin
+  assert ent[e].cst = C_CHAN | ent[e].cst = C_WAIT "counter answer not expected";
+  p := ent[e].page;
+  l := ent[e].line;
+  i := ctr_index(p);
+  ent[e].gv := cc[i].gv;
+  if !ent[e].write then
+    reached(REACH_COPY, older_write_live(e));
+    ent[e].cst := C_HAVE;
+    ent[e].maj := cc[i].blk.maj;
+    ent[e].min := cc[i].blk.min[l];
+  elsif ent[e].wrong_key then
+    if !KEY_BEFORE_INC & cc[i].blk.min[l] < MINOR_MAX then
+      cc[i].blk.min[l] := cc[i].blk.min[l] + 1;
+      cc[i].blk.ver := cc[i].blk.ver + 1;
+      cc[i].dirty := true;
+      gmeta[p] := cc[i].blk;
+    end;
+    reached(REACH_KEY, true);
+    ent[e].cst := C_REFUSED;
+  else
+    ent[e].cst := C_HAVE;
+    ent[e].omaj := cc[i].blk.maj;
+    ent[e].omin := cc[i].blk.min[l];
+    -- Bump the major on overflow. The overflowing write itself takes minor 0.
+    if cc[i].blk.min[l] = MINOR_MAX then
+      assert re.st = R_IDLE "overflow while the engine is busy";
+      if cc[i].blk.maj = MAJOR_MAX then error "major bound of the model reached"; end;
+      start_reenc(e, i);
+      cc[i].blk.maj := cc[i].blk.maj + 1;
+      for m : Line do
+        cc[i].blk.min[m] := 0;
+      end;
+    else
+      cc[i].blk.min[l] := cc[i].blk.min[l] + 1;
+    end;
+    cc[i].blk.ver := cc[i].blk.ver + 1;
+    cc[i].dirty := true;
+    gmeta[p] := cc[i].blk;
+    ent[e].maj := cc[i].blk.maj;
+    ent[e].min := cc[i].blk.min[l];
+  end;
+end;
+
+-- Write back a dirty victim and queue its update walk
+procedure evict_ctr(i : CtrIdx);
+var placed : boolean;
+begin
+  if cc[i].valid & cc[i].dirty then
+    placed := false;
+    for b : WbIdx do
+      if !placed & !wb[b].valid then
+        wb[b].valid := true;
+        wb[b].item := cc[i].page;
+        wb[b].meta := cc[i].blk;
+        placed := true;
+      end;
+    end;
+    uq[uq_n].page := cc[i].page;
+    uq[uq_n].mac := cc[i].blk.ver;
+    uq_n := uq_n + 1;
+  end;
+  undefine cc[i];
+  cc[i].valid := false;
+end;
+
+procedure evict_node(i : NodeIdx);
+var placed : boolean;
+begin
+  if nc[i].valid & nc[i].dirty then
+    placed := false;
+    for b : WbIdx do
+      if !placed & !wb[b].valid then
+        wb[b].valid := true;
+        wb[b].item := node_item(nc[i].lvl);
+        wb[b].meta := nc[i].node;
+        placed := true;
+      end;
+    end;
+  end;
+  undefine nc[i];
+  nc[i].valid := false;
+end;
+
+procedure snoop(k : Pos; index : Page; mac : Ver);
+begin
+  if !SNOOP_EXPECTED then return; end;
+  if k = 1 then
+    for s : Slot do
+      if walk[s].kind = K_VERIFY then
+        if walk[s].page = index & !isundefined(walk[s].exp) & !walk[s].checked then
+          reached(REACH_SNOOP, walk[s].exp != mac);
+          walk[s].exp := mac;
+        end;
+      end;
+    end;
+  else
+    if nm[k - 1].st != N_IDLE then
+      if !isundefined(nm[k - 1].exp) & !nm[k - 1].checked then
+        reached(REACH_SNOOP, nm[k - 1].exp != mac);
+        nm[k - 1].exp := mac;
+      end;
+    end;
+  end;
+end;
+
+procedure reenc_done();
+var p : Page;
+begin
+  p := re.page;
+  if chan.n > 0 then
+    reached(REACH_CHANNEL_HELD, ent[chan.q[0]].write & ent[chan.q[0]].page != p
+                                & !ent[chan.q[0]].wrong_key & resident(ent[chan.q[0]].page));
+  end;
+  undefine re;
+  re.st := R_IDLE;
+  -- Drop lines fetched without a copy, since they may predate the rewrite
+  for e : Ent do
+    if ent[e].live then
+      ent[e].old_copy := false;
+      if DISCARD_AT_DONE & ent[e].page = p & ent[e].cst != C_HAVE & ent[e].cst != C_REFUSED then
+        reached(REACH_DROP, ent[e].dst != D_NONE);
+        drop_line(e);
+      end;
+    end;
+  end;
+  if BUSY_RULE = 1 | BUSY_RULE = 2 then
+    for a0 : Ent do
+      for e : Ent do
+        if ent[e].live then
+          if ent[e].age = a0 & ent[e].cst = C_BUSY then push_chan(e); end;
+        end;
+      end;
+    end;
+  end;
+  if mshr[p] = M_PARK then
+    if resident(p) then mshr[p] := M_DRAIN; else mshr[p] := M_WAIT; end;
+  end;
+end;
+
+procedure lock_engine();
+begin
+  locked := true;
+end;
+
+-- Start
+
+startstate
+begin
+  for e : Ent do
+    undefine ent[e];
+    ent[e].live := false;
+  end;
+  undefine chan;
+  chan.n := 0;
+  for p : Page do
+    undefine waiters[p];
+    waiters[p].n := 0;
+    mshr[p] := M_IDLE;
+  end;
+  for k : Level do
+    undefine nm[k];
+    nm[k].st := N_IDLE;
+  end;
+  for s : Slot do
+    undefine walk[s];
+    walk[s].kind := K_FREE;
+  end;
+  undefine uq;
+  uq_n := 0;
+  for b : WbIdx do
+    undefine wb[b];
+    wb[b].valid := false;
+  end;
+  undefine re;
+  re.st := R_IDLE;
+  locked := false;
+  ops := 0;
+  errs := 0;
+
+  -- Initialize the window
+  for it : Item do
+    undefine dmeta[it];
+    dmeta[it].ver := 0;
+    if it < PAGES then
+      dmeta[it].maj := 0;
+      for l : Line do
+        dmeta[it].min[l] := INIT_MINOR;
+      end;
+    elsif it = PAGES then
+      for p : Page do
+        dmeta[it].ent[p] := 0;
+      end;
+    else
+      dmeta[it].ent[0] := 0;
+    end;
+    gmeta[it] := dmeta[it];
+  end;
+  droot := 0;
+  for p : Page do
+    for l : Line do
+      ddata[p][l].val := 0;
+      ddata[p][l].maj := 0;
+      ddata[p][l].min := INIT_MINOR;
+      tags[p][l] := ddata[p][l];
+      latest[p][l] := 0;
+      for j : Major do
+        for m : Minor do
+          used[p][l][j][m] := false;
+        end;
+      end;
+      used[p][l][0][INIT_MINOR] := true;
+    end;
+  end;
+
+  -- Count the races a configuration cannot have as reached
+  if !TREE then
+    reached(REACH_SNOOP, true);
+    reached(REACH_EVICT_RACE, true);
+    reached(REACH_EARLY_CHECK, true);
+    reached(REACH_MAC_WINDOW, true);
+  end;
+  if !OVERFLOW_RACES then
+    reached(REACH_BUSY, true);
+    reached(REACH_PARK, true);
+    reached(REACH_DROP, true);
+  end;
+  if !WRONG_KEY then reached(REACH_KEY, true); end;
+  if DN_ERRORS = 0 then reached(REACH_RETRY, true); end;
+  if !COPY_RACES then reached(REACH_COPY, true); end;
+  if SCENARIO != 1 then reached(REACH_CHANNEL_HELD, true); end;
+
+  -- Keep every counter block cached when the tree is left out
+  for i : CtrIdx do
+    undefine cc[i];
+    cc[i].valid := false;
+  end;
+  if !TREE then
+    for p : Page do
+      cc[p].valid := true;
+      cc[p].page := p;
+      cc[p].blk := dmeta[p];
+      cc[p].dirty := false;
+      cc[p].gv := true;
+    end;
+  end;
+  for i : NodeIdx do
+    undefine nc[i];
+    nc[i].valid := false;
+  end;
+end;
+
+-- Upstream requests
+
+ruleset w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean do
+  rule "tracker allocates"
+    !locked & ops < OPS & live_count() < ENTRIES
+    & (WRONG_KEY | !bad) & (PARTIAL | !part) & (w | (!bad & !part)) & !(bad & part)
+    & scenario_op(w, p, l, i, bad, part)
+  ==>
+  var e : Ent;
+      found : boolean;
+  begin
+    found := false;
+    for f : Ent do
+      if !found & !ent[f].live then
+        e := f;
+        found := true;
+      end;
+    end;
+    ops := ops + 1;
+    ent[e].live := true;
+    ent[e].write := w;
+    ent[e].page := p;
+    ent[e].line := l;
+    ent[e].id := i;
+    ent[e].age := live_count() - 1;
+    ent[e].wrong_key := bad;
+    ent[e].partial := part;
+    ent[e].old_copy := false;
+    ent[e].dst := D_NONE;
+    ent[e].tag_valid := false;
+    ent[e].tries := 0;
+    ent[e].verified := false;
+    ent[e].wst := W_NONE;
+    if w then
+      ent[e].val := ops;
+      if !bad then latest[p][l] := ops; end;
+    else
+      ent[e].val := latest[p][l];
+    end;
+    if BUSY_RULE = 0 & busy_page(p) then
+      ent[e].cst := C_HOLD;
+    elsif BUSY_RULE = 2 & retry_waiting(e) then
+      ent[e].cst := C_HOLD;
+    elsif !COPY_AT_ALLOC & !w & older_write_live(e) then
+      ent[e].cst := C_HOLD;
+    else
+      push_chan(e);
+    end;
+  end;
+end;
+
+ruleset e : Ent do
+  -- Send held requests in allocation order
+  rule "tracker sends a held request"
+    ent[e].live & ent[e].cst = C_HOLD & !locked
+    & !(BUSY_RULE = 0 & busy_page(ent[e].page))
+    & !(BUSY_RULE = 2 & retry_waiting(e))
+    & !(!COPY_AT_ALLOC & !ent[e].write & older_write_live(e))
+    & !(exists o : Ent do ent[o].live & o != e & ent[o].cst = C_HOLD & older(o, e) endexists)
+  ==>
+  begin
+    push_chan(e);
+  end;
+
+  rule "tracker reads the line"
+    ent[e].live & !locked & ent[e].dst = D_NONE & !older_write_live(e)
+    & ((!ent[e].write & ent[e].cst != C_BUSY)
+       | (ent[e].write & ent[e].partial & ent[e].cst = C_HAVE & !ent[e].verified))
+  ==>
+  begin
+    ent[e].dst := D_PEND;
+  end;
+
+  rule "DRAM returns the line"
+    ent[e].live & !locked & ent[e].dst = D_PEND
+  ==>
+  begin
+    ent[e].data := ddata[ent[e].page][ent[e].line];
+    ent[e].dst := D_HAVE;
+  end;
+
+  -- Fail only reads whose counters have already moved
+  rule "DRAM fails the line read"
+    ent[e].live & !locked & ent[e].dst = D_PEND & ent[e].write & errs < DN_ERRORS
+  ==>
+  begin
+    errs := errs + 1;
+    reached(REACH_RETRY, true);
+    if RETRY_LINE_READS then
+      if ent[e].tries < RETRIES then
+        ent[e].tries := ent[e].tries + 1;
+      else
+        lock_engine();
+      end;
+    else
+      retire(e);
+    end;
+  end;
+
+  rule "MAC cache returns the tag"
+    ent[e].live & !locked & ent[e].dst != D_NONE & !ent[e].tag_valid
+  ==>
+  begin
+    ent[e].tag := tags[ent[e].page][ent[e].line];
+    ent[e].tag_valid := true;
+  end;
+
+  rule "tracker checks the tag"
+    ent[e].live & !locked & ent[e].cst = C_HAVE & ent[e].dst = D_HAVE & ent[e].tag_valid
+    & !ent[e].verified
+  ==>
+  var maj : Major;
+      min : Minor;
+  begin
+    if ent[e].write then
+      maj := ent[e].omaj;
+      min := ent[e].omin;
+    else
+      maj := ent[e].maj;
+      min := ent[e].min;
+    end;
+    if !line_ok(ent[e].data, ent[e].tag, maj, min) then
+      error "false mismatch on a data tag";
+    end;
+    if !ent[e].write & ent[e].data.val != ent[e].val then
+      error "stale data accepted";
+    end;
+    ent[e].verified := true;
+  end;
+
+  rule "tracker returns read data"
+    ent[e].live & !locked & !ent[e].write & ent[e].verified
+    & !(exists o : Ent do ent[o].live & o != e & !ent[o].write & ent[o].id = ent[e].id
+        & older(o, e) endexists)
+  ==>
+  begin
+    if !ent[e].gv then error "data returned without a verified chain"; end;
+    retire(e);
+  end;
+
+  rule "tracker encrypts the write"
+    ent[e].live & !locked & ent[e].write & ent[e].cst = C_HAVE & ent[e].wst = W_NONE
+    & (!ent[e].partial | ent[e].verified) & write_may_land(e)
+  ==>
+  begin
+    encrypt(ent[e].page, ent[e].line, ent[e].maj, ent[e].min);
+    tags[ent[e].page][ent[e].line].val := ent[e].val;
+    tags[ent[e].page][ent[e].line].maj := ent[e].maj;
+    tags[ent[e].page][ent[e].line].min := ent[e].min;
+    ent[e].wst := W_PEND;
+  end;
+
+  rule "DRAM acknowledges the write"
+    ent[e].live & !locked & ent[e].wst = W_PEND
+  ==>
+  begin
+    ddata[ent[e].page][ent[e].line].val := ent[e].val;
+    ddata[ent[e].page][ent[e].line].maj := ent[e].maj;
+    ddata[ent[e].page][ent[e].line].min := ent[e].min;
+    retire(e);
+  end;
+
+  rule "tracker refuses the write"
+    ent[e].live & !locked & ent[e].cst = C_REFUSED
+  ==>
+  begin
+    retire(e);
+  end;
+end;
+
+-- Counter cache
+
+rule "counter cache takes a request"
+  chan.n > 0 & !locked
+  & (BUSY_RULE != 0 & busy_page(ent[chan.q[0]].page)
+     | mshr[ent[chan.q[0]].page] != M_IDLE
+     | !resident(ent[chan.q[0]].page)
+     | can_serve(chan.q[0]))
+==>
+var e : Ent;
+    p : Page;
+begin
+  e := chan.q[0];
+  p := ent[e].page;
+  reached(REACH_BUSY, busy_page(p));
+  pop_chan();
+
+  -- Park a request for a busy page behind the block's waiters. A busy answer
+  -- and a later retry would let a younger request already in the channel pass.
+  if (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(p) then
+    busy_answer(e);
+  elsif BUSY_RULE = 3 & busy_page(p) then
+    push_waiter(p, e);
+    if mshr[p] = M_IDLE then mshr[p] := M_PARK; end;
+  elsif mshr[p] != M_IDLE then
+    push_waiter(p, e);
+  elsif resident(p) then
+    serve(e);
+  else
+    push_waiter(p, e);
+    mshr[p] := M_WAIT;
+  end;
+end;
+
+ruleset p : Page do
+  rule "counter cache answers a waiter"
+    mshr[p] = M_DRAIN & !locked & waiters[p].n > 0 & can_serve(waiters[p].q[0])
+  ==>
+  var e : Ent;
+  begin
+    e := waiters[p].q[0];
+    if (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(p) then
+      pop_waiter(p);
+      busy_answer(e);
+    elsif BUSY_RULE = 3 & busy_page(p) then
+      mshr[p] := M_PARK;
+    else
+      pop_waiter(p);
+      serve(e);
+    end;
+    if waiters[p].n = 0 & mshr[p] = M_DRAIN then mshr[p] := M_IDLE; end;
+  end;
+
+  rule "counter cache frees an empty MSHR"
+    mshr[p] = M_DRAIN & waiters[p].n = 0
+  ==>
+  begin
+    mshr[p] := M_IDLE;
+  end;
+end;
+
+-- Walker: verify walks
+
+ruleset p : Page; s : Slot do
+  rule "walker starts a verify walk"
+    TREE & !locked & mshr[p] = M_WAIT & walk[s].kind = K_FREE & s < SLOTS - 1
+    & !(exists t : Slot do walk[t].kind = K_FREE & t < s endexists)
+  ==>
+  begin
+    walk[s].kind := K_VERIFY;
+    walk[s].page := p;
+    walk[s].bst := B_NEED;
+    walk[s].checked := false;
+    walk[s].pok := false;
+    walk[s].gv := false;
+    mshr[p] := M_WALK;
+  end;
+end;
+
+ruleset s : Slot do
+  rule "walker fetches the counter block"
+    walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_NEED & fetch_allowed(walk[s].page)
+  ==>
+  begin
+    walk[s].bst := B_PEND;
+  end;
+
+  rule "DRAM returns the counter block"
+    walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_PEND
+  ==>
+  begin
+    walk[s].blk := dmeta[walk[s].page];
+    walk[s].bst := B_HAVE;
+  end;
+
+  -- Take the expected MAC from a fetched parent before that parent is verified
+  rule "verify walk takes its expected MAC"
+    walk[s].kind = K_VERIFY & !locked & isundefined(walk[s].exp)
+    & (node_cached(1) | nm[1].st = N_HAVE | nm[1].st = N_IDLE)
+  ==>
+  var i : NodeIdx;
+  begin
+    if node_cached(1) then
+      i := node_index(1);
+      walk[s].exp := nc[i].node.ent[walk[s].page];
+      walk[s].pok := true;
+      walk[s].gv := nc[i].gv;
+    elsif nm[1].st = N_HAVE then
+      walk[s].exp := nm[1].node.ent[walk[s].page];
+      walk[s].pok := false;
+    else
+      need_node(1);
+    end;
+  end;
+
+  rule "verify walk checks the counter block"
+    walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_HAVE & !isundefined(walk[s].exp)
+    & !walk[s].checked
+  ==>
+  begin
+    if walk[s].blk.ver != walk[s].exp then
+      error "false mismatch on a counter block";
+    end;
+    walk[s].checked := true;
+  end;
+
+  ruleset v : CtrIdx do
+    rule "verify walk passes and the block is installed"
+      walk[s].kind = K_VERIFY & !locked & walk[s].checked & walk[s].pok & ctr_victim_ok(v)
+      & !(exists u : CtrIdx do !cc[u].valid & u != v endexists & cc[v].valid)
+    ==>
+    var p : Page;
+    begin
+      p := walk[s].page;
+      if walk[s].blk.ver != gmeta[p].ver then error "stale counter block accepted"; end;
+      if wb_holds(p) then error "block cached while its write-back is pending"; end;
+      reached(REACH_EVICT_RACE, cc[v].valid & cc[v].dirty & (nm[1].st != N_IDLE | !node_cached(1)));
+      evict_ctr(v);
+      cc[v].valid := true;
+      cc[v].page := p;
+      cc[v].blk := walk[s].blk;
+      cc[v].dirty := false;
+      cc[v].gv := walk[s].gv;
+      mshr[p] := M_DRAIN;
+      undefine walk[s];
+      walk[s].kind := K_FREE;
+    end;
+  end;
+end;
+
+-- Walker: node fetches, merged across walks
+
+ruleset k : Level do
+  rule "walker fetches a node"
+    nm[k].st = N_NEED & !locked & fetch_allowed(node_item(k))
+  ==>
+  begin
+    nm[k].st := N_PEND;
+  end;
+
+  rule "DRAM returns a node"
+    nm[k].st = N_PEND & !locked
+  ==>
+  begin
+    nm[k].node := dmeta[node_item(k)];
+    nm[k].st := N_HAVE;
+  end;
+
+  rule "node fetch takes its expected MAC"
+    nm[k].st != N_IDLE & !locked & isundefined(nm[k].exp)
+    & parent_ready(k)
+  ==>
+  var i : NodeIdx;
+  begin
+    if k = LEVELS then
+      nm[k].exp := droot;
+      nm[k].pok := true;
+      nm[k].gv := true;
+    elsif node_cached(k + 1) then
+      i := node_index(k + 1);
+      nm[k].exp := nc[i].node.ent[0];
+      nm[k].pok := true;
+      nm[k].gv := nc[i].gv;
+    elsif nm[k + 1].st = N_HAVE then
+      nm[k].exp := nm[k + 1].node.ent[0];
+      nm[k].pok := false;
+    else
+      need_node(k + 1);
+    end;
+  end;
+
+  rule "node fetch checks the node"
+    nm[k].st = N_HAVE & !locked & !isundefined(nm[k].exp) & !nm[k].checked
+  ==>
+  begin
+    if nm[k].node.ver != nm[k].exp then
+      error "false mismatch on a tree node";
+    end;
+    reached(REACH_EARLY_CHECK, !nm[k].pok);
+    nm[k].checked := true;
+  end;
+
+  ruleset v : NodeIdx do
+    rule "node is installed"
+      nm[k].st = N_HAVE & !locked & nm[k].checked & (nm[k].pok | !INSTALL_TOP_DOWN)
+      & node_victim_ok(v)
+      & !(exists u : NodeIdx do !nc[u].valid & u != v endexists & nc[v].valid)
+    ==>
+    var gv : boolean;
+    begin
+      if node_cached(k) then error "node cached twice"; end;
+      if nm[k].node.ver != gmeta[node_item(k)].ver then error "stale node accepted"; end;
+      if wb_holds(node_item(k)) then error "node cached while its write-back is pending"; end;
+      gv := nm[k].pok & nm[k].gv;
+      evict_node(v);
+      nc[v].valid := true;
+      nc[v].lvl := k;
+      nc[v].node := nm[k].node;
+      nc[v].dirty := false;
+      nc[v].gv := gv;
+      undefine nm[k];
+      nm[k].st := N_IDLE;
+
+      -- Release the children that checked against this node
+      if k = 1 then
+        for s : Slot do
+          if walk[s].kind = K_VERIFY then
+            if !isundefined(walk[s].exp) & !walk[s].pok then
+              walk[s].pok := true;
+              walk[s].gv := gv;
+            end;
+          end;
+        end;
+      else
+        if nm[k - 1].st != N_IDLE then
+          if !isundefined(nm[k - 1].exp) & !nm[k - 1].pok then
+            nm[k - 1].pok := true;
+            nm[k - 1].gv := gv;
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- Walker: update walks
+
+ruleset s : Slot do
+  rule "walker starts an update walk"
+    uq_n > 0 & !locked & walk[s].kind = K_FREE
+    & !(exists t : Slot do walk[t].kind = K_FREE & t < s endexists)
+  ==>
+  begin
+    walk[s].kind := K_UPDATE;
+    walk[s].page := uq[0].page;
+    walk[s].child := uq[0].page;
+    walk[s].mac := uq[0].mac;
+    walk[s].pos := 1;
+    walk[s].hashing := false;
+    walk[s].uage := update_count() - 1;
+    for u : UqIdx do
+      if u + 1 < uq_n then uq[u] := uq[u + 1]; end;
+    end;
+    uq_n := uq_n - 1;
+    undefine uq[uq_n];
+  end;
+
+  rule "update walk asks for its node"
+    walk[s].kind = K_UPDATE & !locked & !walk[s].hashing & walk[s].pos <= LEVELS
+    & !node_cached(walk[s].pos) & nm[walk[s].pos].st = N_IDLE
+  ==>
+  begin
+    need_node(walk[s].pos);
+  end;
+
+  rule "update walk writes a node"
+    walk[s].kind = K_UPDATE & !locked & !walk[s].hashing & walk[s].pos <= LEVELS
+    & node_cached(walk[s].pos) & older_updates_past(s, walk[s].pos)
+  ==>
+  var i : NodeIdx;
+      k : Level;
+      index : Page;
+  begin
+    k := walk[s].pos;
+    i := node_index(k);
+    if k = 1 then index := walk[s].page; else index := 0; end;
+    nc[i].node.ent[index] := walk[s].mac;
+    nc[i].node.ver := nc[i].node.ver + 1;
+    nc[i].dirty := true;
+    gmeta[node_item(k)] := nc[i].node;
+    snoop(k, index, walk[s].mac);
+    walk[s].child := node_item(k);
+    walk[s].mac := nc[i].node.ver;
+    walk[s].pos := k + 1;
+    walk[s].hashing := true;
+  end;
+
+  rule "update walk finishes a MAC"
+    walk[s].kind = K_UPDATE & !locked & walk[s].hashing
+  ==>
+  begin
+    walk[s].hashing := false;
+  end;
+
+  rule "update walk writes the on-chip entry"
+    walk[s].kind = K_UPDATE & !locked & !walk[s].hashing & walk[s].pos = LEVELS + 1
+    & older_updates_past(s, LEVELS + 1)
+  ==>
+  begin
+    droot := walk[s].mac;
+    snoop(LEVELS + 1, 0, walk[s].mac);
+    for o : Slot do
+      if walk[o].kind = K_UPDATE & walk[o].uage > walk[s].uage then
+        walk[o].uage := walk[o].uage - 1;
+      end;
+    end;
+    undefine walk[s];
+    walk[s].kind := K_FREE;
+  end;
+end;
+
+-- Write-back buffer
+
+ruleset b : WbIdx do
+  rule "DRAM acknowledges a write-back"
+    wb[b].valid & !locked
+  ==>
+  begin
+    reached(REACH_MAC_WINDOW, mac_pending(wb[b].item));
+    dmeta[wb[b].item] := wb[b].meta;
+    undefine wb[b];
+    wb[b].valid := false;
+  end;
+end;
+
+-- Re-encryption engine
+
+rule "engine sees the old copies settle"
+  re.st = R_WAIT & !locked
+  & !(exists e : Ent do ent[e].live & ent[e].old_copy
+      & (!WAIT_VERIFIED | (ent[e].write & ent[e].cst != C_REFUSED) | needs_line(e)) endexists)
+==>
+begin
+  re.st := R_NEXT;
+end;
+
+rule "engine picks the next line"
+  re.st = R_NEXT & !locked
+==>
+var found : boolean;
+begin
+  found := false;
+  for l : Line do
+    if !found & l != re.skip & !re.done[l] then
+      re.line := l;
+      found := true;
+    end;
+  end;
+  if found then
+    re.st := R_PEND;
+    re.tries := 0;
+  else
+    reenc_done();
+  end;
+end;
+
+rule "DRAM returns a line to the engine"
+  re.st = R_PEND & !locked
+==>
+begin
+  re.data := ddata[re.page][re.line];
+  re.tag := tags[re.page][re.line];
+  re.st := R_WRITE;
+end;
+
+rule "DRAM fails an engine read"
+  re.st = R_PEND & !locked & errs < DN_ERRORS & ENGINE_ERRORS
+==>
+begin
+  errs := errs + 1;
+  reached(REACH_RETRY, true);
+  if RETRY_LINE_READS then
+    if re.tries < RETRIES then
+      re.tries := re.tries + 1;
+    else
+      lock_engine();
+    end;
+  else
+    re.done[re.line] := true;
+    re.st := R_NEXT;
+  end;
+end;
+
+rule "engine re-encrypts the line"
+  re.st = R_WRITE & !locked
+==>
+begin
+  if !line_ok(re.data, re.tag, re.omaj, re.omin[re.line]) then
+    error "false mismatch in re-encryption";
+  end;
+  encrypt(re.page, re.line, re.nmaj, 0);
+  tags[re.page][re.line].val := re.data.val;
+  tags[re.page][re.line].maj := re.nmaj;
+  tags[re.page][re.line].min := 0;
+  re.st := R_WACK;
+end;
+
+rule "DRAM acknowledges an engine write"
+  re.st = R_WACK & !locked
+==>
+begin
+  ddata[re.page][re.line].val := re.data.val;
+  ddata[re.page][re.line].maj := re.nmaj;
+  ddata[re.page][re.line].min := 0;
+  undefine re.data;
+  undefine re.tag;
+  re.done[re.line] := true;
+  re.st := R_NEXT;
+end;
+
+-- Rest
+
+rule "engine at rest"
+  at_rest() | locked
+==>
+begin
+end;
+
+invariant "one copy of each counter block"
+  forall i : CtrIdx do forall j : CtrIdx do
+    (i != j & cc[i].valid & cc[j].valid) -> cc[i].page != cc[j].page
+  endforall endforall;
+
+invariant "cached counter blocks are current"
+  forall i : CtrIdx do
+    cc[i].valid -> (cc[i].blk.ver = gmeta[cc[i].page].ver & !wb_holds(cc[i].page))
+  endforall;
+
+invariant "cached nodes are current"
+  forall i : NodeIdx do
+    nc[i].valid -> (nc[i].node.ver = gmeta[node_item(nc[i].lvl)].ver
+                    & !wb_holds(node_item(nc[i].lvl)))
+  endforall;
+
+invariant "every line decrypts to its latest value at rest"
+  at_rest() ->
+  forall p : Page do forall l : Line do
+    line_ok(ddata[p][l], tags[p][l], ctr_major(p), ctr_minor(p, l))
+    & ddata[p][l].val = latest[p][l]
+  endforall endforall;
+
+invariant "the tree authenticates every uncached copy at rest"
+  (at_rest() & TREE) ->
+  (forall p : Page do !resident(p) -> node_entry(1, p) = dmeta[p].ver endforall
+   & forall k : Level do
+       (!node_cached(k) & k < LEVELS -> node_entry(k + 1, 0) = dmeta[node_item(k)].ver)
+       & (!node_cached(k) & k = LEVELS -> droot = dmeta[node_item(k)].ver)
+     endforall);

@@ -196,6 +196,7 @@ module tb_front_end;
     int unsigned seq;
     line_t data;
     logic [LINE_BYTES-1:0] strb;
+    bit late;
   } line_op_t;
 
   // One expected response beat
@@ -290,6 +291,7 @@ module tb_front_end;
         line_op.cls = (line_op.reason != REFUSE_NONE) ? TRK_REFUSED :
             in_window(addrs[n]) ? TRK_PROT : TRK_PASS;
         line_op.seq = seq;
+        line_op.late = slot_hold[b.key_id];
         rd_ops.push_back(line_op);
       end
       r_expect[b.id].push_back('{op, addrs[n][LINE_OFS_W-1], n == b.len});
@@ -310,6 +312,7 @@ module tb_front_end;
         line_op.seq = seq;
         line_op.data = '0;
         line_op.strb = '0;
+        line_op.late = slot_hold[b.key_id];
         wr_ops.push_back(line_op);
       end
       for (int k = 0; k < STRB_W; k++) begin
@@ -599,6 +602,39 @@ module tb_front_end;
     end
   end
 
+  // Busy slots are exactly the keys of accepted bursts that were taken
+  // outside a reload of their slot and still have lines for the tracker.
+  // Compare between edges, once the handshakes of this edge are recorded.
+  int unsigned busy_checks = 0;
+  int unsigned busy_cycles = 0;
+  int unsigned late_cycles = 0;
+  int unsigned busy_mismatches = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      automatic logic [NUM_KEYS-1:0] expected = '0;
+      automatic bit late_waiting = 1'b0;
+      foreach (rd_ops[i]) begin
+        if (rd_ops[i].late) late_waiting = 1'b1;
+        else expected[rd_ops[i].key_id] = 1'b1;
+      end
+      foreach (wr_ops[i]) begin
+        if (wr_ops[i].late) late_waiting = 1'b1;
+        else expected[wr_ops[i].key_id] = 1'b1;
+      end
+      busy_checks++;
+      if (expected != '0) busy_cycles++;
+      if (late_waiting) late_cycles++;
+      if (slot_busy !== expected) begin
+        busy_mismatches++;
+        errors++;
+        if (busy_mismatches <= 5) begin
+          $error("slot busy %h, expected %h", slot_busy, expected);
+        end
+      end
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Test sequence
   // -------------------------------------------------------------------------
@@ -708,22 +744,31 @@ module tb_front_end;
   // A slot on hold keeps its requests waiting
   task automatic phase_hold();
     int unsigned allocs_before = rd_allocs;
-    slot_hold[7] = 1'b1;
+    int unsigned wr_allocs_before = wr_allocs;
+    slot_hold[7] <= 1'b1;
     queue_burst(1'b0, 6'd17, prot_addr(6, 0), 8'd1, 3'd5, INCR, 6'd7);
+    queue_burst(1'b1, 6'd17, prot_addr(6, 128), 8'd1, 3'd5, INCR, 6'd7);
     repeat (60) @(posedge clk);
-    if (rd_allocs != allocs_before) begin
+    if (rd_allocs != allocs_before || wr_allocs != wr_allocs_before) begin
       errors++;
       $error("a request with a held key was allocated");
     end
-    slot_hold[7] = 1'b0;
+    if (slot_busy[7]) begin
+      errors++;
+      $error("a request taken during the reload keeps its slot busy");
+    end
+    slot_hold[7] <= 1'b0;
     drain("key slot on hold");
 
     // A request taken before the reload goes on, and keeps the slot busy
     rd_alloc_block = 1'b1;
-    allocs_before  = rd_allocs;
+    wr_alloc_block = 1'b1;
+    allocs_before = rd_allocs;
+    wr_allocs_before = wr_allocs;
     queue_burst(1'b0, 6'd18, prot_addr(6, 64), 8'd1, 3'd5, INCR, 6'd7);
-    while (ar_todo.size() != 0) @(posedge clk);
-    slot_hold[7] = 1'b1;
+    queue_burst(1'b1, 6'd19, prot_addr(6, 192), 8'd1, 3'd5, INCR, 6'd7);
+    while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
+    slot_hold[7] <= 1'b1;
     repeat (10) @(posedge clk);
     if (!slot_busy[7]) begin
       errors++;
@@ -731,12 +776,18 @@ module tb_front_end;
     end
     rd_alloc_block = 1'b0;
     repeat (20) @(posedge clk);
-    if (rd_allocs == allocs_before || slot_busy[7]) begin
+    if (rd_allocs == allocs_before || !slot_busy[7]) begin
       errors++;
-      $error("a request taken before the reload was held");
+      $error("a read taken before the reload was held, or its write lost the slot");
     end
-    slot_hold[7] = 1'b0;
-    drain("request taken before a reload");
+    wr_alloc_block = 1'b0;
+    repeat (20) @(posedge clk);
+    if (wr_allocs == wr_allocs_before || slot_busy[7]) begin
+      errors++;
+      $error("a write taken before the reload was held");
+    end
+    slot_hold[7] <= 1'b0;
+    drain("requests taken before a reload");
   endtask
 
   // Reads and writes to one line keep the order they were accepted in
@@ -765,7 +816,7 @@ module tb_front_end;
     drain("read held behind a write without data");
   endtask
 
-  task automatic phase_random(input int bursts);
+  task automatic queue_random(input int bursts);
     for (int i = 0; i < bursts; i++) begin
       automatic bit write = $urandom_range(1);
       logic [2:0] size = 3'($urandom_range(5));
@@ -787,7 +838,36 @@ module tb_front_end;
       queue_burst(write, 6'($urandom_range(3)), addr, len, size, kind, 6'($urandom_range(1, 3)),
                   write && $urandom_range(9) == 0);
     end
+  endtask
+
+  task automatic phase_random(input int bursts);
+    queue_random(bursts);
     drain("random bursts");
+  endtask
+
+  // Reloads of the slots in use come and go while random bursts run
+  bit pulse_holds = 1'b0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (pulse_holds) begin
+        automatic int slot = $urandom_range(1, 3);
+        slot_hold[slot] <= 1'b1;
+        repeat ($urandom_range(4, 40)) @(posedge clk);
+        slot_hold[slot] <= 1'b0;
+        repeat ($urandom_range(4, 40)) @(posedge clk);
+      end
+    end
+  end
+
+  task automatic phase_reloads(input int bursts);
+    pulse_holds = 1'b1;
+    queue_random(bursts);
+    while (ar_todo.size() > 0 || aw_todo.size() > 0 || w_todo.size() > 0) @(posedge clk);
+    pulse_holds = 1'b0;
+    while (slot_hold != '0) @(posedge clk);
+    drain("random bursts with reloads");
   endtask
 
   // Reset in mid-traffic, then a request in the first cycle after it
@@ -861,7 +941,14 @@ module tb_front_end;
     phase_random(200);
     stall_pct   = 20;
     rsp_lat_max = 8;
+    phase_reloads(300);
     phase_reset();
+    $display("[%0d] slot busy: %0d cycles checked, %0d with a slot busy, %0d with a held request, %0d wrong",
+             cycle, busy_checks, busy_cycles, late_cycles, busy_mismatches);
+    if (busy_cycles == 0 || late_cycles == 0) begin
+      errors++;
+      $error("slot busy: no cycle had a busy slot or a held request");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -247,6 +247,8 @@ module tb_tracker;
     line_t data;
     axi_resp_e resp;
     bit check_data;
+    trk_cls_e cls;
+    key_id_t key_id;
   } expect_t;
 
   op_t rd_todo[$];
@@ -284,7 +286,8 @@ module tb_tracker;
             op.strb
           );
         end
-        wr_expect.push_back('{op.alloc.line_addr, '0, op.resp, 1'b0});
+        wr_expect.push_back('{op.alloc.line_addr, '0, op.resp, 1'b0, op.alloc.cls,
+                              op.alloc.key_id});
       end
       if (rd_alloc_valid && rd_alloc_ready) begin
         automatic op_t op = rd_todo.pop_front();
@@ -293,7 +296,8 @@ module tb_tracker;
         value = plain_ref.exists(
             op.alloc.line_addr
         ) ? plain_ref[op.alloc.line_addr] : '0;
-        rd_expect.push_back('{op.alloc.line_addr, value, op.resp, op.check_data});
+        rd_expect.push_back('{op.alloc.line_addr, value, op.resp, op.check_data, op.alloc.cls,
+                              op.alloc.key_id});
       end
 
       // Completions
@@ -346,6 +350,35 @@ module tb_tracker;
       end
       rd_rsp_ready <= !stall() && !hold_rsp;
       wr_rsp_ready <= !stall();
+    end
+  end
+
+  // Busy slots are exactly the keys of protected entries not yet answered.
+  // Compare between edges, once the entries of this edge are recorded.
+  int unsigned busy_checks = 0;
+  int unsigned busy_write_only = 0;
+  int unsigned busy_mismatches = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      automatic logic [NUM_KEYS-1:0] read_keys = '0;
+      automatic logic [NUM_KEYS-1:0] write_keys = '0;
+      foreach (rd_expect[i]) begin
+        if (rd_expect[i].cls == TRK_PROT) read_keys[rd_expect[i].key_id] = 1'b1;
+      end
+      foreach (wr_expect[i]) begin
+        if (wr_expect[i].cls == TRK_PROT) write_keys[wr_expect[i].key_id] = 1'b1;
+      end
+      busy_checks++;
+      if ((write_keys & ~read_keys) != '0) busy_write_only++;
+      if (slot_busy !== (read_keys | write_keys)) begin
+        busy_mismatches++;
+        errors++;
+        if (busy_mismatches <= 5) begin
+          $error("slot busy %h, expected %h (reads %h, writes %h)", slot_busy,
+                 read_keys | write_keys, read_keys, write_keys);
+        end
+      end
     end
   end
 
@@ -1212,6 +1245,12 @@ module tb_tracker;
     if (slot_busy != '0 || busy) begin
       errors++;
       $error("tracker not idle at the end");
+    end
+    $display("[%0d] slot busy: %0d cycles checked, %0d with a slot used by writes alone, %0d wrong",
+             cycle, busy_checks, busy_write_only, busy_mismatches);
+    if (busy_write_only == 0) begin
+      errors++;
+      $error("slot busy: no cycle had a slot used by writes alone");
     end
     $display("tb_tracker: %0d downstream reads, %0d writes, %0d errors", dn_reads, dn_writes,
              errors);

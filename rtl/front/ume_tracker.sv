@@ -103,41 +103,41 @@ module ume_tracker
     return lanes;
   endfunction
 
-  // First set bit at or after the ring head
+  // First set bit at or after the ring head. Every bit is tested against
+  // all bits below it at once, because a search that walks the ring one
+  // entry at a time is too slow for 32 entries.
   function automatic logic [RD_IDX_W:0] rd_pick(input logic [READ_ENTRIES-1:0] vec,
                                                 input logic [RD_IDX_W-1:0] head);
-    logic found;
+    logic [READ_ENTRIES-1:0] search;
+    logic [READ_ENTRIES-1:0] first;
     logic [RD_IDX_W-1:0] index;
-    int unsigned slot;
-    found = 1'b0;
+    search = vec & ~((READ_ENTRIES'(1) << head) - 1'b1);
+    if (search == '0) search = vec;
+    for (int unsigned k = 0; k < READ_ENTRIES; k++) begin
+      first[k] = search[k] && ((search & ((READ_ENTRIES'(1) << k) - 1'b1)) == '0);
+    end
     index = '0;
     for (int unsigned k = 0; k < READ_ENTRIES; k++) begin
-      slot = int'(head) + k;
-      if (slot >= READ_ENTRIES) slot -= READ_ENTRIES;
-      if (!found && vec[RD_IDX_W'(slot)]) begin
-        found = 1'b1;
-        index = RD_IDX_W'(slot);
-      end
+      index |= first[k] ? RD_IDX_W'(k) : '0;
     end
-    return {found, index};
+    return {vec != '0, index};
   endfunction
 
   function automatic logic [WR_IDX_W:0] wr_pick(input logic [WRITE_ENTRIES-1:0] vec,
                                                 input logic [WR_IDX_W-1:0] head);
-    logic found;
+    logic [WRITE_ENTRIES-1:0] search;
+    logic [WRITE_ENTRIES-1:0] first;
     logic [WR_IDX_W-1:0] index;
-    int unsigned slot;
-    found = 1'b0;
+    search = vec & ~((WRITE_ENTRIES'(1) << head) - 1'b1);
+    if (search == '0) search = vec;
+    for (int unsigned k = 0; k < WRITE_ENTRIES; k++) begin
+      first[k] = search[k] && ((search & ((WRITE_ENTRIES'(1) << k) - 1'b1)) == '0);
+    end
     index = '0;
     for (int unsigned k = 0; k < WRITE_ENTRIES; k++) begin
-      slot = int'(head) + k;
-      if (slot >= WRITE_ENTRIES) slot -= WRITE_ENTRIES;
-      if (!found && vec[WR_IDX_W'(slot)]) begin
-        found = 1'b1;
-        index = WR_IDX_W'(slot);
-      end
+      index |= first[k] ? WR_IDX_W'(k) : '0;
     end
-    return {found, index};
+    return {vec != '0, index};
   endfunction
 
   function automatic logic [RD_IDX_W-1:0] rd_next(input logic [RD_IDX_W-1:0] index);
@@ -443,21 +443,36 @@ module ume_tracker
   aes_req_t aes_req_r;
   logic aes_free;
   logic aes_turn_wr_r;
+  logic aes_pick_valid_r;
+  logic aes_pick_write_r;
+  logic [IDX_FIELD_W-1:0] aes_pick_idx_r;
+  logic aes_load;
+  logic aes_pick_free;
 
+  // Pick in one cycle and build the request in the next, as for MAC requests
   assign rd_aes_pick = rd_pick(rd_aes_want, rd_head);
   assign wr_aes_pick = wr_pick(wr_aes_want, wr_head);
   assign aes_free = !aes_valid_r || i_aes_req_ready;
-  assign aes_take_wr = aes_free && wr_aes_pick[WR_IDX_W] && (aes_turn_wr_r || !rd_aes_pick[RD_IDX_W]);
-  assign aes_take_rd = aes_free && rd_aes_pick[RD_IDX_W] && !aes_take_wr;
+  assign aes_load = aes_pick_valid_r && aes_free;
+  assign aes_pick_free = !aes_pick_valid_r || aes_load;
+  assign aes_take_wr = aes_pick_free && wr_aes_pick[WR_IDX_W] &&
+      (aes_turn_wr_r || !rd_aes_pick[RD_IDX_W]);
+  assign aes_take_rd = aes_pick_free && rd_aes_pick[RD_IDX_W] && !aes_take_wr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aes_valid_r   <= 1'b0;
+      aes_pick_valid_r <= 1'b0;
+      aes_valid_r <= 1'b0;
       aes_turn_wr_r <= 1'b0;
     end else begin
       if (aes_take_rd || aes_take_wr) begin
-        aes_valid_r   <= 1'b1;
+        aes_pick_valid_r <= 1'b1;
         aes_turn_wr_r <= aes_take_rd;
+      end else if (aes_load) begin
+        aes_pick_valid_r <= 1'b0;
+      end
+      if (aes_load) begin
+        aes_valid_r <= 1'b1;
       end else if (i_aes_req_ready) begin
         aes_valid_r <= 1'b0;
       end
@@ -466,23 +481,34 @@ module ume_tracker
 
   always_ff @(posedge i_clk) begin
     if (aes_take_wr) begin
-      aes_req_r.job <= JOB_W'(make_tag(1'b1, IDX_FIELD_W'(wr_aes_pick[WR_IDX_W-1:0])));
-      aes_req_r.key <= '{tree: 1'b0, slot: wr_key[wr_aes_pick[WR_IDX_W-1:0]]};
-      aes_req_r.data <= {
-        wr_line_addr[wr_aes_pick[WR_IDX_W-1:0]],
-        wr_major[wr_aes_pick[WR_IDX_W-1:0]],
-        wr_minor[wr_aes_pick[WR_IDX_W-1:0]],
-        32'd0
-      };
+      aes_pick_write_r <= 1'b1;
+      aes_pick_idx_r <= IDX_FIELD_W'(wr_aes_pick[WR_IDX_W-1:0]);
     end else if (aes_take_rd) begin
-      aes_req_r.job <= JOB_W'(make_tag(1'b0, IDX_FIELD_W'(rd_aes_pick[RD_IDX_W-1:0])));
-      aes_req_r.key <= '{tree: 1'b0, slot: rd_key[rd_aes_pick[RD_IDX_W-1:0]]};
-      aes_req_r.data <= {
-        rd_line_addr[rd_aes_pick[RD_IDX_W-1:0]],
-        rd_major[rd_aes_pick[RD_IDX_W-1:0]],
-        rd_minor[rd_aes_pick[RD_IDX_W-1:0]],
-        32'd0
-      };
+      aes_pick_write_r <= 1'b0;
+      aes_pick_idx_r <= IDX_FIELD_W'(rd_aes_pick[RD_IDX_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aes_load) begin
+      aes_req_r.job <= JOB_W'(make_tag(aes_pick_write_r, aes_pick_idx_r));
+      if (aes_pick_write_r) begin
+        aes_req_r.key <= '{tree: 1'b0, slot: wr_key[WR_IDX_W'(aes_pick_idx_r)]};
+        aes_req_r.data <= {
+          wr_line_addr[WR_IDX_W'(aes_pick_idx_r)],
+          wr_major[WR_IDX_W'(aes_pick_idx_r)],
+          wr_minor[WR_IDX_W'(aes_pick_idx_r)],
+          32'd0
+        };
+      end else begin
+        aes_req_r.key <= '{tree: 1'b0, slot: rd_key[RD_IDX_W'(aes_pick_idx_r)]};
+        aes_req_r.data <= {
+          rd_line_addr[RD_IDX_W'(aes_pick_idx_r)],
+          rd_major[RD_IDX_W'(aes_pick_idx_r)],
+          rd_minor[RD_IDX_W'(aes_pick_idx_r)],
+          32'd0
+        };
+      end
     end
     aes_req_r.raw  <= 1'b0;
     aes_req_r.mask <= AES_ALL;
@@ -771,22 +797,39 @@ module ume_tracker
   logic mac_valid_r;
   logic mac_free;
   logic mac_turn_wr_r;
+  logic mac_pick_valid_r;
+  logic mac_pick_write_r;
+  logic [IDX_FIELD_W-1:0] mac_pick_idx_r;
+  logic mac_load;
+  logic mac_pick_free;
 
+  // Pick an entry one cycle and read its fields the next, because the
+  // ring search and the entry mux do not fit in one cycle together.
+  // The entry is marked sent when picked, so it is not picked twice.
   assign rd_mac_pick = rd_pick(rd_mac_want, rd_head);
   assign wr_mac_pick = wr_pick(wr_mac_want, wr_head);
   assign mac_free = !mac_valid_r || i_mac_req_ready;
-  assign mac_take_wr = mac_free && wr_mac_pick[WR_IDX_W] && (mac_turn_wr_r || !rd_mac_pick[RD_IDX_W]);
-  assign mac_take_rd = mac_free && rd_mac_pick[RD_IDX_W] && !mac_take_wr;
+  assign mac_load = mac_pick_valid_r && mac_free;
+  assign mac_pick_free = !mac_pick_valid_r || mac_load;
+  assign mac_take_wr = mac_pick_free && wr_mac_pick[WR_IDX_W] &&
+      (mac_turn_wr_r || !rd_mac_pick[RD_IDX_W]);
+  assign mac_take_rd = mac_pick_free && rd_mac_pick[RD_IDX_W] && !mac_take_wr;
   assign mac_fire = mac_valid_r && i_mac_req_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mac_valid_r   <= 1'b0;
+      mac_pick_valid_r <= 1'b0;
+      mac_valid_r <= 1'b0;
       mac_turn_wr_r <= 1'b0;
     end else begin
       if (mac_take_rd || mac_take_wr) begin
-        mac_valid_r   <= 1'b1;
+        mac_pick_valid_r <= 1'b1;
         mac_turn_wr_r <= mac_take_rd;
+      end else if (mac_load) begin
+        mac_pick_valid_r <= 1'b0;
+      end
+      if (mac_load) begin
+        mac_valid_r <= 1'b1;
       end else if (i_mac_req_ready) begin
         mac_valid_r <= 1'b0;
       end
@@ -795,15 +838,25 @@ module ume_tracker
 
   always_ff @(posedge i_clk) begin
     if (mac_take_wr) begin
-      mac_req_r.tag   <= make_tag(1'b1, IDX_FIELD_W'(wr_mac_pick[WR_IDX_W-1:0]));
-      mac_req_r.write <= 1'b1;
-      mac_req_r.line  <= {wr_page[wr_mac_pick[WR_IDX_W-1:0]], wr_line[wr_mac_pick[WR_IDX_W-1:0]]};
-      mac_req_r.mac   <= wr_tag[wr_mac_pick[WR_IDX_W-1:0]];
+      mac_pick_write_r <= 1'b1;
+      mac_pick_idx_r <= IDX_FIELD_W'(wr_mac_pick[WR_IDX_W-1:0]);
     end else if (mac_take_rd) begin
-      mac_req_r.tag   <= make_tag(1'b0, IDX_FIELD_W'(rd_mac_pick[RD_IDX_W-1:0]));
-      mac_req_r.write <= 1'b0;
-      mac_req_r.line  <= {rd_page[rd_mac_pick[RD_IDX_W-1:0]], rd_line[rd_mac_pick[RD_IDX_W-1:0]]};
-      mac_req_r.mac   <= '0;
+      mac_pick_write_r <= 1'b0;
+      mac_pick_idx_r <= IDX_FIELD_W'(rd_mac_pick[RD_IDX_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mac_load) begin
+      mac_req_r.tag <= make_tag(mac_pick_write_r, mac_pick_idx_r);
+      mac_req_r.write <= mac_pick_write_r;
+      if (mac_pick_write_r) begin
+        mac_req_r.line <= {wr_page[WR_IDX_W'(mac_pick_idx_r)], wr_line[WR_IDX_W'(mac_pick_idx_r)]};
+        mac_req_r.mac  <= wr_tag[WR_IDX_W'(mac_pick_idx_r)];
+      end else begin
+        mac_req_r.line <= {rd_page[RD_IDX_W'(mac_pick_idx_r)], rd_line[RD_IDX_W'(mac_pick_idx_r)]};
+        mac_req_r.mac  <= '0;
+      end
     end
     mac_req_r.src <= MAC_SRC_TRACKER;
   end

@@ -6,14 +6,23 @@ a concrete case that broke it, worked step by step. The architecture was then
 fixed, and each fix is now a rule of the interface specification. Rows DR-01
 to DR-14 come from the first review, which looked at ordinary operation,
 limits, errors with mode changes, and the budgets. Rows DR-15 to DR-20 come
-from a second reading of the fixed architecture.
+from a second reading of the fixed architecture. Rows DR-21 to DR-25 are
+counterexamples that the protocol models found in rules the review had not
+stated.
 
-The tests and runs in the last column are planned, and the test plan describes
-them. A row stays open until its test passes.
+The last column names the tests and runs that cover each row and their result
+on the committed design. Test results are those of the last ``make test``, in
+which every test passed except the twelve runs listed in
+``dv/known_issues.txt``. Model results are those of the last ``make model``,
+in which every configuration that must pass passed and every earlier rule
+failed with its expected message. The two long configurations were not run. A
+model run named with "fails as expected" selects the rule before the fix and
+shows the failing case. The tracker proof is ``formal/tracker``, whose four
+tasks all pass at their stated depths.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 37 8 30 18
+   :widths: 7 32 8 29 24
 
    * - Id
      - Failing case
@@ -29,7 +38,11 @@ them. A row stays open until its test passes.
      - An update walk that writes an entry also replaces the expected MAC of
        every walk waiting on that entry. A node is installed once its check
        passes, within the top-down rule of DR-16.
-     - ``top_evict_walk_race``, ``walker_update_overwrite`` (planned)
+     - * ``top_evict_walk_race`` passes.
+       * ``top_update_overwrites_sampled_expected_mac`` passes.
+       * ``walker`` and ``walker_small`` pass, including the overwrite of a
+         waiting verify walk.
+       * Model run ``tree`` passes, and ``tree_no_snoop`` fails as expected.
    * - DR-02
      - The requested tree GMAC uses the child's address as IV, which repeats
        whenever a node changes. A few versions of one node reveal HT, after
@@ -37,7 +50,10 @@ them. A row stays open until its test passes.
      - critical
      - The tree MAC encrypts the GHASH value XOR the address under the tree
        key. The specification states this deviation and its reason.
-     - ``top_tree_mac_vectors``, ``top_replay_line_tree`` (planned)
+     - * ``top_bringup`` passes. It compares every tree node in DRAM after
+         initialization with the reference model.
+       * ``top_replay_line_tree`` passes.
+       * ``top_tree_mac_vectors`` is planned and not written.
    * - DR-03
      - A read of a page passes a busy check at allocation while an older
        write to the page is about to overflow. It then receives the new
@@ -47,7 +63,10 @@ them. A row stays open until its test passes.
      - Counter requests reach the counter cache in allocation order, the
        cache marks the page busy and answers busy, and a busy entry drops
        what it fetched and retries after re-encryption.
-     - ``top_overflow_reads_in_flight``, ``ctr_cache_overflow`` (planned)
+     - * ``top_overflow_reads_in_flight`` passes.
+       * ``ctr_overflow`` passes.
+       * Model run ``reenc`` passes, and ``reenc_busy_at_alloc`` fails as
+         expected.
    * - DR-04
      - A write burst to the same lines allocates before a half-allocated read
        burst. A DMA master that holds W data until its reads return
@@ -55,7 +74,8 @@ them. A row stays open until its test passes.
      - major
      - The front end holds an AR or AW that overlaps the unallocated part of
        an accepted burst on the other channel until that part has entries.
-     - ``top_dma_read_then_write``, ``front_alloc_order`` (planned)
+     - * ``top_dma_read_then_write`` passes.
+       * ``front_end`` passes, including both overlap holds.
    * - DR-05
      - A write with the wrong key ID increments the page owner's minor before
        it is refused. DRAM keeps the old line, and the owner's next read locks
@@ -63,7 +83,10 @@ them. A row stays open until its test passes.
      - critical
      - The counter cache compares the key ID before it increments. Every
        other refusal is decided in the front end before any counter request.
-     - ``top_key_mismatch_write``, ``ctr_cache_key_mismatch`` (planned)
+     - * ``top_key_mismatch_write`` passes.
+       * ``ctr_keys_inv`` passes.
+       * Model run ``reenc`` passes, and ``reenc_inc_before_key`` fails as
+         expected.
    * - DR-06
      - A read waiting behind a write to its line looks up its counter late,
        after a younger write has incremented it, and decrypts with a counter
@@ -72,7 +95,9 @@ them. A row stays open until its test passes.
      - Each entry receives its counter copy at allocation and keeps it.
        Younger writes wait for older reads of the line, and an overflow waits
        for entries holding old copies.
-     - ``top_read_behind_write``, ``tracker_same_line`` (planned)
+     - * ``top_read_behind_write`` and ``top_read_copy_behind_writes`` pass.
+       * ``tracker`` passes, and the tracker proof passes.
+       * Model run ``order`` passes, and ``order_late_copy`` fails as expected.
    * - DR-07
      - A data write, counter write-back or update walk's parent fetch fails
        downstream after the counters and the tree have moved on. The next
@@ -80,7 +105,9 @@ them. A row stays open until its test passes.
      - major
      - These transactions are retried up to four times. After that the
        engine logs a downstream-fatal error with the address and locks.
-     - ``top_dn_error_retry``, ``arbiter_retry`` (planned)
+     - * ``top_dn_error_retry`` passes.
+       * ``tracker``, ``ctr_errors``, ``mac_errors``, ``walker`` and ``init``
+         pass, each with retried and fatal downstream errors.
    * - DR-08
      - Two initializations of one region both assign the same major, so one
        (key, IV) pair encrypts two different lines. A cold reset followed by
@@ -89,7 +116,9 @@ them. A row stays open until its test passes.
      - The command raises the major high-water mark to the major it assigns.
        A cold reset clears every key, and the specification requires fresh
        keys after it.
-     - ``top_init_twice``, ``formal_no_pad_reuse`` (planned)
+     - * ``top_init_twice`` passes.
+       * Not yet covered by a proof, because the pad-reuse proof is not
+         written.
    * - DR-09
      - After a power-down only the tree top survives. The tree key is lost
        and can be reloaded only without a valid tree, so the first counter
@@ -98,7 +127,12 @@ them. A row stays open until its test passes.
      - A warm reset keeps the tree key, the high-water mark, the flags, the
        error log and the configuration. Without a granted quiesce it clears
        tree-valid instead of reporting false tampering.
-     - ``top_warm_reset_clean``, ``top_warm_reset_dirty`` (planned)
+     - * ``top_warm_reset_clean`` and ``top_warm_reset_traffic`` fail and are
+         listed as known issues, because the warm reset still acts as a cold
+         reset.
+       * ``tree_top``, ``regs`` and ``key_table_load`` pass, so the units keep
+         their retained state.
+       * ``top_warm_reset_dirty`` is planned and not written.
    * - DR-10
      - The read line buffer and the pad buffer, built as single register
        files, need up to two reads per cycle, and two AES lanes can write one
@@ -107,7 +141,7 @@ them. A row stays open until its test passes.
      - The buffers are banked by beat and by pad block so that no port
        exceeds one access per cycle. The specification counts the accesses
        per port.
-     - ``top_throughput`` (planned)
+     - * ``top_throughput`` passes.
    * - DR-11
      - With every write entry busy, an AW waits in the skid buffer and a
        later AR to the same line finds nothing in the tracker and returns
@@ -115,14 +149,16 @@ them. A row stays open until its test passes.
      - major
      - The DR-04 rule counts bursts still in a skid buffer as accepted and
        unallocated.
-     - ``top_read_after_aw_full`` (planned)
+     - * ``top_read_after_aw_full`` passes.
    * - DR-12
      - A quiesce requested after a lock never completes, because the lock
        stops the metadata writes that the flush and re-encryption need.
      - major
      - When locked, re-encryption is aborted and the quiesce drains the
        tracker, drops dirty metadata and grants.
-     - ``top_lock_quiesce``, ``qchannel_sequence`` (planned)
+     - * ``top_lock_quiesce`` fails and is listed as a known issue, because the
+         Q-channel controller is not built.
+       * ``reenc_lock`` passes, so re-encryption stops on a lock.
    * - DR-13
      - One key table port serves both the AES key read and the GHASH powers
        read of every line, about one read per cycle at the target, with
@@ -130,7 +166,7 @@ them. A row stays open until its test passes.
      - minor
      - The keys and the powers sit in separate macros, read by the AES pool
        and the GHASH unit on their own ports.
-     - ``top_throughput``, ``top_read_latency`` (planned)
+     - * ``top_throughput`` and ``top_read_latency`` pass.
    * - DR-14
      - Two AES rounds per stage come to about 3 ns, the read latency path
        holds more registers than counted, and an idle count taken from the
@@ -139,8 +175,9 @@ them. A row stays open until its test passes.
      - Rounds per stage is a lane parameter, synthesized early, with one
        round per stage if two miss. The specification lists the latency path
        registers and defines an idle cycle to include background work.
-     - ``synth_aes_lane`` run, ``top_read_latency``, ``top_idle_gating``
-       (planned)
+     - * Unit synthesis of ``ume_aes_lane`` at two rounds per stage meets the
+         2.60 ns clock, with the slack given in the README.
+       * ``top_read_latency`` and ``top_idle_gating`` pass.
    * - DR-15
      - A dirty counter block is evicted and its write-back is acknowledged
        while its update walk is still fetching the parent. A read refetches
@@ -151,7 +188,13 @@ them. A row stays open until its test passes.
      - A fetch of an evicted counter block or node waits until its
        write-back is acknowledged and its new MAC has been written into its
        parent.
-     - ``top_evict_refetch``, ``model_tree_walk`` (planned)
+     - * ``top_evict_refetch`` and ``top_ctr_refetch_races_update_walk`` pass.
+       * ``top_node_refetch_races_update_walk`` fails and is listed as a known
+         issue, because its pages never evict the level-2 node, so the race is
+         not reached.
+       * ``ctr_race`` passes.
+       * Model run ``tree`` passes, and ``tree_refetch_early`` and
+         ``tree_node_refetch_early`` fail as expected.
    * - DR-16
      - A replayed level-1 node and its replayed parent arrive while level 3
        is delayed. The level-1 node matches the replayed parent and is
@@ -161,8 +204,13 @@ them. A row stays open until its test passes.
      - Nodes are committed top down. A node is installed, or used to approve
        a child, only after its own parent has been verified. Fetches and
        hashes stay parallel.
-     - ``top_replay_subtree_delayed``, ``walker_top_down_commit``,
-       ``formal_verified_before_return`` (planned)
+     - * ``top_replay_subtree_delayed`` fails and is listed as a known issue.
+         Without a quiesce the caches are not flushed, so the replay is caught
+         at the data tag instead of level 3.
+       * ``walker`` passes, including a replay with a delayed level-3 fetch.
+       * Model run ``tree`` passes, and ``tree_install_early`` fails as
+         expected.
+       * Not yet covered by a proof, because the chain proof is not written.
    * - DR-17
      - An older read gets busy during re-encryption. A younger write to the
        same line reaches the counter cache first after the page is done and
@@ -170,9 +218,19 @@ them. A row stays open until its test passes.
        the line under minor 0. With two writes, DRAM ends behind the counter
        and the line is lost.
      - critical
-     - Retries to a page are sent before any younger counter request to that
-       page, in allocation order.
-     - ``top_overflow_retry_order``, ``model_counter_order`` (planned)
+     - The tracker holds younger counter requests to a page while an older one
+       waits to retry, and sends retries oldest first. This alone fails in
+       model run ``reenc_busy_hold``, because a younger request may already have
+       left the tracker. The counter cache therefore keeps, for each busy page,
+       the tags it answered busy in order. Once re-encryption ends it serves
+       only the oldest owed retry and answers every other request to the page
+       busy behind it (``ume_ctr_busy``). The models park such requests in the
+       block's waiter list instead. That was not built, so the built rule was
+       not itself model-checked.
+     - * ``top_overflow_retry_order`` and ``top_overflow_three_pages`` pass.
+       * ``ctr_overflow`` and ``ctr_spill`` pass.
+       * Model runs ``reenc_busy_retry`` and ``reenc_busy_hold`` fail as
+         expected. No model checks the built rule.
    * - DR-18
      - Three pages overflow in turn. A read that got busy on the first page
        is stuck behind increments waiting for the engine, while the engine
@@ -182,7 +240,10 @@ them. A row stays open until its test passes.
      - Re-encryption and same-line writes wait only until older entries have
        fetched and verified, or written, their data and tag, never for
        upstream responses.
-     - ``top_overflow_three_pages``, ``model_counter_order`` (planned)
+     - * ``top_overflow_three_pages`` passes.
+       * ``reenc_hold`` and ``tracker`` pass.
+       * Model run ``overflow_chain`` passes, and ``overflow_chain_plan``
+         deadlocks as expected.
    * - DR-19
      - A read of a page under re-encryption fetches its data under the old
        counter while its counter request is stalled behind an increment for
@@ -193,7 +254,9 @@ them. A row stays open until its test passes.
      - When a page's re-encryption ends, every entry on the page without a
        counter copy discards the data and tag it fetched or has in flight,
        and fetches them again.
-     - ``top_overflow_stalled_counter``, ``model_counter_order`` (planned)
+     - * ``top_overflow_stalled_counter`` passes.
+       * Model run ``reenc`` passes, and ``reenc_no_discard`` fails as
+         expected.
    * - DR-20
      - A transient read error during re-encryption makes the engine skip a
        line whose old counter is then gone. The next read of that line fails
@@ -203,4 +266,69 @@ them. A row stays open until its test passes.
      - Re-encryption reads and writes, and the data read and MAC fill of a
        partial write, are retried and then lock the engine with the
        downstream-fatal cause.
-     - ``top_reenc_dn_error``, ``top_partial_write_dn_error`` (planned)
+     - * ``top_reenc_dn_error`` passes.
+       * ``reenc_dn_retry``, ``reenc_read_fatal`` and ``reenc_write_fatal``
+         pass.
+       * ``top_partial_write_dn_error`` fails and is listed as a known issue,
+         because read-modify-write is not built.
+       * Model run ``line_errors`` passes, and ``line_errors_skip`` and
+         ``partial_errors_skip`` fail as expected.
+   * - DR-21
+     - An update walk writes a parent entry in the cycle in which a new miss on
+       the same counter block reads that entry from the node cache as its
+       expected MAC. The miss keeps the old MAC, the refetched block fails its
+       check and the engine locks with no attack.
+     - critical
+     - The overwrite of DR-01 also applies to an expected MAC whose read from
+       the node cache is still in flight.
+     - * ``top_ctr_update_meets_expected_in_flight`` passes.
+       * Model run ``pipeline`` passes, and ``pipeline_snoop_settled`` fails as
+         expected.
+   * - DR-22
+     - Two waiters on one counter block leave the MSHR in consecutive cycles.
+       The data RAM returns the old block when it is read and written in one
+       cycle, so the second waiter misses the first one's increment, and a
+       request that arrives as the MSHR drains allocates a second MSHR for the
+       block.
+     - critical
+     - The compare stage takes the result of the operation in the write stage,
+       and of the one that left it a cycle before, when their block matches.
+     - * ``top_ctr_waiters_drain_back_to_back`` passes.
+       * Model run ``pipeline`` passes, and ``pipeline_no_forward`` fails as
+         expected.
+   * - DR-23
+     - A block is installed while its MSHR still has waiters to answer. A new
+       request for the block hits the installed copy and is answered ahead of
+       the older waiters, so a younger write can increment a counter before an
+       older read of its line takes its copy.
+     - critical
+     - A request whose block has an MSHR joins that MSHR even when the block is
+       installed. The MSHR stays allocated until its last waiter has left the
+       pipeline.
+     - * ``ctr_basic`` and ``ctr_evict`` pass. Both check that every page is
+         answered in arrival order.
+       * Model run ``pipeline`` passes. The case was found while the model was
+         built, and no configuration selects the earlier rule.
+   * - DR-24
+     - A fill into a full set evicts a block whose MSHR still has waiters to
+       answer. The remaining waiters are then answered from a block that is no
+       longer cached, or fetch it again behind its own write-back.
+     - major
+     - An installed block is pinned until its last waiter has been answered,
+       and the victim is chosen only among unpinned ways.
+     - * Model run ``pipeline`` passes. The case was found while the model was
+         built.
+       * Not yet covered by a directed test. ``fill_evicts_draining_block``
+         is planned and not written. Under LRU the block just filled is the
+         newest of its set, so that test could only check that nothing hangs.
+   * - DR-25
+     - A page's re-encryption ends in the cycle in which an entry on the page
+       without a counter copy receives its counter response. If the discard of
+       DR-19 is applied after that response, the entry pairs the old ciphertext
+       with the new counter and the engine locks.
+     - critical
+     - The tracker applies the discard of the page's fetched lines before it
+       accepts the next counter response for that page.
+     - * ``top_overflow_stalled_counter`` passes.
+       * Model run ``reenc`` passes with this timing. No test forces the two
+         events into one cycle.

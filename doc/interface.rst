@@ -1351,34 +1351,92 @@ outcomes.
    that overlaps the not yet allocated lines of an accepted burst on the other
    channel, including a burst still in a skid buffer, until those lines have
    entries.
-#. Each tracker entry keeps the counter copy it received for its whole life.
+#. Each tracker entry receives its counter copy at allocation and keeps it for
+   its whole life, even while an older write to its line is still in flight.
    The counter cache compares the key ID before it increments, so a refused
    write never changes a counter.
 #. A line write waits until every older entry on the same line has fetched and
-   verified its data (a read) or written its data and tag (a write).
+   verified its data (a read) or had its data write acknowledged (a write).
    Re-encryption of a page waits in the same way for every older entry on the
    page that holds an old counter copy. Neither waits for any upstream
    response, because R and B order per ID could otherwise close a cycle of
    waits across pages.
 #. While a page is being re-encrypted, the counter cache answers busy to every
-   request for it, and an entry that gets busy drops what it fetched and asks
-   again after the page is done. Retries to a page are sent before any younger
-   counter request to that page, in allocation order.
+   request for it and records the tags it answered busy, in order. An entry
+   that gets busy drops what it fetched and asks again. Once re-encryption
+   ends, the counter cache serves only the oldest owed retry of the page and
+   answers every other request to the page busy, so retries are served in the
+   order of their first busy answer and before any younger request to the
+   page. The tracker also holds back requests to the page under
+   re-encryption, and younger requests to a page while an older one waits to
+   retry, but that alone is not enough, because a younger request may already
+   be on its way to the counter cache.
+#. The re-encryption engine works on one page at a time, and the counter
+   cache holds one further overflowed page for it. An overflow that finds both
+   taken waits at the increment.
 #. When a page's re-encryption ends, every entry on the page that holds no
    counter copy yet discards the data and tag it fetched or has in flight and
-   fetches them again.
+   fetches them again. The tracker applies this before it accepts the next
+   counter response for that page.
+#. A request whose counter block has an open MSHR joins that MSHR, even when
+   the block is already installed, so the waiters of a block are answered in
+   arrival order. The MSHR stays open until its last waiter has been answered,
+   and until then the block is never chosen as a victim.
+#. The compare stage of the counter cache decides hit, data and MSHR join on
+   the block as the operations ahead of it leave it, including an operation
+   that wrote the block in the previous cycle.
 #. A fetch of a counter block or node that has been evicted waits until its
-   write-back has been acknowledged and its new MAC has been written into its
-   parent.
+   write-back has been acknowledged and no update walk, queued or running,
+   still carries its MAC to its parent.
 #. Tree nodes are committed top down. A fetched node is installed in the node
-   cache, or used to approve a child, only after its own parent has been
-   verified. Fetches and hashes may run in parallel.
-#. An update walk that writes entry c of node N also replaces the expected MAC
-   of every walk waiting to check a child against entry c of N. Two update
-   walks that reach one node are applied in order.
+   cache, or used to approve a child, and a fetched counter block is accepted,
+   only after its own parent has been verified. Fetches and hashes may run in
+   parallel.
+#. An update walk that writes entry c of node N, or an on-chip entry, also
+   replaces the expected MAC of every walk and node fetch waiting to check a
+   child against that entry. This includes an expected MAC whose read from
+   the node cache is still in flight. Two update walks that reach one node
+   write it in the order they started.
 #. The walker keeps one walk slot for update walks, and the downstream arbiter
    keeps ``META_CREDITS`` read slots for metadata, so an eviction can always
    finish.
+
+Metadata caches
+~~~~~~~~~~~~~~~
+
+The caches are invisible at the ports apart from latency and the order of
+metadata traffic. Their index and replacement are given here because the
+eviction races of the tests depend on them. In each set an invalid way is
+filled first, the lowest-numbered one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 26 42
+
+   * - Cache
+     - Sets x ways
+     - Set of an item
+     - Victim when the set is full
+   * - Counter
+     - 64 x 8
+     - ``p mod 64`` for page p
+     - The least recently used way whose block has no waiters left to answer
+       and whose page is not under re-encryption.
+   * - MAC
+     - 32 x 8
+     - ``(w >> 3) mod 32`` for window line w
+     - The least recently used way whose line has no waiters left to answer.
+   * - Node
+     - 32 x 8
+     - ``(n mod 32) XOR k`` for node n of level k
+     - Round robin per set. The set's pointer advances on every fill that
+       evicts, and recent use does not count.
+
+Every answer and every install counts as a use for LRU. The counter cache keeps
+a record for each of up to two pages that are under re-encryption or owe
+retries. Further pages share one spare record, and while it is in use every
+request to a page without its own record is answered busy and queued behind
+it, which costs latency only.
 
 Errors and lock
 ---------------
@@ -1390,8 +1448,8 @@ A refused line answers SLVERR, counts in ``STAT_REFUSED`` and sets
 ``INT_STATUS.REFUSED``. It is neither logged nor a cause of the lock. The W
 beats of a refused write line are accepted and dropped.
 Refusals are decided in the front end before any counter request and make no
-downstream access. The exceptions are a key mismatch and, until re-encryption
-is built, a minor overflow, which the counter cache finds.
+downstream access. The exception is a key mismatch, which the counter cache
+finds.
 
 .. list-table::
    :header-rows: 1
@@ -1833,7 +1891,9 @@ one write per line, and the write line buffer banks one write and two reads
 Known limitations
 -----------------
 
-Parts not built yet, and how the block answers meanwhile:
+Minor-overflow re-encryption is built and connected, and so is every
+statistics counter. The parts below are not built yet. Until they are, the
+block answers as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1844,27 +1904,24 @@ Parts not built yet, and how the block answers meanwhile:
    * - Read-modify-write of partial protected writes
      - Every partial protected line write is refused
        (``REFUSE_UNSUPPORTED``) and makes no downstream access. The full lines
-       of the same burst are written.
-   * - Minor-overflow re-encryption
-     - A write that finds minor 127 is refused (``REFUSE_UNSUPPORTED``) by
-       the counter cache, and no counter changes, so a line can be written
-       127 times after its initialization. ``STAT_OVERFLOWS`` stays 0 and
-       ``STATUS.REENC_BUSY`` reads 0.
-   * - Q-channel controller
+       of the same burst are written, and the burst's B is SLVERR.
+   * - Q-channel controller and its flush
      - Every quiesce request is denied. ``o_qdeny`` follows the synchronized
        ``i_qreq_n`` inverted, one cycle later, and ``o_qaccept_n`` stays high,
-       also in reset. ``STATUS.CLEAN`` and ``STATUS.QUIESCED`` read 0.
+       also in reset. No metadata is flushed, so ``STATUS.CLEAN`` and
+       ``STATUS.QUIESCED`` read 0. While ``i_qreq_n`` is low, AXI requests and
+       key loads are still accepted and initialization starts are refused.
        ``o_qactive`` follows the idle rule as designed.
-   * - Warm reset
-     - A warm reset acts as a cold reset.
-   * - Statistics
-     - A counter whose events are not yet connected reads 0.
+   * - Retained state of the warm reset
+     - A warm reset acts as a cold reset. It also clears the tree top, the
+       tree key, the high-water mark, the error log and the configuration, so
+       you must follow `Bring-up`_ again with fresh keys.
    * - Initialization of part of the window
      - Only a command over the whole window is built. Any other start is
        refused (``INIT_CMD.REFUSED``).
    * - Metadata traffic on writes
-     - Until the Q-channel controller lands there is no flush, so the write
-       figure is measured without the final flush of dirty metadata.
+     - The write figure cannot be measured, because its final flush needs a
+       granted quiesce.
 
 Lasting limitations:
 

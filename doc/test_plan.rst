@@ -5,156 +5,203 @@ Testbench
 ---------
 
 The block is verified against one transaction-level reference model written
-from the interface specification. The model holds the plaintext of every line,
-the major and minor counters and key ID of every page, the major high-water
-mark, the key slots and the expected tree. It applies line reads and writes in
-acceptance order, as the specification's same-line rule defines, so it can
-predict every R beat, every B response and the exact ciphertext and tag of
-every protected write that reaches DRAM. It computes ciphertext, tags and tree
-MACs with the testbench crypto package (``dv/common``), which is itself checked
-against vectors from Python's cryptography package (AESGCM and AES) written to
-``dv/tests/cases`` by ``make cases``. Expected values never come from the
-design.
+from the interface specification. The model lives in the scenario generator
+``dv/gen/gen_top_cases.py``. It holds the plaintext of every line, the major and
+minor counters and key ID of every page, the major high-water mark, the key
+slots, the lock and the error log, and it applies line reads and writes in
+acceptance order as the specification's same-line rule defines. Ciphertext,
+tags and tree MACs come from Python's cryptography package (AESGCM and AES).
+The generator writes each scenario with everything the model expects to
+``dv/tests/cases``, and ``make cases`` regenerates the files. The top-level
+testbench only drives the ports and compares, so expected values never come
+from the design. ``dv/top/README.rst`` describes its parts, the DRAM model and
+the scenario operations.
 
-The top-level testbench contains:
-
-* an upstream master that issues INCR, WRAP and FIXED bursts of any size and
-  length, narrow and unaligned transfers, several IDs at once, random
-  backpressure on R and B, and requests with chosen key IDs,
-* a sparse DRAM model behind the master port, whose first read beat comes 40
-  cycles after AR at one beat per cycle by default, with random latency,
-  response reordering across IDs, R beat interleaving, per-address delays, and
-  SLVERR or DECERR injected on a chosen address for a chosen number of
-  attempts,
-* attack operations on that DRAM (snapshot, replay and splice of data lines,
-  MAC lines, counter blocks and nodes),
-* an APB driver, a key-load driver and a Q-channel driver,
-* a traffic counter that classifies every downstream transaction as data or
-  metadata by address,
-* AXI protocol assertions on both ports, and the checks of the specification's
-  reset, lock and ordering rules.
+The unit testbenches check their unit against models written in the testbench
+itself. Where they need the cipher they use the testbench crypto package in
+``dv/common``, which ``tb_crypto_model`` checks against vectors from Python's
+cryptography package.
 
 Where the specification leaves an order free, the model accepts every allowed
 outcome. This covers responses of different IDs, lines in flight when the
 engine locks, the boundary of an initialization command, and the order of
 downstream transactions. Metadata write-backs are not predicted one by one.
-Instead the model compares the metadata image in DRAM at the points where the
-specification fixes it. After a whole-window initialization and after each
-granted quiesce, DRAM must hold exactly the model's counter blocks, MAC lines
-and levels 1 to 5 of the tree. After a partial initialization, this holds for
-the region's data lines, MAC lines, counter blocks and the nodes wholly inside
-it. In every test
-without an attack or an injected downstream error, any logged error, lock or
-unexpected SLVERR fails the test.
+Instead the testbench compares the metadata image in DRAM where the
+specification fixes it, after a whole-window initialization and after a
+granted quiesce. In every test without an attack or an injected downstream
+error, any logged error, lock or unexpected SLVERR fails the test.
 
 Each test prints its progress as it runs and ends with ``TEST PASSED`` or a
-failure message. Random tests run on fixed seeds listed in ``tests.txt``.
+failure message. Random tests run on the fixed seeds listed in ``tests.txt``.
 
-Status
-------
+Results
+-------
 
-Every test and run below is planned, and a name here does not mean that it
-exists or passes. A test that needs a part that is not built yet
-(read-modify-write, re-encryption, Q-channel, warm reset, partial
-initialization, statistics) checks the designed behaviour, stays in the suite
-and is listed in the known issues until the part lands. Random tests leave
-those parts out of their traffic until then.
+The result columns below give the outcome of the last ``make test`` on the
+committed design, in which every run passed except the known issues of
+``dv/known_issues.txt``, each with its reason. A test passes only when it
+passes on every seed. A test marked planned does not exist yet.
 
 Unit tests
 ----------
 
-Only the hardest units get a testbench of their own. Each unit test drives the
-unit's channels from ``ume_pkg`` with random stalls on every ready and valid.
+Only the hardest units get a testbench of their own. Each drives the unit's
+channels from ``ume_pkg`` with random stalls on every ready and valid, and
+most of them reset the unit in the middle of traffic.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 14 58
+   :widths: 24 10 52 14
 
    * - Test
      - Unit
      - Checks
+     - Result
+   * - ``tb_crypto_model``
+     - dv/common
+     - The testbench crypto package against AES and AESGCM vectors.
+     - passes
    * - ``aes_lane_vectors``
      - crypto
-     - One lane against AES vectors at one and two rounds per stage, one block
-       per cycle, with stalls.
+     - One lane at two and at one rounds per stage against AES vectors, one
+       block per cycle, and the clock enable after the last block.
+     - passes
    * - ``aes_pool_order``
      - crypto
-     - Counter and raw jobs from all five clients, results on every lane,
-       blocks of one job in any order, the guaranteed slot for lower classes.
+     - Jobs from every client on every lane, reset with results in flight,
+       lane clock enables, and the share of each client under a flood.
+     - passes
    * - ``ghash_vectors``
      - crypto
-     - Line and node modes against GHASH values from AESGCM, one pass per
-       cycle, powers H^2 to H^5.
+     - Line and node passes against GHASH values, one pass per cycle, reset
+       with results in flight, the clock enable.
+     - passes
    * - ``key_table_load``
      - crypto
-     - Slot and tree key loads, refused tree key load, reads of keys and
-       powers, reload hold and busy drain.
-   * - ``ctr_cache_order``
+     - Slot and tree key loads, a refused load, key and power reads, a reload
+       while flows use the slot, and a warm reset in the middle of a load.
+     - passes
+   * - ``ctr_basic``
      - meta
-     - Requests in order, waiters on one block answered in arrival order,
-       MSHR merge, evictions and write-back buffer hits.
-   * - ``ctr_cache_overflow``
+     - Counter cache at full geometry with light traffic, answers in arrival
+       order per page.
+     - passes
+   * - ``ctr_evict``
      - meta
-     - Overflow at minor 127, busy answers, the ``reenc_req_t`` hand-over and
-       retries sent before younger requests to the page.
-   * - ``ctr_cache_key_mismatch``
+     - A tiny counter cache with evictions, refetch races, full MSHRs and full
+       waiter lists.
+     - passes
+   * - ``ctr_overflow``
      - meta
-     - A key mismatch leaves the block unchanged for reads and increments.
-   * - ``mac_cache_alloc``
+     - Minors near 127, overflows, busy pages and owed retries with a record
+       for every page.
+     - passes
+   * - ``ctr_spill``
      - meta
-     - Full writes allocate without a fetch, per-tag valid and dirty bits,
-       write-back strobes, fill errors.
-   * - ``walker_verify``
+     - As ``ctr_overflow`` with two page records, so the spare record takes
+       the rest.
+     - passes
+   * - ``ctr_race``
+     - meta
+     - Slow update walks and fast write-backs, so refetches meet their own
+       eviction.
+     - passes
+   * - ``ctr_reset``
+     - meta
+     - Reset in the middle of traffic, then traffic again.
+     - passes
+   * - ``ctr_errors``
+     - meta
+     - Fill and write-back errors with retries, a write-back that always
+       fails, failed verifies.
+     - passes
+   * - ``ctr_keys_inv``
+     - meta
+     - Key mismatches leave the block unchanged, then a page range is
+       invalidated and reused.
+     - passes
+   * - ``ctr_lru``
+     - meta
+     - Dirty blocks of one set under pressure from newer blocks.
+     - passes
+   * - ``ctr_stream``
+     - meta
+     - Every page of a 4 MiB window incremented in order at full geometry.
+     - passes
+   * - ``mac_basic``, ``mac_evict``, ``mac_errors``, ``mac_reset``,
+       ``mac_inv``, ``mac_stream``
+     - meta
+     - MAC cache at full and tiny geometry: partial lines, write allocation
+       without a fetch, merges on read and eviction, fill and write-back
+       errors, reset, invalidation and a stream over 1024 MAC lines.
+     - passes
+   * - ``walker``
      - tree
-     - Verify walks from every level, merges on one node, stop at the first
-       cached ancestor, on-chip level 6, failure level and address.
-   * - ``walker_update_overwrite``
+     - Verify walks to the on-chip level and to a cached node, merged walks,
+       tampered blocks and nodes, read errors, update walks with failing
+       fetches, a replay with a delayed level-3 fetch, the overwrite of a
+       waiting expected MAC, racing update and verify walks, flush, reset.
+     - passes
+   * - ``walker_small``
      - tree
-     - An update walk replaces the expected MAC of waiting slots, and two
-       updates to one node apply in order.
-   * - ``walker_top_down_commit``
+     - The same steps with a node cache of two sets of four ways.
+     - passes
+   * - ``tree_top``
      - tree
-     - Nodes arriving bottom first are installed only after their parents
-       are verified.
-   * - ``tree_top_log``
-     - tree
-     - First-error log, clear, lock causes, retained state under both resets.
-   * - ``front_split_bursts``
+     - On-chip node and entry writes, the high-water mark, flags, the error
+       log and lock, retained state under the warm reset, the cold reset.
+     - passes
+   * - ``front_end``
      - front
-     - Burst to line splitting for INCR, WRAP, narrow and unaligned bursts,
-       refusals, B and R assembly.
-   * - ``front_alloc_order``
+     - Burst splitting, each refusal reason, the key slot hold on reload,
+       both overlap holds and a read behind a write without data, random
+       bursts with reloads, reset in the middle of traffic.
+     - passes
+   * - ``tracker``
      - front
-     - The overlap hold between AR and AW, including bursts in skid buffers.
-   * - ``tracker_same_line``
-     - front
-     - Same-line order, reads in parallel, a read after an AW before its W
-       data, counter copies kept for life.
-   * - ``tracker_per_id_order``
-     - front
-     - R and B per ID across protected, passthrough and refused lines, no R
-       interleaving between bursts.
-   * - ``arbiter_credits``
+     - Protected and passthrough reads and writes against sealed lines,
+       random traffic, tamper, downstream errors with retry and fatal,
+       counter errors and key mismatch, an overflow with traffic on the page,
+       requests behind retries, writes under lock, reset, single and streamed
+       reads.
+     - passes
+   * - ``dn_arbiter``, ``dn_arbiter_full``
      - dn
-     - Weights, metadata credits, ID allocation, W order, interleaved R.
-   * - ``arbiter_retry``
-     - dn
-     - Retries up to ``DN_RETRIES`` and the fatal report on the last one.
-   * - ``regs_access``
+     - Random traffic, metadata credits under slow reads, write shares, the
+       lock with writes to every region, reset under traffic, at a small and
+       at full size.
+     - passes
+   * - ``regs``
      - regs
-     - Every register's reset value, access type, strobes and PSLVERR rules.
+     - Reset values, access rules, status and error log view, configuration
+       kept by the warm reset, interrupts, the initialization command,
+       statistics, denied quiesce, reset in the middle of an access.
+     - passes
+   * - ``init``, ``init_large``, ``init_arbiter``
+     - init
+     - Whole-window commands compared line by line, refusals, transient and
+       persistent write errors, a lock in the middle and at the end, reset
+       during a command, with and without the downstream arbiter.
+     - passes
+   * - ``reenc_clean``, ``reenc_stall``, ``reenc_tamper``,
+       ``reenc_dn_retry``, ``reenc_read_fatal``, ``reenc_write_fatal``,
+       ``reenc_lock``, ``reenc_hold``, ``reenc_reset``, ``reenc_lock_wait``,
+       ``reenc_mac_error``, ``reenc_mac_error_next``, ``reenc_two_slots``
+     - reenc
+     - Clean pages back to back, heavy stalls, a tampered line or tag,
+       transient and permanent read and write errors, a lock in the middle of
+       a page and while old copies wait, a long wait on old copies, reset in
+       the middle of a page, failed tag fills.
+     - passes
+   * - ``wrappers``
+     - lib
+     - RAM wrappers, the clock gate and the synchronizer.
+     - passes
    * - ``qchannel_sequence``
      - regs
      - Grant after drain and flush, deny during initialization, locked grant,
        exit, reset into the stopped state.
-   * - ``init_engine_region``
-     - init
-     - Whole-window and partial regions, straddling nodes, refused starts,
-       abort on lock.
-   * - ``reenc_page``
-     - init
-     - The other 63 lines re-encrypted, waiting for old copies, abort on lock,
-       retried reads and writes.
+     - planned
 
 Top-level tests
 ---------------
@@ -164,295 +211,323 @@ Normal operation
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 54 16
 
    * - Test
      - Checks
+     - Result
    * - ``top_passthrough``
-     - Passthrough reads and writes with the window off and on, strobes, one
-       line per downstream transaction.
+     - Passthrough bursts before setup and around a configured window,
+       refusal of the metadata region and of FIXED bursts, the DRAM image.
+     - passes
    * - ``top_bringup``
-     - Key loads, configuration, whole-window initialization, and the whole
-       DRAM image (data, MAC lines, counter blocks, levels 1 to 5) against
-       the model.
+     - Refusals before the tree, key loads, whole-window initialization, the
+       whole metadata image against the model, frozen layout registers,
+       writes and read-back, refusals.
+     - passes
    * - ``top_cipher_vectors``
-     - The worked example of the specification and further generated lines,
-       byte for byte on both ports.
-   * - ``top_tree_mac_vectors``
-     - Tree MACs in DRAM after initialization against the worked example and
-       generated nodes, zero entries outside the window.
+     - The worked examples of the specification, byte for byte on both ports.
+     - passes
    * - ``top_random``
-     - Random protected and passthrough traffic on many IDs and key IDs with
-       backpressure on every channel, checked against the model.
+     - Random protected and passthrough bursts on many IDs with backpressure
+       on every channel.
+     - passes
    * - ``top_bursts``
-     - INCR, WRAP, narrow, unaligned and 64-line bursts, R beats carrying the
-       whole half line.
+     - Multi-line INCR, narrow, unaligned and WRAP reads, with passthrough
+       mixed in.
+     - passes
    * - ``top_per_id_order``
-     - R and B order per ID across protected, passthrough and refused lines.
+     - R and B order per ID across protected and passthrough lines with
+       memory reordering, and same-line order.
+     - passes
    * - ``top_same_cycle_ar_aw``
-     - AR and AW to one line in the same cycle, the read returns the new
+     - AR and AW to one line in the same cycle. The read returns the new
        data.
-   * - ``top_init_partial``
-     - Initialization of a sub-region with straddling nodes and traffic
-       outside the region.
-   * - ``top_init_with_traffic``
-     - Requests to the region before, at and after the start, refused while
-       busy, served after.
-   * - ``top_apb_registers``
-     - Register map, reset values, locked configuration, PSLVERR cases,
-       interrupts.
+     - passes
    * - ``top_partial_write``
-     - Read-modify-write of partial protected lines, including all strobes
-       low.
+     - Read-modify-write of partial and narrow protected writes, and a
+       partial write over a tampered line.
+     - fails, known issue
+   * - ``top_init_partial``
+     - Initialization of a sub-region for another key ID with traffic
+       outside the region.
+     - fails, known issue
+   * - ``top_tree_mac_vectors``
+     - Tree MACs in DRAM against the worked example and generated nodes.
+     - planned
+   * - ``top_init_with_traffic``
+     - Requests to the region before, at and after the start.
+     - planned
+   * - ``top_apb_registers``
+     - Locked configuration and interrupts through the ports. Reset values and
+       the PSLVERR cases are already checked by ``top_reset_first_cycle``.
+     - planned
+   * - ``top_refusals``, ``top_unsupported``
+     - Every refusal reason with no downstream access, and exclusive
+       accesses answered OKAY.
+     - planned
 
 Review rows and corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The design review names, for each of its rows, the tests and runs that cover
+it. The corner cases of the requirements are covered by
+``top_replay_line_tree`` (a replayed line with its old MAC and counter,
+caught at the tree), ``top_splice_lines`` (two spliced lines),
+``top_overflow_reads_in_flight`` (a minor overflow with reads to the page in
+flight), ``top_evict_walk_race`` (a dirty counter eviction racing a walk to
+its parent) and ``top_key_reload_drain`` (a key slot reloaded while its
+traffic drains).
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 52 18
+   :widths: 30 46 10 14
 
    * - Test
      - Checks
      - Rows
+     - Result
    * - ``top_replay_line_tree``
-     - A data line, its MAC line and its counter block are replayed after the
-       counter block has left the cache. The read fails at level 1 with
-       ``TREE_MAC`` and the counter block's address. Variants also replay
-       levels 1 to 4 and expect the next level up.
+     - A data line, its MAC line and its counter block are replayed after
+       they have left the caches. The read fails at level 1 with
+       ``TREE_MAC``. Replays of node levels are not run yet.
      - DR-02
+     - passes
    * - ``top_tamper_line``
-     - One data line, then one tag, altered in DRAM. The read fails with
-       ``DATA_TAG`` at the line's address and the engine locks.
+     - One ciphertext bit flipped in DRAM. The read fails with ``DATA_TAG``
+       and the engine locks.
      - none
+     - passes
    * - ``top_splice_lines``
-     - Two data lines swapped in DRAM, with and without their tags, in one
-       page and across pages. Each read fails with ``DATA_TAG`` at its own
-       address.
+     - Two data lines swapped in DRAM with their tags.
      - none
+     - passes
+   * - ``top_lock_behaviour``
+     - After a lock, protected lines are refused with no DRAM access,
+       passthrough is served, the log clears while the lock stays, and a tree
+       key load is refused.
+     - none
+     - passes
    * - ``top_overflow_reads_in_flight``
-     - 127 writes to one line, then reads to every line of the page around
-       the 128th write. No error, correct data, and the page stored under the
-       new major afterwards.
+     - Reads of every line of a page around its 128th write, and the page
+       stored under the new major afterwards.
      - DR-03
-   * - ``top_evict_walk_race``
-     - A dirty counter block is evicted while a miss on a sibling page walks
-       to their shared parent, with slow node fetches.
-     - DR-01
-   * - ``top_key_reload_drain``
-     - A slot is reloaded with reads and writes in flight. Requests before the
-       handshake use the old key, requests at and after it are held and use
-       the new key.
-     - none
-   * - ``top_dma_read_then_write``
-     - A read burst, then a write burst to the same lines whose W data is held
-       until the reads return.
-     - DR-04
-   * - ``top_key_mismatch_write``
-     - A write with a foreign key ID is refused, and the owner's next read
-       succeeds.
-     - DR-05
-   * - ``top_read_behind_write``
-     - Reads behind a write to their line, with younger writes to the line
-       queued behind them.
-     - DR-06
-   * - ``top_dn_error_retry``
-     - Transient and permanent errors on data writes, write-backs and update
-       fetches. Retries succeed, or the engine locks with ``DN_FATAL``.
-     - DR-07
-   * - ``top_dn_read_error``
-     - Errors on passthrough reads, protected data reads and metadata fills,
-       answered without lock or retry.
-     - none
-   * - ``top_init_twice``
-     - Two initializations of one region use different majors.
-     - DR-08
-   * - ``top_warm_reset_clean``
-     - Quiesce, warm reset, data key reload, and reads of data written before.
-     - DR-09
-   * - ``top_warm_reset_dirty``
-     - Warm reset after writes without a quiesce. The tree is invalid and no
-       tampering is reported.
-     - DR-09
-   * - ``top_read_after_aw_full``
-     - With every write entry busy, an AW waits in the skid buffer and a later
-       AR to its line returns the new data.
-     - DR-11
-   * - ``top_lock_quiesce``
-     - A quiesce after a lock is granted without flush.
-     - DR-12
-   * - ``top_evict_refetch``
-     - An evicted counter block, then an evicted node, is refetched after its
-       write-back is acknowledged but before its update walk has reached the
-       parent. No error.
-     - DR-15
-   * - ``top_replay_subtree_delayed``
-     - A level-1 node, its parent and two pages below are replayed while level
-       3 is delayed. Neither read returns OKAY.
-     - DR-16
+     - passes
    * - ``top_overflow_retry_order``
-     - A read busy during re-encryption and younger writes to its line. The
-       read gets minor 0 and the writes minors 1 and 2 in order.
+     - A read busy behind an overflow and two younger writes to its line.
      - DR-17
+     - passes
    * - ``top_overflow_three_pages``
-     - Three pages overflow in turn with reads of one ID spread over them.
-       Everything completes within a bound.
+     - Three overflows with reads of one ID spread over the pages.
      - DR-18
+     - passes
    * - ``top_overflow_stalled_counter``
-     - A read of a page under re-encryption whose counter request is stalled
-       behind another page's overflow. No error, correct data.
-     - DR-19
+     - A read of a page under re-encryption allocated while a second overflow
+       waits.
+     - DR-19, DR-25
+     - passes
    * - ``top_reenc_dn_error``
      - Transient and permanent read and write errors during re-encryption.
      - DR-20
+     - passes
    * - ``top_partial_write_dn_error``
-     - Transient and permanent errors on the data read and MAC fill of a
-       partial write.
+     - Transient and permanent errors on the old line and MAC fill of partial
+       writes.
      - DR-20
-   * - ``top_lock_behaviour``
-     - After each lock cause, refusals, in-flight lines, no write after the
-       eighth cycle, passthrough still served, log and interrupts.
+     - fails, known issue
+   * - ``top_evict_walk_race``
+     - A fill that evicts a dirty counter block races a walk of a sibling
+       page to their parent.
+     - DR-01
+     - passes
+   * - ``top_update_overwrites_sampled_expected_mac``
+     - A refetch whose walk has sampled the old parent entry, swept over the
+       delay.
+     - DR-01
+     - passes
+   * - ``top_evict_refetch``
+     - Dirty counter blocks under one level-1 node with slow node fetches,
+       pushed out and read at once.
+     - DR-15
+     - passes
+   * - ``top_ctr_refetch_races_update_walk``
+     - A counter block refetched while its update walk waits for the parent,
+       swept over the delay.
+     - DR-15
+     - passes
+   * - ``top_node_refetch_races_update_walk``
+     - A level-1 node refetched while level-2 node 0 is held.
+     - DR-15
+     - fails, known issue
+   * - ``top_replay_subtree_delayed``
+     - Two pages, a level-1 node and its parent replayed while level 3 is
+       late. Neither read returns OKAY.
+     - DR-16
+     - fails, known issue
+   * - ``top_ctr_waiters_drain_back_to_back``
+     - Waiters on an evicted counter block drain in consecutive cycles, and a
+       read arrives as the MSHR drains.
+     - DR-22
+     - passes
+   * - ``top_ctr_update_meets_expected_in_flight``
+     - A refetch one cycle at a time after the eviction, so the update meets
+       an expected MAC in flight.
+     - DR-21
+     - passes
+   * - ``fill_evicts_draining_block``
+     - A fill into the set of a block whose waiters still drain.
+     - DR-24
+     - planned
+   * - ``top_key_reload_drain``
+     - A slot reloaded with traffic of two key IDs in flight.
      - none
-   * - ``top_refusals``
-     - Every refusal reason, SLVERR, no downstream access, counters unchanged.
+     - fails, known issue
+   * - ``top_dma_read_then_write``
+     - Write data held until the earlier reads of its lines return.
+     - DR-04
+     - passes
+   * - ``top_key_mismatch_write``
+     - A write with a foreign key ID is refused and leaves the counter.
+     - DR-05
+     - passes
+   * - ``top_read_behind_write``
+     - Reads behind a write whose data is held, younger writes behind them.
+     - DR-06
+     - passes
+   * - ``top_read_copy_behind_writes``
+     - A read between two writes of its line with the first B held.
+     - DR-06
+     - passes
+   * - ``top_dn_error_retry``
+     - Protected writes retried up to four times, and one that fails every
+       attempt and locks.
+     - DR-07
+     - passes
+   * - ``top_dn_read_error``
+     - Errors on passthrough reads and writes, protected data reads and
+       metadata fills, answered without lock or retry.
      - none
-   * - ``top_unsupported``
-     - FIXED bursts refused, exclusive accesses answered OKAY.
-     - none
-
-Coverage of the review and the corner cases
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every row of the design review is covered as follows.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 86
-
-   * - Row
-     - Tests and runs
-   * - DR-01
-     - ``top_evict_walk_race``, ``walker_update_overwrite``
-   * - DR-02
-     - ``top_tree_mac_vectors``, ``top_replay_line_tree``
-   * - DR-03
-     - ``top_overflow_reads_in_flight``, ``ctr_cache_overflow``
-   * - DR-04
-     - ``top_dma_read_then_write``, ``front_alloc_order``
-   * - DR-05
-     - ``top_key_mismatch_write``, ``ctr_cache_key_mismatch``
-   * - DR-06
-     - ``top_read_behind_write``, ``tracker_same_line``
-   * - DR-07
-     - ``top_dn_error_retry``, ``arbiter_retry``
-   * - DR-08
-     - ``top_init_twice``, ``formal_no_pad_reuse``
-   * - DR-09
-     - ``top_warm_reset_clean``, ``top_warm_reset_dirty``
-   * - DR-10
-     - ``top_throughput``
-   * - DR-11
-     - ``top_read_after_aw_full``
-   * - DR-12
-     - ``top_lock_quiesce``, ``qchannel_sequence``
-   * - DR-13
-     - ``top_throughput``, ``top_read_latency``
-   * - DR-14
-     - ``synth_aes_lane``, ``top_read_latency``, ``top_idle_gating``
-   * - DR-15
-     - ``top_evict_refetch``, ``model_tree_walk``
-   * - DR-16
-     - ``top_replay_subtree_delayed``, ``walker_top_down_commit``,
-       ``formal_verified_before_return``
-   * - DR-17
-     - ``top_overflow_retry_order``, ``model_counter_order``
-   * - DR-18
-     - ``top_overflow_three_pages``, ``model_counter_order``
-   * - DR-19
-     - ``top_overflow_stalled_counter``, ``model_counter_order``
-   * - DR-20
-     - ``top_reenc_dn_error``, ``top_partial_write_dn_error``
-
-The corner cases of the requirements are covered by ``top_replay_line_tree``
-(a replayed line with its old MAC and counter, caught at the tree),
-``top_splice_lines`` (two spliced lines), ``top_overflow_reads_in_flight``
-(a minor overflow with reads to the page in flight), ``top_evict_walk_race``
-(a dirty counter eviction racing a walk to its parent) and
-``top_key_reload_drain`` (a key slot reloaded while its traffic drains).
+     - passes
+   * - ``top_init_twice``
+     - A second whole-window initialization uses the next major.
+     - DR-08
+     - passes
+   * - ``top_read_after_aw_full``
+     - More writes than write entries with held data, and a read of a waiting
+       AW's line.
+     - DR-11
+     - passes
+   * - ``top_warm_reset_clean``
+     - Quiesce, warm reset, key reload, and reads of data written before.
+     - DR-09
+     - fails, known issue
+   * - ``top_warm_reset_dirty``
+     - Warm reset after writes without a quiesce.
+     - DR-09
+     - planned
+   * - ``top_lock_quiesce``
+     - A quiesce after a lock is granted without a flush.
+     - DR-12
+     - fails, known issue
 
 Resets
 ~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 54 16
 
    * - Test
      - Checks
-   * - ``top_cold_reset_idle``
-     - Cold reset alone with no traffic. Outputs during reset and every
-       register's reset value after it.
+     - Result
    * - ``top_cold_reset_traffic``
-     - Cold reset alone at a random cycle of random traffic, then bring-up and
-       traffic again.
-   * - ``top_warm_reset_idle``
-     - Warm reset alone with no traffic. Retained state kept, the rest
-       cleared.
+     - Cold reset alone with traffic in flight, requests waiting for the first
+       cycle after it, then bring-up and traffic again.
+     - passes
    * - ``top_warm_reset_traffic``
-     - Warm reset alone at a random cycle of random traffic, with the clean
-       flag set and clear.
-   * - ``top_both_resets``
-     - Both resets together, and each asserted while the other is.
+     - The same with the warm reset, the tree key kept.
+     - fails, known issue
    * - ``top_reset_first_cycle``
-     - An AXI read, an AXI write, an APB access and a key load presented in
-       the first cycle after each reset, each served as specified.
+     - Register reset values, PSLVERR, read-only and reserved bits, strobes,
+       then each reset while idle with an AXI read and write, an APB access
+       and a key load presented in the first cycle after it.
+     - fails, known issue
+   * - ``top_cold_reset_idle``, ``top_warm_reset_idle``, ``top_both_resets``
+     - Each reset alone with no traffic, and both resets together.
+     - planned
 
 Measured targets
-----------------
+~~~~~~~~~~~~~~~~
 
-Each of these tests prints the figure it measured and fails below the target.
+Each of these tests prints the figure it measured and fails when the target
+is missed. The README gives the figures.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 30 54 16
 
    * - Test
      - Measurement
+     - Result
    * - ``top_throughput``
-     - A 64 KiB region is read once to fill the counter and MAC caches. Then
-       2048 lines of that region are read as two-line bursts over 16 IDs with
-       R always ready and the default DRAM timing. The test counts R beats
-       from the first to the last beat of this phase and checks no metadata
-       traffic and at least 0.95 beats per cycle.
+     - After a warm pass over 64 KiB, protected R beats per cycle with no
+       metadata traffic.
+     - passes
    * - ``top_read_latency``
-     - After the same warm-up, 256 single-line reads are issued one at a
-       time. For each line the test counts cycles from the cycle its last
-       downstream R beat is accepted to the cycle its first upstream R beat is
-       valid, and checks that the maximum is at most 10. A second phase with
-       eight reads outstanding on eight IDs reports the same figure without
-       a limit.
+     - After the same warm-up, the cycles from the last downstream R beat of
+       a line to its first upstream R beat over 256 single reads.
+     - passes
    * - ``top_meta_traffic_read``
-     - A 64 MiB window is initialized, which leaves the caches cold, and 1 MiB
-       from its start is read as 8-line bursts. Metadata bytes counted on the
-       master port, including the final flush, must be at most 16% of the data
-       bytes.
+     - Metadata bytes over data bytes for 1 MiB of sequential reads from cold
+       caches.
+     - passes
    * - ``top_meta_traffic_write``
-     - The same with full-line writes, at most 30%. Until the Q-channel lands
-       the final flush cannot be run, and the result is reported as partial.
+     - The same for writes, with the final flush.
+     - fails, known issue
    * - ``top_idle_gating``
-     - Read traffic after initialization stops, so no background work
-       remains. From the first idle cycle, the AES lane, GHASH and walker
-       clock-gate enables must all be low within 16 cycles, and RAM enables
-       low in every idle cycle without an access. A second phase with write
-       traffic uses ``o_qactive`` to find the first idle cycle once the
-       Q-channel lands.
+     - The AES, GHASH and walker clock-gate enables after 16 idle cycles,
+       and all of them high in reset.
+     - passes
 
-Formal proofs and models
-------------------------
+Formal proofs
+-------------
 
-The properties below run under SymbiYosys at small sizes (a 4-entry tracker,
-two-way caches with two sets, two walk slots) with ``make formal``, and each is
-also a concurrent assertion checked in every simulation.
+The tracker proof in ``formal/tracker`` runs a tracker of two read and two
+write entries on one protected and one passthrough line, with stand-ins for
+the counter cache, MAC cache, AES pool and GHASH unit that answer at once. It
+runs outside CI with ``sby -f formal/tracker/tracker.sby``. Every task passed
+on the committed design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 58 16
+
+   * - Task
+     - Depth
+     - Property
+     - Result
+   * - ``order``
+     - BMC, 21
+     - No completion without an allocation, and a read fetches only after the
+       writes allocated before it have landed.
+     - passes
+   * - ``data``
+     - BMC, 16
+     - Reads return, in order, the data of the last write allocated before
+       them (three reads and two writes).
+     - passes
+   * - ``live``
+     - BMC, 34
+     - With a responsive environment the oldest read and the oldest write
+       leave within 30 cycles.
+     - passes
+   * - ``reach``
+     - cover, 20
+     - A protected and a passthrough read return written data.
+     - passes
+
+The proofs below are planned. Each will also run as a concurrent assertion
+in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -460,9 +535,6 @@ also a concurrent assertion checked in every simulation.
 
    * - Run
      - Property
-   * - ``formal_tracker_order``
-     - No entry is lost or duplicated, and a same-line read after a write
-       returns the new data.
    * - ``formal_counter_overflow``
      - Minors only increase, and an overflow bumps the major, clears the
        minors and re-encrypts exactly the other lines.
@@ -474,26 +546,98 @@ also a concurrent assertion checked in every simulation.
        levels.
    * - ``formal_walk_bound``
      - Every walk finishes within a stated bound, given bounded DRAM latency.
-       The proof's depth is stated with its result.
 
-Two Murphi models run with ``make model``, outside CI. ``model_tree_walk``
-covers the counter cache, write-back buffer, walker and node cache with
-eviction, refetch, replay and delayed fetches. ``model_counter_order`` covers
-the tracker's counter channel, busy answers, retries and re-encryption. Each
-counterexample they find becomes a top-level test.
+Protocol models
+---------------
 
-Runs outside the tests
-~~~~~~~~~~~~~~~~~~~~~~
+``make model`` runs the two Murphi models of ``dv/model`` outside CI.
+``doc/protocol_model.rst`` gives the size of each configuration, what the
+models leave out and the test that each counterexample became. In the last
+run every configuration of the first group passed, and every configuration of
+the second group failed with its expected message. The two long
+configurations (``tree_long`` and ``line_errors_long``) were not run.
 
-``synth_aes_lane`` synthesizes one AES lane and the GHASH unit on their own at
-the slow corner and reports the slack at 2.60 ns at two rounds per stage
-(DR-14).
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
 
-Cover points
-------------
+   * - Group
+     - Runs
+   * - Must pass
+     - ``tree``, ``tree_merge``, ``reenc``, ``reenc_long``, ``order``,
+       ``overflow_chain``, ``line_errors``, ``pipeline``
+   * - Earlier rule, must fail
+     - ``tree_no_snoop``, ``tree_refetch_early``,
+       ``tree_node_refetch_early``, ``tree_install_early``,
+       ``reenc_busy_at_alloc``, ``reenc_busy_retry``, ``reenc_busy_hold``,
+       ``reenc_no_discard``, ``reenc_inc_before_key``, ``order_late_copy``,
+       ``overflow_chain_plan``, ``line_errors_skip``,
+       ``partial_errors_skip``, ``pipeline_no_forward``,
+       ``pipeline_snoop_settled``
 
-Coverage must reach 90% of lines and branches, and every cover point below must
-be hit by at least one test.
+Note that the counter cache's owed-retry rule of the specification is not the
+rule the models check. The models park a request for a busy page in its
+block's waiter list, so the built rule is covered by tests only.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the RTL and runs the tests named in the row until one fails. The rows are
+shared among the units as ``dv/mutants/README.rst`` fixes. In the last run 29
+mutants were killed and one survivor is waived, within the limit of two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 50 20
+
+   * - Unit
+     - Rows
+     - Killed by
+     - Result
+   * - crypto
+     - M15 to M19
+     - ``key_table_load``, ``aes_pool_order``, ``aes_lane_vectors``
+     - all killed
+   * - meta
+     - M10 to M14
+     - ``ctr_evict``, ``ctr_basic``, ``mac_evict``
+     - M12 waived as equivalent, the rest killed
+   * - tree
+     - M27 to M30
+     - ``walker``
+     - all killed
+   * - front
+     - M22 to M26
+     - ``front_end``, ``tracker``
+     - all killed
+   * - reenc
+     - M20, M21
+     - ``reenc_clean``, ``reenc_mac_error_next``
+     - all killed
+   * - dn
+     - M01 to M03
+     - ``dn_arbiter``
+     - all killed
+   * - regs
+     - M04 to M06
+     - ``regs``
+     - all killed
+   * - init
+     - M07 to M09
+     - ``init``
+     - all killed
+
+M12 changes the fetch pick of the write-back buffer, which is used only while
+no fetch is active, where both compares choose alike. ``waivers.txt`` records
+the equivalence proof.
+
+Coverage and cover points
+-------------------------
+
+Line and branch coverage is not run yet. The target is 90% of the RTL's lines
+and branches, with every exclusion given a reason, and every cover point below
+hit by at least one test. The cover points are planned.
 
 .. list-table::
    :header-rows: 1
@@ -526,11 +670,14 @@ be hit by at least one test.
      - A fetch waits for a write-back and its parent update.
    * - ``cp_busy_retry``
      - An entry gets busy and retries.
+   * - ``cp_owed_retry_order``
+     - A request to a page that owes retries is answered busy behind the
+       oldest owed retry.
    * - ``cp_reenc_discard``
      - An entry without a counter copy discards its fetch when re-encryption
        ends.
    * - ``cp_second_overflow_wait``
-     - An overflow waits for the engine to finish another page.
+     - An overflow waits at the increment for the engine.
    * - ``cp_key_hold``
      - A request is held for a slot reload.
    * - ``cp_refuse_reason``
@@ -556,10 +703,10 @@ be hit by at least one test.
    * - ``cp_idle_gated``
      - All three clock-gate enables are low together.
 
-Mutants
--------
+Runs outside the tests
+----------------------
 
-``make mutants`` applies 30 one-line faults, shared among the units as in
-``dv/mutants/README.rst``, to copies of the RTL, and runs the test named for
-each. Every mutant must be killed by the tests above, or be shown equivalent,
-with at most two waived.
+Each unit is synthesized alone at the slow corner against the 2.60 ns clock
+with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
+of each. The AES lane meets the clock at two rounds per stage (DR-14). The
+whole design has not been synthesized, placed or routed.

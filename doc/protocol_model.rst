@@ -324,8 +324,12 @@ The plan left the following open, and the models settle them as stated.
   already in the counter channel reaches the counter cache after
   re-encryption ends but before the older retry. Holding younger requests in
   the tracker and sending retries first does not help, because that request
-  has already left (``reenc_busy_hold``). The tracker therefore never sees
-  the busy status, and ``CTR_ST_BUSY`` is no longer needed.
+  has already left (``reenc_busy_hold``). In the model the tracker therefore
+  never sees the busy status. The built counter cache keeps the busy answer
+  instead and records, per busy page, the requests it answered busy in order.
+  Once re-encryption ends it serves only the oldest owed retry and answers
+  every other request to the page busy behind it. The specification states
+  that rule. It closes the same race, but the models do not check it.
 - The busy page is one register in the counter cache, so a block under
   re-encryption can be evicted like any other.
 - A verify walk starts at the miss. The walker fetches the ancestors while
@@ -415,7 +419,9 @@ The addresses follow the layout of the specification.
      - 0x2_9400_0000
 
 Eviction steps assume that the counter cache set is page[5:0] and that the
-node cache set is the node index[4:0] at every level. Reading line 0 of pages
+node cache set is the node index[4:0] at every level. The built node cache
+XORs the level into its set index (see the specification's metadata caches),
+so a test built from these steps must pick its pages for that index. Reading line 0 of pages
 P + 64k for k = 1 to 8 then evicts the counter block of page P, and reading
 line 0 of the pages 256k + 8n for k = 1 to 8 evicts level-1 node n. If the
 specification indexes the caches otherwise, use pages that fall into the same
@@ -680,7 +686,7 @@ of its own line.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A fill must not evict a block whose waiters are still being answered
-(rule 8).
+(rule 8). This test is planned and not written yet.
 
 #. Read line 0 of pages 8 + 64k, k = 1 to 7, which fills the counter set of
    page 8 with clean blocks.

@@ -517,9 +517,9 @@ on the committed design.
        them (three reads and two writes).
      - passes
    * - ``live``
-     - BMC, 34
+     - BMC, 36
      - With a responsive environment the oldest read and the oldest write
-       leave within 30 cycles.
+       leave within 32 cycles.
      - passes
    * - ``reach``
      - cover, 20

@@ -2,6 +2,7 @@ rtl/meta/ume_meta_queue.sv
 rtl/meta/ume_meta_waitlist.sv
 rtl/meta/ume_meta_wbuf.sv
 rtl/meta/ume_meta_lru.sv
+rtl/meta/ume_meta_inv_sweep.sv
 rtl/meta/ume_ctr_busy.sv
 rtl/meta/ume_ctr_fill.sv
 rtl/meta/ume_ctr_cache.sv

@@ -140,14 +140,12 @@ module ume_ctr_cache
   logic inst_evict_only_r;
   logic [MSHR_W-1:0] inst_mshr_r;
   line_t inst_data_r;
-  logic inv_active_r;
-  logic inv_sweep_r;
-  set_t inv_set_r;
-  page_idx_t inv_first_r;
-  logic [WIN_PAGES_W-1:0] inv_end_r;
+  set_t inv_set;
+  page_idx_t inv_first;
+  logic [WIN_PAGES_W-1:0] inv_end;
   logic inv_step;
-  logic inv_hit_valid_r;
-  set_t inv_hit_set_r;
+  logic inv_hit_valid;
+  set_t inv_hit_set;
   logic [WAYS-1:0] inv_hit_r;
 
   assign inst_busy = (inst_state_r != I_IDLE) && (inst_state_r != I_PICK) && (inst_state_r != I_CHECK);
@@ -544,8 +542,8 @@ module ume_ctr_cache
       .i_done       (i_reenc_done),
       .i_done_page  (i_reenc_done_page),
       .i_clear      (inv_step),
-      .i_clear_first(inv_first_r),
-      .i_clear_end  (inv_end_r),
+      .i_clear_first(inv_first),
+      .i_clear_end  (inv_end),
       .o_busy       (rec_busy),
       .o_busy_page  (rec_busy_page)
   );
@@ -892,56 +890,31 @@ module ume_ctr_cache
   end
 
   // Invalidate: drop blocks of a page range, one set per cycle, no write-back
-  logic inv_done_r;
-
-  assign o_inv_ready = !inv_active_r && live;
-  assign o_inv_done = inv_done_r;
-  assign inv_step = inv_active_r && inv_sweep_r && !inst_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inv_active_r <= 1'b0;
-      inv_sweep_r <= 1'b0;
-      inv_set_r <= '0;
-      inv_done_r <= 1'b0;
-    end else begin
-      inv_done_r <= 1'b0;
-      if (i_inv_valid && o_inv_ready) begin
-        inv_active_r <= 1'b1;
-        inv_sweep_r <= 1'b1;
-        inv_set_r <= '0;
-      end else if (inv_step) begin
-        inv_set_r <= inv_set_r + 1'b1;
-        if (inv_set_r == set_t'(SETS - 1)) begin
-          inv_sweep_r <= 1'b0;
-        end
-      end else if (inv_active_r && !inv_sweep_r && !inv_hit_valid_r && wb_empty) begin
-        inv_active_r <= 1'b0;
-        inv_done_r   <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_inv_valid && o_inv_ready) begin
-      inv_first_r <= i_inv_first_page;
-      inv_end_r   <= WIN_PAGES_W'(i_inv_first_page) + i_inv_pages;
-    end
-  end
+  ume_meta_inv_sweep #(
+      .SETS(SETS)
+  ) u_inv_sweep (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_live          (live),
+      .i_inv_valid     (i_inv_valid),
+      .o_inv_ready     (o_inv_ready),
+      .i_inv_first_page(i_inv_first_page),
+      .i_inv_pages     (i_inv_pages),
+      .o_inv_done      (o_inv_done),
+      .i_stall         (inst_busy),
+      .i_wb_empty      (wb_empty),
+      .o_step          (inv_step),
+      .o_set           (inv_set),
+      .o_first         (inv_first),
+      .o_end           (inv_end),
+      .o_hit_valid     (inv_hit_valid),
+      .o_hit_set       (inv_hit_set)
+  );
 
   // Find the ways of a set that fall in the range, and drop them in the next cycle
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inv_hit_valid_r <= 1'b0;
-    end else begin
-      inv_hit_valid_r <= inv_step;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    inv_hit_set_r <= inv_set_r;
     for (int w = 0; w < WAYS; w++) begin
-      inv_hit_r[w] <= in_range({tag_r[inv_set_r][w], inv_set_r}, inv_first_r, inv_end_r);
+      inv_hit_r[w] <= in_range({tag_r[inv_set][w], inv_set}, inv_first, inv_end);
     end
   end
 
@@ -966,11 +939,11 @@ module ume_ctr_cache
       if (rp_release && !rp_err_r) begin
         pin_r[rp_req_r.page[SET_W-1:0]][rp_way_r] <= 1'b0;
       end
-      if (inv_hit_valid_r) begin
+      if (inv_hit_valid) begin
         for (int w = 0; w < WAYS; w++) begin
           if (inv_hit_r[w]) begin
-            valid_r[inv_hit_set_r][w] <= 1'b0;
-            dirty_r[inv_hit_set_r][w] <= 1'b0;
+            valid_r[inv_hit_set][w] <= 1'b0;
+            dirty_r[inv_hit_set][w] <= 1'b0;
           end
         end
       end

@@ -183,14 +183,12 @@ module ume_mac_cache
   logic inst_evict_only_r;
   logic [MSHR_W-1:0] inst_mshr_r;
   line_t inst_data_r;
-  logic inv_active_r;
-  logic inv_sweep_r;
-  set_t inv_set_r;
-  page_idx_t inv_first_r;
-  logic [WIN_PAGES_W-1:0] inv_end_r;
+  set_t inv_set;
+  page_idx_t inv_first;
+  logic [WIN_PAGES_W-1:0] inv_end;
   logic inv_step;
-  logic inv_hit_valid_r;
-  set_t inv_hit_set_r;
+  logic inv_hit_valid;
+  set_t inv_hit_set;
   logic [WAYS-1:0] inv_hit_r;
 
   assign inst_busy = (inst_state_r != I_IDLE) && (inst_state_r != I_PICK);
@@ -830,62 +828,37 @@ module ume_mac_cache
   end
 
   // Invalidate: drop lines of a page range, one set per cycle, no write-back
-  logic inv_done_r;
-
-  assign o_inv_ready = !inv_active_r && live;
-  assign o_inv_done = inv_done_r;
-  assign inv_step = inv_active_r && inv_sweep_r && !inst_busy;
+  ume_meta_inv_sweep #(
+      .SETS(SETS)
+  ) u_inv_sweep (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_live          (live),
+      .i_inv_valid     (i_inv_valid),
+      .o_inv_ready     (o_inv_ready),
+      .i_inv_first_page(i_inv_first_page),
+      .i_inv_pages     (i_inv_pages),
+      .o_inv_done      (o_inv_done),
+      .i_stall         (inst_busy),
+      .i_wb_empty      (wb_empty),
+      .o_step          (inv_step),
+      .o_set           (inv_set),
+      .o_first         (inv_first),
+      .o_end           (inv_end),
+      .o_hit_valid     (inv_hit_valid),
+      .o_hit_set       (inv_hit_set)
+  );
 
   function automatic logic in_range(input page_idx_t page, input page_idx_t first,
                                     input logic [WIN_PAGES_W-1:0] last);
     return (page >= first) && (WIN_PAGES_W'(page) < last);
   endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inv_active_r <= 1'b0;
-      inv_sweep_r <= 1'b0;
-      inv_set_r <= '0;
-      inv_done_r <= 1'b0;
-    end else begin
-      inv_done_r <= 1'b0;
-      if (i_inv_valid && o_inv_ready) begin
-        inv_active_r <= 1'b1;
-        inv_sweep_r <= 1'b1;
-        inv_set_r <= '0;
-      end else if (inv_step) begin
-        inv_set_r <= inv_set_r + 1'b1;
-        if (inv_set_r == set_t'(SETS - 1)) begin
-          inv_sweep_r <= 1'b0;
-        end
-      end else if (inv_active_r && !inv_sweep_r && !inv_hit_valid_r && wb_empty) begin
-        inv_active_r <= 1'b0;
-        inv_done_r   <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_inv_valid && o_inv_ready) begin
-      inv_first_r <= i_inv_first_page;
-      inv_end_r   <= WIN_PAGES_W'(i_inv_first_page) + i_inv_pages;
-    end
-  end
-
   // Find the ways of a set that fall in the range, and drop them in the next cycle
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inv_hit_valid_r <= 1'b0;
-    end else begin
-      inv_hit_valid_r <= inv_step;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    inv_hit_set_r <= inv_set_r;
     for (int w = 0; w < WAYS; w++) begin
-      inv_hit_r[w] <= in_range(page_idx_t'({tag_r[inv_set_r][w], inv_set_r} >> PAGE_SHIFT),
-                               inv_first_r, inv_end_r);
+      inv_hit_r[w] <= in_range(page_idx_t'({tag_r[inv_set][w], inv_set} >> PAGE_SHIFT),
+                               inv_first, inv_end);
     end
   end
 
@@ -922,12 +895,12 @@ module ume_mac_cache
       if (rp_release && mshr_pinned[rp_mshr_r]) begin
         pin_r[rp_set][rp_way_r] <= 1'b0;
       end
-      if (inv_hit_valid_r) begin
+      if (inv_hit_valid) begin
         for (int w = 0; w < WAYS; w++) begin
           if (inv_hit_r[w]) begin
-            line_valid_r[inv_hit_set_r][w] <= 1'b0;
-            word_valid_r[inv_hit_set_r][w] <= '0;
-            word_dirty_r[inv_hit_set_r][w] <= '0;
+            line_valid_r[inv_hit_set][w] <= 1'b0;
+            word_valid_r[inv_hit_set][w] <= '0;
+            word_dirty_r[inv_hit_set][w] <= '0;
           end
         end
       end

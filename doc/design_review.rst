@@ -127,9 +127,8 @@ tasks all pass at their stated depths.
      - A warm reset keeps the tree key, the high-water mark, the flags, the
        error log and the configuration. Without a granted quiesce it clears
        tree-valid instead of reporting false tampering.
-     - * ``top_warm_reset_clean`` and ``top_warm_reset_traffic`` fail and are
-         listed as known issues, because the warm reset still acts as a cold
-         reset.
+     - * ``top_warm_reset_clean``, ``top_warm_reset_traffic`` and
+         ``top_reset_first_cycle`` pass.
        * ``tree_top``, ``regs`` and ``key_table_load`` pass, so the units keep
          their retained state.
        * ``top_warm_reset_dirty`` is planned and not written.
@@ -156,8 +155,7 @@ tasks all pass at their stated depths.
      - major
      - When locked, re-encryption is aborted and the quiesce drains the
        tracker, drops dirty metadata and grants.
-     - * ``top_lock_quiesce`` fails and is listed as a known issue, because the
-         Q-channel controller is not built.
+     - * ``top_lock_quiesce`` and ``qchannel`` pass.
        * ``reenc_lock`` passes, so re-encryption stops on a lock.
    * - DR-13
      - One key table port serves both the AES key read and the GHASH powers
@@ -204,9 +202,8 @@ tasks all pass at their stated depths.
      - Nodes are committed top down. A node is installed, or used to approve
        a child, only after its own parent has been verified. Fetches and
        hashes stay parallel.
-     - * ``top_replay_subtree_delayed`` fails and is listed as a known issue.
-         Without a quiesce the caches are not flushed, so the replay is caught
-         at the data tag instead of level 3.
+     - * ``top_replay_subtree_delayed`` passes, with the replay caught at
+         level 3 after a quiesce has flushed the caches.
        * ``walker`` passes, including a replay with a delayed level-3 fetch.
        * Model run ``tree`` passes, and ``tree_install_early`` fails as
          expected.

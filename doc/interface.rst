@@ -1663,25 +1663,70 @@ Power
 Q-channel
 ~~~~~~~~~
 
-The engine is a Q-channel device. When the synchronized ``i_qreq_n`` falls in
-the run state, the engine either denies or quiesces:
+The engine is a Q-channel device. It sees ``i_qreq_n`` through a two-flop
+synchronizer, so it reacts two cycles after an edge. You must hold
+``i_qreq_n`` low until ``o_qaccept_n`` falls or ``o_qdeny`` rises, as the
+Q-channel protocol requires. When the synchronized ``i_qreq_n`` falls in the
+run state, the engine either quiesces or denies.
 
-* It denies (raises ``o_qdeny``) while ``STATUS.INIT_BUSY`` is set. It drops
-  ``o_qdeny`` after ``i_qreq_n`` rises again.
-* Otherwise it stops accepting AR and AW (W beats of accepted AWs are still
-  taken), drains the tracker, finishes any re-encryption and any key load in
-  progress, writes back every dirty counter block (each one updating the tree),
-  then every dirty node and every dirty MAC line, empties the caches, sets
-  ``STATUS.CLEAN`` and ``STATUS.QUIESCED``, and lowers ``o_qaccept_n``.
-* When locked, it drains the tracker, drops dirty metadata, and lowers
-  ``o_qaccept_n`` without setting ``STATUS.CLEAN``.
+A quiesce runs in these steps:
 
-In the stopped state the engine accepts nothing on AXI or the key port, and
-``o_qactive`` rises when a request is presented. When ``i_qreq_n`` rises, the
-engine raises ``o_qaccept_n``, clears ``STATUS.QUIESCED`` and runs again with
-empty caches. ``STATUS.CLEAN`` then stays set until the first metadata change
-(a counter increment, an overflow or an initialization start). APB stays
-usable in every state while the clock runs.
+#. The engine stops accepting AR and AW. W beats of accepted AWs are still
+   taken.
+#. It waits until every accepted transaction has been answered, and until
+   any key load and re-encryption in progress has finished.
+#. It writes back every dirty counter block and waits for the write-backs
+   already under way. Each write-back updates the tree up to the on-chip
+   levels, which can dirty nodes, fetch others and evict some.
+#. It writes back every dirty node.
+#. It writes back every dirty MAC line.
+#. It empties the counter, node and MAC caches.
+#. It lowers ``o_qaccept_n`` and sets ``STATUS.QUIESCED`` in the same cycle,
+   and sets ``STATUS.CLEAN`` from the next cycle.
+
+Each step starts when the one before has ended. Every counter block write
+is acknowledged before step 4 begins, and every node write before step 5
+begins. The order within a step is free. The write-backs count in the statistics like
+any other metadata traffic. DRAM then holds every counter block, node and MAC
+line, and they agree with the on-chip tree.
+
+When the engine is locked at the end of step 2, steps 3 to 5 are skipped. A
+lock that arrives during step 3 or 4 ends the write-backs after that step,
+and the writes the step still issues are taken and dropped like every write
+of a locked engine. In both cases dirty metadata is dropped when the caches
+are emptied, and ``o_qaccept_n`` falls without ``STATUS.CLEAN`` being set. A
+write-back that fails its retries locks the engine, so it also leaves
+``STATUS.CLEAN`` clear.
+
+In the stopped state the engine accepts nothing on AR, AW or the key port,
+and ``o_qactive`` rises when a request is presented. APB stays usable in
+every state while the clock runs, but initialization starts are refused.
+When the synchronized ``i_qreq_n`` rises, ``o_qaccept_n`` rises and
+``STATUS.QUIESCED`` clears in the next cycle, and the engine runs again with
+empty caches, so the first accesses to every page fetch their metadata and
+verify it against the on-chip levels. ``STATUS.CLEAN`` stays set until the
+first metadata change, which is a counter increment (including one that
+overflows) or an accepted initialization start.
+
+Denials
+~~~~~~~
+
+The engine denies a request in one case only. While ``STATUS.INIT_BUSY`` is
+set, which includes a start that has been accepted and not yet begun, it
+raises ``o_qdeny`` in the cycle after the synchronized ``i_qreq_n`` falls and
+keeps running. ``o_qdeny`` falls in the cycle after the synchronized
+``i_qreq_n`` rises again. From then on you may request again, and the request
+is granted once ``STATUS.INIT_BUSY`` has cleared. Note that an
+initialization cannot begin while a request is pending, because starts are
+refused while ``i_qreq_n`` is low, so a request made while
+``STATUS.INIT_BUSY`` reads clear is always granted.
+
+From the cycle in which the synchronized ``i_qreq_n`` falls until the engine
+runs again, whether the request is pending, granted or denied,
+``o_key_ready`` is low and initialization starts are refused with
+``INIT_CMD.REFUSED``. A load that was
+already waiting for ``o_key_ready`` when the request arrived, behind an
+earlier load, is still taken and finished before the grant.
 
 Retained state
 ~~~~~~~~~~~~~~
@@ -1690,13 +1735,28 @@ The following state keeps its value through a warm reset and is cleared by a
 cold reset:
 
 * the tree top (levels 6 and 7 and the root entries),
-* the tree key and its powers,
+* the tree key and its powers H to H^5,
 * the major high-water mark,
 * ``STATUS.TREE_VALID`` (subject to the clean rule), ``CLEAN``, ``LOCKED``
   and ``TREE_KEY_VALID``,
 * the error log (``ERR_INFO``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI``),
 * ``WIN_BASE_LO``, ``WIN_BASE_HI``, ``WIN_PAGES``, ``META_BASE_LO``,
   ``META_BASE_HI``, ``INT_ENABLE`` and ``ARB_SHARE``.
+
+The retained flops are marked so that synthesis and the layout can put them
+on the always-on supply with retention cells:
+
+* Every flop of ``ume_tree_top`` is retained, and that module holds nothing
+  else. It contains the tree top, the high-water mark, the tree-valid, clean
+  and lock flags and the error log.
+* Elsewhere, a retained flop has a name that ends in ``_ret_r``. These are
+  the tree key, its valid flag and its powers in ``ume_key_table`` and the
+  configuration registers in ``ume_regs``.
+
+Retained flops are reset by ``i_rst_n`` alone, or not reset at all where they
+hold data that a retained flag qualifies (the tree top and the tree key and
+its powers). Every other flop is reset by either reset. Because the powers of
+the tree key are retained, a warm reset does not recompute them.
 
 Idle cycles and clock gating
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1905,23 +1965,9 @@ block answers as follows.
      - Every partial protected line write is refused
        (``REFUSE_UNSUPPORTED``) and makes no downstream access. The full lines
        of the same burst are written, and the burst's B is SLVERR.
-   * - Q-channel controller and its flush
-     - Every quiesce request is denied. ``o_qdeny`` follows the synchronized
-       ``i_qreq_n`` inverted, one cycle later, and ``o_qaccept_n`` stays high,
-       also in reset. No metadata is flushed, so ``STATUS.CLEAN`` and
-       ``STATUS.QUIESCED`` read 0. While ``i_qreq_n`` is low, AXI requests and
-       key loads are still accepted and initialization starts are refused.
-       ``o_qactive`` follows the idle rule as designed.
-   * - Retained state of the warm reset
-     - A warm reset acts as a cold reset. It also clears the tree top, the
-       tree key, the high-water mark, the error log and the configuration, so
-       you must follow `Bring-up`_ again with fresh keys.
    * - Initialization of part of the window
      - Only a command over the whole window is built. Any other start is
        refused (``INIT_CMD.REFUSED``).
-   * - Metadata traffic on writes
-     - The write figure cannot be measured, because its final flush needs a
-       granted quiesce.
 
 Lasting limitations:
 

@@ -175,7 +175,14 @@ most of them reset the unit in the middle of traffic.
      - regs
      - Reset values, access rules, status and error log view, configuration
        kept by the warm reset, interrupts, the initialization command,
-       statistics, denied quiesce, reset in the middle of an access.
+       statistics, the quiesced status bit, reset in the middle of an access.
+     - passes
+   * - ``qchannel``
+     - regs
+     - The Q-channel controller against a model of the caches and walker:
+       QACCEPTn in reset, a denial while initialization runs, the drain, the
+       flush order, the drops, CLEAN, a locked engine, a lock in mid-flush
+       and a warm reset in the stopped state.
      - passes
    * - ``init``, ``init_large``, ``init_arbiter``
      - init
@@ -363,7 +370,7 @@ traffic drains).
      - Two pages, a level-1 node and its parent replayed while level 3 is
        late. Neither read returns OKAY.
      - DR-16
-     - fails, known issue
+     - passes
    * - ``top_ctr_waiters_drain_back_to_back``
      - Waiters on an evicted counter block drain in consecutive cycles, and a
        read arrives as the MSHR drains.
@@ -420,7 +427,7 @@ traffic drains).
    * - ``top_warm_reset_clean``
      - Quiesce, warm reset, key reload, and reads of data written before.
      - DR-09
-     - fails, known issue
+     - passes
    * - ``top_warm_reset_dirty``
      - Warm reset after writes without a quiesce.
      - DR-09
@@ -428,7 +435,7 @@ traffic drains).
    * - ``top_lock_quiesce``
      - A quiesce after a lock is granted without a flush.
      - DR-12
-     - fails, known issue
+     - passes
 
 Resets
 ~~~~~~
@@ -446,12 +453,12 @@ Resets
      - passes
    * - ``top_warm_reset_traffic``
      - The same with the warm reset, the tree key kept.
-     - fails, known issue
+     - passes
    * - ``top_reset_first_cycle``
      - Register reset values, PSLVERR, read-only and reserved bits, strobes,
        then each reset while idle with an AXI read and write, an APB access
        and a key load presented in the first cycle after it.
-     - fails, known issue
+     - passes
    * - ``top_cold_reset_idle``, ``top_warm_reset_idle``, ``top_both_resets``
      - Each reset alone with no traffic, and both resets together.
      - planned
@@ -483,7 +490,7 @@ is missed. The README gives the figures.
      - passes
    * - ``top_meta_traffic_write``
      - The same for writes, with the final flush.
-     - fails, known issue
+     - passes
    * - ``top_idle_gating``
      - The AES, GHASH and walker clock-gate enables after 16 idle cycles,
        and all of them high in reset.

@@ -142,15 +142,15 @@ module ume_top
   localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
   localparam int unsigned POW_OPERANDS = 4;
   localparam int unsigned POW_RESULTS = 2;
+  localparam logic [WIN_PAGES_W-1:0] ALL_PAGES = WIN_PAGES_W'(1) << PAGE_IDX_W;
 
   // Resets
-  // The warm reset acts as a cold reset until the Q-channel controller can
-  // grant a clean quiesce, so the retained state is cleared by both.
+  // Retained state takes the cold reset alone, everything else either reset.
   logic rst_n;
   logic cold_rst_n;
 
   assign rst_n = i_rst_n && i_warm_rst_n;
-  assign cold_rst_n = rst_n;
+  assign cold_rst_n = i_rst_n;
 
   // Configuration and engine state
   cfg_t cfg;
@@ -304,7 +304,12 @@ module ume_top
   logic init_tree_valid_set;
   logic init_clean_clear;
   logic init_whole_window;
-  logic quiesce_req;
+  logic init_ctr_inv_valid;
+  logic init_mac_inv_valid;
+  page_idx_t ctr_inv_first_page;
+  logic [WIN_PAGES_W-1:0] ctr_inv_pages;
+  page_idx_t mac_inv_first_page;
+  logic [WIN_PAGES_W-1:0] mac_inv_pages;
 
   // Counter cache side ports
   logic ctr_hwm_valid;
@@ -334,6 +339,28 @@ module ume_top
   logic ctr_flush_done;
   logic mac_flush_ready;
   logic mac_flush_done;
+  logic ctr_changed;
+
+  // Q-channel controller
+  logic qreq_n_sync;
+  logic q_stop;
+  logic q_busy;
+  logic q_quiesced;
+  logic q_clean_set;
+  logic q_drained;
+  logic q_ctr_flush_valid;
+  logic q_ctr_drop_valid;
+  logic q_node_flush_valid;
+  logic q_node_flush_done;
+  logic q_node_drop;
+  logic q_mac_flush_valid;
+  logic q_mac_drop_valid;
+  logic cache_walk_valid;
+  logic cache_walk_ready;
+  walk_req_t cache_walk;
+  logic key_open;
+  logic key_wait_r;
+  logic key_in_valid;
 
   // Statistics, interrupts and power
   logic ctr_stat_hit;
@@ -357,6 +384,8 @@ module ume_top
   logic active;
   logic irq;
   logic qdeny;
+  logic s_arvalid;
+  logic s_awvalid;
 
   // Port handshakes before the reset gate
   logic s_awready;
@@ -372,11 +401,15 @@ module ume_top
   logic pready;
   logic key_ready;
 
+  // Hold new AR and AW off while a quiesce drains or holds the engine
+  assign s_arvalid = i_s_arvalid && !q_stop;
+  assign s_awvalid = i_s_awvalid && !q_stop;
+
   // Upstream front end
   ume_front_end u_front_end (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
-      .i_s_awvalid       (i_s_awvalid),
+      .i_s_awvalid       (s_awvalid),
       .o_s_awready       (s_awready),
       .i_s_awid          (i_s_awid),
       .i_s_awaddr        (i_s_awaddr),
@@ -397,7 +430,7 @@ module ume_top
       .i_s_bready        (i_s_bready),
       .o_s_bid           (o_s_bid),
       .o_s_bresp         (o_s_bresp),
-      .i_s_arvalid       (i_s_arvalid),
+      .i_s_arvalid       (s_arvalid),
       .o_s_arready       (s_arready),
       .i_s_arid          (i_s_arid),
       .i_s_araddr        (i_s_araddr),
@@ -517,9 +550,9 @@ module ume_top
       .o_rsp_valid      (ctr_rsp_valid),
       .i_rsp_ready      (ctr_rsp_ready),
       .o_rsp            (ctr_rsp),
-      .o_walk_valid     (walk_req_valid),
-      .i_walk_ready     (walk_req_ready),
-      .o_walk           (walk_req),
+      .o_walk_valid     (cache_walk_valid),
+      .i_walk_ready     (cache_walk_ready),
+      .o_walk           (cache_walk),
       .i_walk_rsp_valid (walk_rsp_valid),
       .o_walk_rsp_ready (walk_rsp_ready),
       .i_walk_rsp       (walk_rsp),
@@ -535,17 +568,18 @@ module ume_top
       .i_reenc_done_page(reenc_done_page),
       .o_hwm_valid      (ctr_hwm_valid),
       .o_hwm_major      (ctr_hwm_major),
-      .i_flush_valid    (1'b0),
+      .i_flush_valid    (q_ctr_flush_valid),
       .o_flush_ready    (ctr_flush_ready),
       .o_flush_done     (ctr_flush_done),
       .i_inv_valid      (ctr_inv_valid),
       .o_inv_ready      (ctr_inv_ready),
-      .i_inv_first_page (init_region_page),
-      .i_inv_pages      (init_region_pages),
+      .i_inv_first_page (ctr_inv_first_page),
+      .i_inv_pages      (ctr_inv_pages),
       .o_inv_done       (ctr_inv_done),
       .o_stat_hit       (ctr_stat_hit),
       .o_stat_miss      (ctr_stat_miss),
       .o_stat_overflow  (ctr_stat_overflow),
+      .o_changed        (ctr_changed),
       .o_err_valid      (err_valid[ERR_CTR]),
       .o_err            (err[ERR_CTR])
   );
@@ -572,19 +606,27 @@ module ume_top
       .o_dn            (dn_req[DN_SRC_MAC]),
       .i_dn_rsp_valid  (dn_rsp_valid[DN_SRC_MAC]),
       .i_dn_rsp        (dn_rsp[DN_SRC_MAC]),
-      .i_flush_valid   (1'b0),
+      .i_flush_valid   (q_mac_flush_valid),
       .o_flush_ready   (mac_flush_ready),
       .o_flush_done    (mac_flush_done),
       .i_inv_valid     (mac_inv_valid),
       .o_inv_ready     (mac_inv_ready),
-      .i_inv_first_page(init_region_page),
-      .i_inv_pages     (init_region_pages),
+      .i_inv_first_page(mac_inv_first_page),
+      .i_inv_pages     (mac_inv_pages),
       .o_inv_done      (mac_inv_done),
       .o_stat_hit      (mac_stat_hit),
       .o_stat_miss     (mac_stat_miss),
       .o_err_valid     (err_valid[ERR_MAC]),
       .o_err           (err[ERR_MAC])
   );
+
+  // Walker requests, the quiesce flush ahead of the counter cache
+  assign walk_req_valid = q_node_flush_valid || cache_walk_valid;
+  assign walk_req = q_node_flush_valid ?
+      '{tag: '0, op: WALK_FLUSH, page: '0, block: '0}
+      : cache_walk;
+  assign cache_walk_ready = walk_req_ready && !q_node_flush_valid;
+  assign q_node_flush_done = walk_rsp_valid && walk_rsp_ready && (walk_rsp.op == WALK_FLUSH);
 
   // Tree walker and node cache
   ume_walker u_walker (
@@ -593,7 +635,7 @@ module ume_top
       .i_test_en       (i_test_en),
       .i_meta_base     (cfg.meta_base),
       .i_locked        (locked),
-      .i_inval         (init_node_drop),
+      .i_inval         (init_node_drop || q_node_drop),
       .i_walk_req_valid(walk_req_valid),
       .o_walk_req_ready(walk_req_ready),
       .i_walk_req      (walk_req),
@@ -670,8 +712,8 @@ module ume_top
       .o_hwm             (hwm),
       .i_tree_valid_set  (init_tree_valid_set),
       .i_tree_valid_clear(init_clean_clear && init_whole_window),
-      .i_clean_set       (1'b0),
-      .i_clean_clear     (init_clean_clear),
+      .i_clean_set       (q_clean_set),
+      .i_clean_clear     (init_clean_clear || ctr_changed),
       .o_tree_valid      (tree_valid),
       .o_clean           (clean),
       .o_locked          (locked),
@@ -735,6 +777,20 @@ module ume_top
     end
   end
 
+  // Close the key port while a quiesce is requested or granted
+  // A load that the key table already sees waiting stays visible until it is
+  // taken, because the table expects a presented load to be held.
+  assign key_open = qreq_n_sync && !q_stop;
+  assign key_in_valid = i_key_valid && (key_open || key_wait_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      key_wait_r <= 1'b0;
+    end else begin
+      key_wait_r <= key_in_valid && !key_ready;
+    end
+  end
+
   // Key table
   // A tree key load is refused while a tree is valid or being built, and a
   // start still waiting in the register block counts as being built.
@@ -742,7 +798,7 @@ module ume_top
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
       .i_cold_rst_n    (cold_rst_n),
-      .i_key_valid     (i_key_valid),
+      .i_key_valid     (key_in_valid),
       .o_key_ready     (key_ready),
       .i_key_id        (i_key_id),
       .i_key_tree      (i_key_tree),
@@ -783,7 +839,7 @@ module ume_top
       .i_clk  (i_clk),
       .i_rst_n(rst_n),
       .i_req  (init_ctr_drop),
-      .o_valid(ctr_inv_valid),
+      .o_valid(init_ctr_inv_valid),
       .i_ready(ctr_inv_ready)
   );
 
@@ -791,9 +847,17 @@ module ume_top
       .i_clk  (i_clk),
       .i_rst_n(rst_n),
       .i_req  (init_mac_drop),
-      .o_valid(mac_inv_valid),
+      .o_valid(init_mac_inv_valid),
       .i_ready(mac_inv_ready)
   );
+
+  // Drop every cached block for a quiesce, else the initialization region
+  assign ctr_inv_valid = init_ctr_inv_valid || q_ctr_drop_valid;
+  assign ctr_inv_first_page = q_ctr_drop_valid ? '0 : init_region_page;
+  assign ctr_inv_pages = q_ctr_drop_valid ? ALL_PAGES : init_region_pages;
+  assign mac_inv_valid = init_mac_inv_valid || q_mac_drop_valid;
+  assign mac_inv_first_page = q_mac_drop_valid ? '0 : init_region_page;
+  assign mac_inv_pages = q_mac_drop_valid ? ALL_PAGES : init_region_pages;
 
   // Wait for earlier requests, walks and re-encryption before the region is
   // written
@@ -815,7 +879,7 @@ module ume_top
       .o_refused       (init_refused),
       .o_failed        (init_failed),
       .i_locked        (locked),
-      .i_quiesce_req   (quiesce_req),
+      .i_quiesce_req   (q_stop),
       .i_slot_valid    (slot_valid),
       .i_slot_hold     (slot_hold),
       .i_tree_key_valid(tree_key_valid),
@@ -1019,7 +1083,7 @@ module ume_top
   assign port_valid = i_s_arvalid || i_s_awvalid || i_s_wvalid || i_key_valid ||
       o_m_arvalid || o_m_awvalid || o_m_wvalid;
   assign engine_busy = front_busy || tracker_busy || key_load_busy || init_busy ||
-      init_cmd_valid || walker_clk_en || reenc_busy;
+      init_cmd_valid || walker_clk_en || reenc_busy || q_busy;
 
   ume_activity u_activity (
       .i_clk          (i_clk),
@@ -1033,7 +1097,45 @@ module ume_top
       .o_active       (active)
   );
 
-  // Register block, Q-channel denies every request
+  // Q-channel controller
+  // Drained means every accepted request, key load and re-encryption is done.
+  assign q_drained = !front_busy && !tracker_busy && !key_load_busy && !key_wait_r &&
+      !reenc_busy && !reenc_valid && !reenc_start_valid;
+
+  ume_qchannel u_qchannel (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_qreq_n          (i_qreq_n),
+      .o_qaccept_n       (o_qaccept_n),
+      .o_qdeny           (qdeny),
+      .o_qreq_n_sync     (qreq_n_sync),
+      .i_init_busy       (init_busy || init_cmd_valid),
+      .i_locked          (locked),
+      .i_drained         (q_drained),
+      .i_walker_busy     (walker_clk_en),
+      .o_stop            (q_stop),
+      .o_busy            (q_busy),
+      .o_quiesced        (q_quiesced),
+      .o_clean_set       (q_clean_set),
+      .o_ctr_flush_valid (q_ctr_flush_valid),
+      .i_ctr_flush_ready (ctr_flush_ready),
+      .i_ctr_flush_done  (ctr_flush_done),
+      .o_ctr_drop_valid  (q_ctr_drop_valid),
+      .i_ctr_drop_ready  (ctr_inv_ready),
+      .i_ctr_drop_done   (ctr_inv_done),
+      .o_node_flush_valid(q_node_flush_valid),
+      .i_node_flush_ready(walk_req_ready),
+      .i_node_flush_done (q_node_flush_done),
+      .o_node_drop       (q_node_drop),
+      .o_mac_flush_valid (q_mac_flush_valid),
+      .i_mac_flush_ready (mac_flush_ready),
+      .i_mac_flush_done  (mac_flush_done),
+      .o_mac_drop_valid  (q_mac_drop_valid),
+      .i_mac_drop_ready  (mac_inv_ready),
+      .i_mac_drop_done   (mac_inv_done)
+  );
+
+  // Register block
   ume_regs #(
       .STAT_INC_W        (STAT_INC_W),
       .DATA_WEIGHT_RESET (4'd4),
@@ -1078,19 +1180,15 @@ module ume_top
       .i_int_event     (int_event),
       .o_irq           (irq),
       .i_stat_event    (stat_event),
-      .i_qreq_n        (i_qreq_n),
-      .o_qaccept_n     (o_qaccept_n),
-      .o_qdeny         (qdeny),
-      .o_qactive       (o_qactive),
-      .i_active        (active),
-      .o_quiesce_req   (quiesce_req)
+      .i_qreq_n_sync   (qreq_n_sync),
+      .i_quiesced      (q_quiesced)
   );
 
   // Quiet every handshake while either reset is asserted
-  assign o_s_awready = s_awready && rst_n;
+  assign o_s_awready = s_awready && rst_n && !q_stop;
   assign o_s_wready = s_wready && rst_n;
   assign o_s_bvalid = s_bvalid && rst_n;
-  assign o_s_arready = s_arready && rst_n;
+  assign o_s_arready = s_arready && rst_n && !q_stop;
   assign o_s_rvalid = s_rvalid && rst_n;
   assign o_m_awvalid = m_awvalid && rst_n;
   assign o_m_wvalid = m_wvalid && rst_n;
@@ -1098,18 +1196,15 @@ module ume_top
   assign o_m_arvalid = m_arvalid && rst_n;
   assign o_m_rready = m_rready && rst_n;
   assign o_pready = pready && rst_n;
-  assign o_key_ready = key_ready && rst_n;
+  assign o_key_ready = key_ready && rst_n && (key_open || key_wait_r);
   assign o_irq = irq && rst_n;
   assign o_qdeny = qdeny && rst_n;
+  assign o_qactive = active;
 
   // Outputs of idle ports and the clock-gate enables
   logic unused_outputs;
   assign unused_outputs = ^{
       reenc_clk_en,
-      ctr_flush_ready,
-      ctr_flush_done,
-      mac_flush_ready,
-      mac_flush_done,
       rd_refuse_reason,
       wr_refuse_reason,
       trk_refuse_reason,

@@ -89,9 +89,9 @@ module ume_key_table
   logic refused_r;
   logic [SLOTS-1:0] slot_valid_r;
 
-  logic tree_key_valid_r;
-  key_t tree_key_r;
-  block_t [NUM_POWERS-1:0] tree_powers_r;
+  logic tree_key_valid_ret_r;
+  key_t tree_key_ret_r;
+  block_t [NUM_POWERS-1:0] tree_powers_ret_r;
 
   logic key_ram_en;
   logic key_ram_we;
@@ -259,25 +259,25 @@ module ume_key_table
   assign o_slot_valid = slot_valid_r;
   assign o_load_busy = (state_r != LOAD_IDLE);
   assign o_key_refused = refused_r;
-  assign o_tree_key_valid = tree_key_valid_r;
+  assign o_tree_key_valid = tree_key_valid_ret_r;
 
   // Keep the tree key and its powers over a warm reset, and write the key as its load is taken
   always_ff @(posedge i_clk) begin
     if (!i_cold_rst_n) begin
-      tree_key_valid_r <= 1'b0;
+      tree_key_valid_ret_r <= 1'b0;
     end else if (accept_load && i_key_tree) begin
-      tree_key_valid_r <= 1'b0;
+      tree_key_valid_ret_r <= 1'b0;
     end else if (i_rst_n && load_tree_r && state_r == LOAD_WRITE_POWERS) begin
-      tree_key_valid_r <= 1'b1;
+      tree_key_valid_ret_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (accept_load && i_key_tree) begin
-      tree_key_r <= i_key_value;
+      tree_key_ret_r <= i_key_value;
     end
     if (i_rst_n && load_tree_r && state_r == LOAD_WRITE_POWERS) begin
-      tree_powers_r <= power_r;
+      tree_powers_ret_r <= power_r;
     end
   end
 
@@ -306,7 +306,7 @@ module ume_key_table
     end
   end
 
-  assign o_aes_key = aes_tree_r ? tree_key_r : key_ram_rdata;
+  assign o_aes_key = aes_tree_r ? tree_key_ret_r : key_ram_rdata;
 
   // Keep H to H^5 of a slot in one word over three macros
   assign o_gh_rd_ready = (state_r != LOAD_WRITE_POWERS) && i_rst_n;
@@ -332,7 +332,7 @@ module ume_key_table
     end
   end
 
-  assign o_gh_powers = gh_tree_r ? tree_powers_r : powers_ram_rdata;
+  assign o_gh_powers = gh_tree_r ? tree_powers_ret_r : powers_ram_rdata;
 
   // Check handshakes and the drain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

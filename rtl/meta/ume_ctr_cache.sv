@@ -62,6 +62,7 @@ module ume_ctr_cache
     output logic     o_stat_hit,
     output logic     o_stat_miss,
     output logic     o_stat_overflow,
+    output logic     o_changed,
     output logic     o_err_valid,
     output err_evt_t o_err
 );
@@ -976,26 +977,30 @@ module ume_ctr_cache
       .o_count    (mshr_count)
   );
 
-  // Statistics
+  // Statistics and metadata changes
   logic stat_hit_r;
   logic stat_miss_r;
   logic stat_overflow_r;
+  logic changed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_hit_r <= 1'b0;
       stat_miss_r <= 1'b0;
       stat_overflow_r <= 1'b0;
+      changed_r <= 1'b0;
     end else begin
       stat_hit_r <= lk_do_hit;
       stat_miss_r <= lk_do_merge || lk_do_miss;
       stat_overflow_r <= ex_go && ex_overflow;
+      changed_r <= ex_go && ex_inc;
     end
   end
 
   assign o_stat_hit = stat_hit_r;
   assign o_stat_miss = stat_miss_r;
   assign o_stat_overflow = stat_overflow_r;
+  assign o_changed = changed_r;
 
   // Assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(

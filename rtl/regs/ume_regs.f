@@ -1,1 +1,2 @@
 rtl/regs/ume_regs.sv
+rtl/regs/ume_qchannel.sv

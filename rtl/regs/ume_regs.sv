@@ -62,13 +62,9 @@ module ume_regs
     output logic                             o_irq,
     input  logic [STATS-1:0][STAT_INC_W-1:0] i_stat_event,
 
-    // Q-channel
-    input  logic i_qreq_n,
-    output logic o_qaccept_n,
-    output logic o_qdeny,
-    output logic o_qactive,
-    input  logic i_active,
-    output logic o_quiesce_req
+    // Q-channel state
+    input logic i_qreq_n_sync,
+    input logic i_quiesced
 );
 
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
@@ -180,13 +176,13 @@ module ume_regs
 
   // Retained configuration
   // Layout writes are dropped while a tree is valid or being built.
-  logic [PAGE_ADDR_W-1:0] win_base_r;
-  logic [WIN_PAGES_W-1:0] win_pages_r;
-  logic [PAGE_ADDR_W-1:0] meta_base_r;
-  logic [3:0] data_weight_r;
-  logic [3:0] meta_weight_r;
-  logic [4:0] meta_credits_r;
-  logic [INT_W-1:0] int_enable_r;
+  logic [PAGE_ADDR_W-1:0] win_base_ret_r;
+  logic [WIN_PAGES_W-1:0] win_pages_ret_r;
+  logic [PAGE_ADDR_W-1:0] meta_base_ret_r;
+  logic [3:0] data_weight_ret_r;
+  logic [3:0] meta_weight_ret_r;
+  logic [4:0] meta_credits_ret_r;
+  logic [INT_W-1:0] int_enable_ret_r;
   logic layout_locked;
   logic [APB_DATA_W-1:0] win_lo_word;
   logic [APB_DATA_W-1:0] win_hi_word;
@@ -197,12 +193,12 @@ module ume_regs
   logic [APB_DATA_W-1:0] merged;
 
   assign layout_locked = i_tree_valid || i_init_busy || init_pending_r;
-  assign win_lo_word = {win_base_r[BASE_LO_W-1:0], {PAGE_OFS_W{1'b0}}};
-  assign win_hi_word = APB_DATA_W'(win_base_r[PAGE_ADDR_W-1:BASE_LO_W]);
-  assign meta_lo_word = {meta_base_r[BASE_LO_W-1:0], {PAGE_OFS_W{1'b0}}};
-  assign meta_hi_word = APB_DATA_W'(meta_base_r[PAGE_ADDR_W-1:BASE_LO_W]);
-  assign pages_word = APB_DATA_W'(win_pages_r);
-  assign share_word = APB_DATA_W'({meta_credits_r, meta_weight_r, data_weight_r});
+  assign win_lo_word = {win_base_ret_r[BASE_LO_W-1:0], {PAGE_OFS_W{1'b0}}};
+  assign win_hi_word = APB_DATA_W'(win_base_ret_r[PAGE_ADDR_W-1:BASE_LO_W]);
+  assign meta_lo_word = {meta_base_ret_r[BASE_LO_W-1:0], {PAGE_OFS_W{1'b0}}};
+  assign meta_hi_word = APB_DATA_W'(meta_base_ret_r[PAGE_ADDR_W-1:BASE_LO_W]);
+  assign pages_word = APB_DATA_W'(win_pages_ret_r);
+  assign share_word = APB_DATA_W'({meta_credits_ret_r, meta_weight_ret_r, data_weight_ret_r});
 
   always_comb begin
     case (decode)
@@ -212,64 +208,64 @@ module ume_regs
       DEC_META_BASE_HI: merged = merge(meta_hi_word, i_pwdata, byte_mask);
       DEC_WIN_PAGES: merged = merge(pages_word, i_pwdata, byte_mask);
       DEC_ARB_SHARE: merged = merge(share_word, i_pwdata, byte_mask);
-      default: merged = merge(APB_DATA_W'(int_enable_r), i_pwdata, byte_mask);
+      default: merged = merge(APB_DATA_W'(int_enable_ret_r), i_pwdata, byte_mask);
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_cold_rst_n) begin
-      win_base_r <= '0;
-      win_pages_r <= '0;
-      meta_base_r <= '0;
-      data_weight_r <= DATA_WEIGHT_RESET;
-      meta_weight_r <= META_WEIGHT_RESET;
-      meta_credits_r <= META_CREDITS_RESET;
-      int_enable_r <= '0;
+      win_base_ret_r <= '0;
+      win_pages_ret_r <= '0;
+      meta_base_ret_r <= '0;
+      data_weight_ret_r <= DATA_WEIGHT_RESET;
+      meta_weight_ret_r <= META_WEIGHT_RESET;
+      meta_credits_ret_r <= META_CREDITS_RESET;
+      int_enable_ret_r <= '0;
     end else if (write) begin
       case (decode)
         DEC_WIN_BASE_LO: begin
           if (!layout_locked) begin
-            win_base_r[BASE_LO_W-1:0] <= merged[31:PAGE_OFS_W];
+            win_base_ret_r[BASE_LO_W-1:0] <= merged[31:PAGE_OFS_W];
           end
         end
         DEC_WIN_BASE_HI: begin
           if (!layout_locked) begin
-            win_base_r[PAGE_ADDR_W-1:BASE_LO_W] <= merged[BASE_HI_W-1:0];
+            win_base_ret_r[PAGE_ADDR_W-1:BASE_LO_W] <= merged[BASE_HI_W-1:0];
           end
         end
         DEC_WIN_PAGES: begin
           if (!layout_locked) begin
-            win_pages_r <= merged[WIN_PAGES_W-1:0];
+            win_pages_ret_r <= merged[WIN_PAGES_W-1:0];
           end
         end
         DEC_META_BASE_LO: begin
           if (!layout_locked) begin
-            meta_base_r[BASE_LO_W-1:0] <= merged[31:PAGE_OFS_W];
+            meta_base_ret_r[BASE_LO_W-1:0] <= merged[31:PAGE_OFS_W];
           end
         end
         DEC_META_BASE_HI: begin
           if (!layout_locked) begin
-            meta_base_r[PAGE_ADDR_W-1:BASE_LO_W] <= merged[BASE_HI_W-1:0];
+            meta_base_ret_r[PAGE_ADDR_W-1:BASE_LO_W] <= merged[BASE_HI_W-1:0];
           end
         end
         DEC_ARB_SHARE: begin
-          data_weight_r  <= merged[3:0];
-          meta_weight_r  <= merged[7:4];
-          meta_credits_r <= merged[12:8];
+          data_weight_ret_r  <= merged[3:0];
+          meta_weight_ret_r  <= merged[7:4];
+          meta_credits_ret_r <= merged[12:8];
         end
-        DEC_INT_ENABLE: int_enable_r <= merged[INT_W-1:0];
+        DEC_INT_ENABLE: int_enable_ret_r <= merged[INT_W-1:0];
         default: ;
       endcase
     end
   end
 
   assign o_cfg = '{
-          win_base: win_base_r,
-          win_pages: win_pages_r,
-          meta_base: meta_base_r,
-          arb_data_weight: data_weight_r,
-          arb_meta_weight: meta_weight_r,
-          arb_meta_credits: meta_credits_r
+          win_base: win_base_ret_r,
+          win_pages: win_pages_ret_r,
+          meta_base: meta_base_ret_r,
+          arb_data_weight: data_weight_ret_r,
+          arb_meta_weight: meta_weight_ret_r,
+          arb_meta_credits: meta_credits_ret_r
       };
 
   // Initialization command
@@ -292,6 +288,7 @@ module ume_regs
   logic qreq_n_sync;
   logic init_busy;
 
+  assign qreq_n_sync = i_qreq_n_sync;
   assign init_busy = i_init_busy || init_pending_r;
   assign init_page_word = APB_DATA_W'(init_page_r);
   assign init_pages_word = APB_DATA_W'(init_pages_r);
@@ -301,8 +298,8 @@ module ume_regs
   assign init_end = (WIN_PAGES_W + 1)'(init_page_r) + (WIN_PAGES_W + 1)'(init_pages_r);
   assign init_start_ok = !i_locked && qreq_n_sync && i_tree_key_valid &&
       i_slot_valid[start_key_id] && !i_slot_hold[start_key_id] && (init_pages_r != '0) &&
-      (init_end <= (WIN_PAGES_W + 1)'(win_pages_r)) &&
-      (i_tree_valid || ((init_page_r == '0) && (init_pages_r == win_pages_r)));
+      (init_end <= (WIN_PAGES_W + 1)'(win_pages_ret_r)) &&
+      (i_tree_valid || ((init_page_r == '0) && (init_pages_r == win_pages_ret_r)));
   assign init_start = write && (decode == DEC_INIT_CMD) && i_pstrb[0] && i_pwdata[0];
   assign init_refuse = init_start && !init_start_ok;
 
@@ -378,7 +375,7 @@ module ume_regs
       o_irq <= 1'b0;
     end else begin
       int_status_r <= (int_status_r & ~int_clear) | int_set;
-      o_irq <= |(((int_status_r & ~int_clear) | int_set) & int_enable_r);
+      o_irq <= |(((int_status_r & ~int_clear) | int_set) & int_enable_ret_r);
     end
   end
 
@@ -418,7 +415,7 @@ module ume_regs
     status_word[ST_TREE_KEY_VALID] = i_tree_key_valid;
     status_word[ST_KEY_LOAD_BUSY] = i_key_load_busy;
     status_word[ST_REENC_BUSY] = i_reenc_busy;
-    status_word[ST_QUIESCED] = 1'b0;
+    status_word[ST_QUIESCED] = i_quiesced;
   end
 
   // The log view reads CAUSE_NONE while the log is empty
@@ -440,7 +437,7 @@ module ume_regs
       DEC_ERR_ADDR_LO: read_word = i_err_addr[31:0];
       DEC_ERR_ADDR_HI: read_word = APB_DATA_W'(i_err_addr[ADDR_W-1:32]);
       DEC_INT_STATUS: read_word = APB_DATA_W'(int_status_r);
-      DEC_INT_ENABLE: read_word = APB_DATA_W'(int_enable_r);
+      DEC_INT_ENABLE: read_word = APB_DATA_W'(int_enable_ret_r);
       DEC_ARB_SHARE: read_word = share_word;
       DEC_STAT: read_word = APB_DATA_W'(stat_r[stat_index]);
       default: read_word = '0;
@@ -485,29 +482,6 @@ module ume_regs
   assign o_prdata  = prdata_r;
   assign o_pslverr = i_psel && i_penable && pslverr_r;
 
-  // Q-channel, denying every quiesce request
-
-  ume_sync_2ff #(
-      .RESET_VALUE(1'b1)
-  ) u_qreq_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (i_qreq_n),
-      .o_q    (qreq_n_sync)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_qdeny <= 1'b0;
-    end else begin
-      o_qdeny <= !qreq_n_sync;
-    end
-  end
-
-  assign o_qaccept_n = 1'b1;
-  assign o_qactive = i_active;
-  assign o_quiesce_req = !qreq_n_sync;
-
   // APB protocol
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -531,7 +505,5 @@ module ume_regs
       o_init_valid && !i_init_ready |=> o_init_valid && $stable(
       o_init_pages
   ));
-  a_never_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_qaccept_n);
 
 endmodule

@@ -58,6 +58,7 @@ module tb_ctr_env #(
   major_t hwm_major;
   logic flush_valid, flush_ready, flush_done;
   logic inv_valid, inv_ready, inv_done;
+  logic changed;
   page_idx_t inv_first;
   logic [WIN_PAGES_W-1:0] inv_pages;
   logic stat_hit, stat_miss, stat_overflow, err_valid;
@@ -109,6 +110,7 @@ module tb_ctr_env #(
       .o_stat_hit       (stat_hit),
       .o_stat_miss      (stat_miss),
       .o_stat_overflow  (stat_overflow),
+      .o_changed        (changed),
       .o_err_valid      (err_valid),
       .o_err            (err)
   );
@@ -357,6 +359,7 @@ module tb_ctr_env #(
       fail($sformatf("tag %0d page %0h: OK expected, status %0d", seen.tag, page, seen.status));
       return;
     end
+    if (entry.req.op != CTR_OP_READ) increments++;
     if (entry.req.op == CTR_OP_READ) begin
       if (seen.major !== block.major || seen.minor_old !== block.minor[entry.req.line]
           || seen.minor_new !== block.minor[entry.req.line] || seen.overflow !== 1'b0) begin
@@ -649,6 +652,16 @@ module tb_ctr_env #(
     end
   end
 
+  // Count metadata changes against answered increments until the first reset in a run
+  int unsigned increments = 0;
+  int unsigned change_pulses = 0;
+  bit reset_in_run = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && changed) change_pulses++;
+    if (!rst_n && change_pulses + increments != 0) reset_in_run = 1'b1;
+  end
+
   // Wait for every tag to settle
   task automatic drain(input string phase);
     int guard;
@@ -677,6 +690,9 @@ module tb_ctr_env #(
       guard++;
     end
     if (!flush_done) fail($sformatf("%s: flush never finished", phase));
+    if (!reset_in_run && change_pulses != increments) begin
+      fail($sformatf("%s: %0d change pulses for %0d increments", phase, change_pulses, increments));
+    end
     repeat (4) @(posedge clk);
     foreach (pages[i]) begin
       page_idx_t page;
@@ -689,7 +705,7 @@ module tb_ctr_env #(
         fail($sformatf("%s: page %0h in the tree differs from the model", phase, page));
       end
     end
-    $display("%s: %s flushed and checked at %0t", NAME, phase, $time);
+    $display("%s: %s flushed and checked at %0t, %0d increments", NAME, phase, $time, increments);
   endtask
 
   task automatic dump_state();

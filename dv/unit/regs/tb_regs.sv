@@ -26,14 +26,13 @@ module tb_regs;
   key_id_t init_key_id;
   logic err_clear;
   logic [NUM_KEYS-1:0] slot_valid, slot_hold;
-  logic quiesce_req, quiesce_req_small;
   cause_e err_cause;
   level_t err_level;
   logic [ADDR_W-1:0] err_addr;
   logic [4:0] int_event;
   logic irq;
   logic [STATS-1:0][1:0] stat_event;
-  logic qreq_n, qaccept_n, qdeny, qactive, active;
+  logic qreq_n_sync, quiesced;
 
   ume_regs u_dut (
       .i_clk           (clk),
@@ -74,12 +73,8 @@ module tb_regs;
       .i_int_event     (int_event),
       .o_irq           (irq),
       .i_stat_event    (stat_event),
-      .i_qreq_n        (qreq_n),
-      .o_qaccept_n     (qaccept_n),
-      .o_qdeny         (qdeny),
-      .o_qactive       (qactive),
-      .i_active        (active),
-      .o_quiesce_req   (quiesce_req)
+      .i_qreq_n_sync   (qreq_n_sync),
+      .i_quiesced      (quiesced)
   );
 
   // Error log clear pulses only after an accepted write of 1 to ERR_CLEAR
@@ -145,12 +140,8 @@ module tb_regs;
       .i_int_event     (int_event),
       .o_irq           (),
       .i_stat_event    (stat_event),
-      .i_qreq_n        (qreq_n),
-      .o_qaccept_n     (),
-      .o_qdeny         (),
-      .o_qactive       (),
-      .i_active        (active),
-      .o_quiesce_req   (quiesce_req_small)
+      .i_qreq_n_sync   (qreq_n_sync),
+      .i_quiesced      (quiesced)
   );
 
   task automatic fail(input string text);
@@ -258,8 +249,8 @@ module tb_regs;
     err_addr = '0;
     int_event = '0;
     stat_event = '0;
-    qreq_n = 1'b1;
-    active = 1'b0;
+    qreq_n_sync = 1'b1;
+    quiesced = 1'b0;
     rst_n = 1'b0;
     cold_rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -462,13 +453,10 @@ module tb_regs;
     write_reg(REG_INIT_CMD, 32'h0000_2501);
     check_reg(REG_INIT_CMD, 32'h0000_2504);
     locked = 1'b0;
-    qreq_n = 1'b0;
-    repeat (3) @(negedge clk);
-    if (!quiesce_req) fail("quiesce request not passed on");
+    qreq_n_sync = 1'b0;
     write_reg(REG_INIT_CMD, 32'h0000_2501);
     check_reg(REG_INIT_CMD, 32'h0000_2504);
-    qreq_n = 1'b1;
-    repeat (3) @(negedge clk);
+    qreq_n_sync = 1'b1;
     write_reg(REG_INIT_PAGE, 32'h0000_0001);
     write_reg(REG_INIT_PAGES, 32'h0000_003F);
     write_reg(REG_INIT_CMD, 32'h0000_2501);
@@ -557,18 +545,10 @@ module tb_regs;
     check_reg(stat_addr(STAT_META_RD_LINES), 32'd0);
     check_reg(stat_addr(STAT_META_WR_LINES), 32'd2);
 
-    $display("tb_regs: quiesce requests are denied");
-    active = 1'b1;
-    @(negedge clk);
-    if (!qactive) fail("QACTIVE does not follow the active input");
-    qreq_n = 1'b0;
-    repeat (4) @(negedge clk);
-    if (!qdeny || !qaccept_n) fail("quiesce request not denied");
-    check_reg(REG_STATUS, 32'h0000_0010);
-    qreq_n = 1'b1;
-    repeat (4) @(negedge clk);
-    if (qdeny || !qaccept_n) fail("QDENY held after QREQn rose");
-    active = 1'b0;
+    $display("tb_regs: quiesced status");
+    quiesced = 1'b1;
+    check_reg(REG_STATUS, 32'h0000_0090);
+    quiesced = 1'b0;
 
     $display("tb_regs: cold reset in mid-access and an access right after");
     tree_key_valid = 1'b0;

@@ -1686,9 +1686,9 @@ A quiesce runs in these steps:
 
 Each step starts when the one before has ended. Every counter block write
 is acknowledged before step 4 begins, and every node write before step 5
-begins. The order within a step is free. The write-backs count in the statistics like
-any other metadata traffic. DRAM then holds every counter block, node and MAC
-line, and they agree with the on-chip tree.
+begins. The order within a step is free. The write-backs count in the
+statistics like any other metadata traffic. DRAM then holds every counter
+block, node and MAC line, and they agree with the on-chip tree.
 
 When the engine is locked at the end of step 2, steps 3 to 5 are skipped. A
 lock that arrives during step 3 or 4 ends the write-backs after that step,
@@ -1711,22 +1711,22 @@ overflows) or an accepted initialization start.
 Denials
 ~~~~~~~
 
-The engine denies a request in one case only. While ``STATUS.INIT_BUSY`` is
-set, which includes a start that has been accepted and not yet begun, it
-raises ``o_qdeny`` in the cycle after the synchronized ``i_qreq_n`` falls and
-keeps running. ``o_qdeny`` falls in the cycle after the synchronized
-``i_qreq_n`` rises again. From then on you may request again, and the request
-is granted once ``STATUS.INIT_BUSY`` has cleared. Note that an
-initialization cannot begin while a request is pending, because starts are
-refused while ``i_qreq_n`` is low, so a request made while
-``STATUS.INIT_BUSY`` reads clear is always granted.
+The engine denies a request in one case only: an initialization command is
+running or waiting to begin (``STATUS.INIT_BUSY`` is set) in the cycle in
+which the synchronized ``i_qreq_n`` falls. It then raises ``o_qdeny`` in the
+next cycle and keeps running. ``o_qdeny`` falls in the cycle after the
+synchronized ``i_qreq_n`` rises again, and from then on you may request
+again. Wait until ``STATUS.INIT_BUSY`` has cleared, or for
+``INT_STATUS.INIT_DONE``, before you do, or the new request is denied too.
+Because starts are refused while a request is pending, no command can begin
+between a request and its grant.
 
 From the cycle in which the synchronized ``i_qreq_n`` falls until the engine
 runs again, whether the request is pending, granted or denied,
 ``o_key_ready`` is low and initialization starts are refused with
-``INIT_CMD.REFUSED``. A load that was
-already waiting for ``o_key_ready`` when the request arrived, behind an
-earlier load, is still taken and finished before the grant.
+``INIT_CMD.REFUSED``. A load that was already waiting for ``o_key_ready``
+when the request arrived, behind an earlier load, is still taken and
+finished before the grant.
 
 Retained state
 ~~~~~~~~~~~~~~
@@ -1743,8 +1743,8 @@ cold reset:
 * ``WIN_BASE_LO``, ``WIN_BASE_HI``, ``WIN_PAGES``, ``META_BASE_LO``,
   ``META_BASE_HI``, ``INT_ENABLE`` and ``ARB_SHARE``.
 
-The retained flops are marked so that synthesis and the layout can put them
-on the always-on supply with retention cells:
+The retained flops are marked so that synthesis and the layout can find
+them, for example to keep them on an always-on supply:
 
 * Every flop of ``ume_tree_top`` is retained, and that module holds nothing
   else. It contains the tree top, the high-water mark, the tree-valid, clean

@@ -73,21 +73,11 @@ module ume_ctr_cache
   localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned COUNT_W = $clog2(WAITERS + 1);
   localparam int unsigned RECS = BUSY_PAGES + 1;
-  localparam minor_t MINOR_MAX = '1;
 
   typedef logic [SET_W-1:0] set_t;
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [SET_W+WAY_W-1:0] ram_addr_t;
 
-  typedef enum logic [2:0] {
-    I_IDLE,
-    I_PICK,
-    I_CHECK,
-    I_DRAIN,
-    I_READ,
-    I_CAPTURE,
-    I_WRITE
-  } inst_state_e;
 
   // Take nothing on any port during reset or in the cycle after it
   logic live_r;
@@ -114,7 +104,6 @@ module ume_ctr_cache
   logic [SETS-1:0][WAYS-1:0] valid_r;
   logic [SETS-1:0][WAYS-1:0] dirty_r;
   logic [SETS-1:0][WAYS-1:0] pin_r;
-  logic touch_valid_r;
 
   // MSHR view
   logic [MSHRS-1:0] mshr_valid;
@@ -128,19 +117,22 @@ module ume_ctr_cache
 
   // Shared pipeline state, declared ahead of use
   logic inst_busy;
-  logic wr_pending_r;
-  logic ex_valid_r;
+  logic inst_skip;
+  logic inst_read;
+  logic inst_capture;
+  logic inst_write;
+  logic wr_pending;
+  logic ex_valid;
   logic ex_go;
   logic ex_free;
   logic rp_valid_r;
   logic rp_go;
-  inst_state_e inst_state_r;
-  set_t inst_set_r;
-  way_t inst_way_r;
-  logic inst_evict_r;
-  logic inst_evict_only_r;
-  logic [MSHR_W-1:0] inst_mshr_r;
-  line_t inst_data_r;
+  set_t inst_set;
+  way_t inst_way;
+  logic inst_evict;
+  logic inst_evict_only;
+  logic [MSHR_W-1:0] inst_mshr;
+  line_t inst_data;
   set_t inv_set;
   page_idx_t inv_first;
   logic [WIN_PAGES_W-1:0] inv_end;
@@ -149,8 +141,7 @@ module ume_ctr_cache
   set_t inv_hit_set;
   logic [WAYS-1:0] inv_hit_r;
 
-  assign inst_busy = (inst_state_r != I_IDLE) && (inst_state_r != I_PICK) && (inst_state_r != I_CHECK);
-  assign ex_free = !ex_valid_r || ex_go;
+  assign ex_free = !ex_valid || ex_go;
 
   // Lookup stage: tag compare and decision in one cycle
   logic lk_valid;
@@ -213,7 +204,7 @@ module ume_ctr_cache
       if (lk_mshr_hit) begin
         lk_go = wait_free_any;
       end else if (lk_hit) begin
-        lk_go = !rp_valid_r && !wr_pending_r && ex_free;
+        lk_go = !rp_valid_r && !wr_pending && ex_free;
       end else begin
         lk_go = wait_free_any && mshr_free_any;
       end
@@ -245,7 +236,7 @@ module ume_ctr_cache
   end
 
   assign rp_load = !rp_valid_r && rp_pick_any && !inst_busy;
-  assign rp_go   = rp_valid_r && !inst_busy && ex_free && (rp_err_r || !wr_pending_r);
+  assign rp_go   = rp_valid_r && !inst_busy && ex_free && (rp_err_r || !wr_pending);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -279,26 +270,26 @@ module ume_ctr_cache
   ram_addr_t ram_addr;
   line_t ram_wdata;
   line_t ram_rdata;
-  ram_addr_t wr_addr_r;
-  line_t wr_data_r;
+  ram_addr_t wr_addr;
+  line_t wr_data;
 
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;
     ram_addr = {lk_set, lk_way};
-    ram_wdata = wr_data_r;
-    if (wr_pending_r) begin
+    ram_wdata = wr_data;
+    if (wr_pending) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
-      ram_addr = wr_addr_r;
-    end else if (inst_state_r == I_WRITE) begin
+      ram_addr = wr_addr;
+    end else if (inst_write) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
-      ram_addr = {inst_set_r, inst_way_r};
-      ram_wdata = inst_data_r;
-    end else if (inst_state_r == I_READ) begin
-      ram_en   = inst_evict_r;
-      ram_addr = {inst_set_r, inst_way_r};
+      ram_addr = {inst_set, inst_way};
+      ram_wdata = inst_data;
+    end else if (inst_read) begin
+      ram_en   = inst_evict;
+      ram_addr = {inst_set, inst_way};
     end else if (rp_go && !rp_err_r) begin
       ram_en   = 1'b1;
       ram_addr = {rp_req_r.page[SET_W-1:0], rp_way_r};
@@ -320,203 +311,57 @@ module ume_ctr_cache
   );
 
   // Execute stage: key check, busy check, increment and answer
-  ctr_req_t ex_req_r;
-  logic ex_err_r;
-  set_t ex_set_r;
-  way_t ex_way_r;
-  logic ex_cap_valid_r;
-  ctr_block_t ex_cap_r;
-  logic fwd_valid_r;
-  ram_addr_t fwd_addr_r;
-  ctr_block_t fwd_r;
-  ctr_block_t ex_block;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ex_valid_r <= 1'b0;
-    end else if (rp_go || lk_do_hit) begin
-      ex_valid_r <= 1'b1;
-    end else if (ex_go) begin
-      ex_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rp_go) begin
-      ex_req_r <= rp_req_r;
-      ex_err_r <= rp_err_r;
-      ex_set_r <= rp_req_r.page[SET_W-1:0];
-      ex_way_r <= rp_way_r;
-    end else if (lk_do_hit) begin
-      ex_req_r <= lk_req;
-      ex_err_r <= 1'b0;
-      ex_set_r <= lk_set;
-      ex_way_r <= lk_way;
-    end
-  end
-
-  // The block written by the last increment is newer than a read issued beside it
-  always_comb begin
-    if (ex_cap_valid_r) begin
-      ex_block = ex_cap_r;
-    end else if (fwd_valid_r && fwd_addr_r == {ex_set_r, ex_way_r}) begin
-      ex_block = fwd_r;
-    end else begin
-      ex_block = ram_rdata;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ex_cap_valid_r <= 1'b0;
-    end else if (ex_go || !ex_valid_r) begin
-      ex_cap_valid_r <= 1'b0;
-    end else begin
-      ex_cap_valid_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ex_valid_r && !ex_cap_valid_r) begin
-      ex_cap_r <= ex_block;
-    end
-  end
-
-  // Busy pages and the retries they still owe
+  page_idx_t ex_page;
+  logic [TRK_TAG_W-1:0] ex_tag;
+  logic ex_err;
+  set_t ex_set;
+  way_t ex_way;
+  logic ex_inc;
+  logic ex_overflow;
   logic ex_rec_hit;
   logic ex_turn;
   logic [RECS-1:0] rec_busy;
   page_idx_t [RECS-1:0] rec_busy_page;
 
-  // Decide the answer
-  minor_t ex_minor_old;
-  logic ex_key_ok;
-  logic ex_busy;
-  logic ex_inc;
-  logic ex_overflow;
-  logic ex_ovf_stall;
-  ctr_status_e ex_status;
-  ctr_block_t ex_block_new;
-  logic ex_rsp_full;
-
-  assign ex_minor_old = ex_block.minor[ex_req_r.line];
-  assign ex_key_ok = (ex_block.key_id == ex_req_r.key_id);
-  assign ex_busy = ex_rec_hit && !ex_turn;
-  assign ex_inc = !ex_err_r && !ex_busy && ex_key_ok && (ex_req_r.op == CTR_OP_INC);
-  assign ex_overflow = ex_inc && (ex_minor_old == MINOR_MAX);
-  assign ex_ovf_stall = ex_overflow && o_reenc_valid;
-  assign ex_go = ex_valid_r && !ex_rsp_full && !ex_ovf_stall;
-
-  always_comb begin
-    if (ex_busy) begin
-      ex_status = CTR_ST_BUSY;
-    end else if (ex_err_r) begin
-      ex_status = CTR_ST_ERROR;
-    end else if (!ex_key_ok) begin
-      ex_status = CTR_ST_KEY_MISMATCH;
-    end else begin
-      ex_status = CTR_ST_OK;
-    end
-  end
-
-  always_comb begin
-    ex_block_new = ex_block;
-    if (ex_overflow) begin
-      ex_block_new.major = ex_block.major + 1'b1;
-      ex_block_new.minor = '0;
-    end else begin
-      ex_block_new.minor[ex_req_r.line] = ex_minor_old + 1'b1;
-    end
-  end
-
-  // Answer queue of two
-  ctr_rsp_t ex_rsp;
-
-  always_comb begin
-    ex_rsp.tag = ex_req_r.tag;
-    ex_rsp.status = ex_status;
-    ex_rsp.major = ex_overflow ? ex_block_new.major : ex_block.major;
-    ex_rsp.minor_old = ex_minor_old;
-    ex_rsp.minor_new = ex_inc ? ex_block_new.minor[ex_req_r.line] : ex_minor_old;
-    ex_rsp.overflow = ex_overflow;
-    if (ex_status != CTR_ST_OK) begin
-      ex_rsp.major = '0;
-      ex_rsp.minor_old = '0;
-      ex_rsp.minor_new = '0;
-    end
-  end
-
-  ume_meta_queue #(
-      .WIDTH($bits(ctr_rsp_t))
-  ) u_rspq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (ex_go),
-      .i_data (ex_rsp),
-      .o_full (ex_rsp_full),
-      .i_pop  (o_rsp_valid && i_rsp_ready),
-      .o_valid(o_rsp_valid),
-      .o_data (o_rsp)
+  ume_ctr_exec #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_exec (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rp_go      (rp_go),
+      .i_rp_req     (rp_req_r),
+      .i_rp_err     (rp_err_r),
+      .i_rp_way     (rp_way_r),
+      .i_lk_hit     (lk_do_hit),
+      .i_lk_req     (lk_req),
+      .i_lk_set     (lk_set),
+      .i_lk_way     (lk_way),
+      .i_ram_rdata  (ram_rdata),
+      .i_installed  (inst_write),
+      .o_wr_pending (wr_pending),
+      .o_wr_addr    (wr_addr),
+      .o_wr_data    (wr_data),
+      .i_rec_hit    (ex_rec_hit),
+      .i_rec_turn   (ex_turn),
+      .o_valid      (ex_valid),
+      .o_go         (ex_go),
+      .o_inc        (ex_inc),
+      .o_overflow   (ex_overflow),
+      .o_err        (ex_err),
+      .o_page       (ex_page),
+      .o_tag        (ex_tag),
+      .o_set        (ex_set),
+      .o_way        (ex_way),
+      .o_rsp_valid  (o_rsp_valid),
+      .i_rsp_ready  (i_rsp_ready),
+      .o_rsp        (o_rsp),
+      .o_reenc_valid(o_reenc_valid),
+      .i_reenc_ready(i_reenc_ready),
+      .o_reenc      (o_reenc),
+      .o_hwm_valid  (o_hwm_valid),
+      .o_hwm_major  (o_hwm_major)
   );
-
-  // Write the incremented block back in the next cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_pending_r <= 1'b0;
-      fwd_valid_r  <= 1'b0;
-    end else begin
-      wr_pending_r <= ex_go && ex_inc;
-      if (ex_go && ex_inc) begin
-        fwd_valid_r <= 1'b1;
-      end else if (inst_state_r == I_WRITE) begin
-        fwd_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ex_go && ex_inc) begin
-      wr_addr_r <= {ex_set_r, ex_way_r};
-      wr_data_r <= ex_block_new;
-      fwd_addr_r <= {ex_set_r, ex_way_r};
-      fwd_r <= ex_block_new;
-    end
-  end
-
-  // Hand the old block to re-encryption
-  logic reenc_valid_r;
-  reenc_req_t reenc_r;
-  logic hwm_valid_r;
-  major_t hwm_major_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reenc_valid_r <= 1'b0;
-      hwm_valid_r   <= 1'b0;
-    end else begin
-      if (reenc_valid_r && i_reenc_ready) begin
-        reenc_valid_r <= 1'b0;
-      end
-      if (ex_go && ex_overflow) begin
-        reenc_valid_r <= 1'b1;
-      end
-      hwm_valid_r <= ex_go && ex_overflow;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ex_go && ex_overflow) begin
-      reenc_r.page <= ex_req_r.page;
-      reenc_r.old_block <= ex_block;
-      reenc_r.new_major <= ex_block_new.major;
-      hwm_major_r <= ex_block_new.major;
-    end
-  end
-
-  assign o_reenc_valid = reenc_valid_r;
-  assign o_reenc = reenc_r;
-  assign o_hwm_valid = hwm_valid_r;
-  assign o_hwm_major = hwm_major_r;
 
   function automatic logic in_range(input page_idx_t page, input page_idx_t first,
                                     input logic [WIN_PAGES_W-1:0] last);
@@ -534,8 +379,8 @@ module ume_ctr_cache
   ) u_busy (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_page       (ex_req_r.page),
-      .i_tag        (ex_req_r.tag),
+      .i_page       (ex_page),
+      .i_tag        (ex_tag),
       .o_hit        (ex_rec_hit),
       .o_turn       (ex_turn),
       .i_go         (ex_go),
@@ -552,9 +397,6 @@ module ume_ctr_cache
   // MSHRs, fetches and verify walks
   logic install_any;
   logic [MSHR_W-1:0] install_pick;
-  logic inst_start;
-  logic inst_ok;
-  logic inst_ok_r;
   logic inst_read_gnt;
   line_t fill_data;
   logic fetch_valid;
@@ -585,13 +427,13 @@ module ume_ctr_cache
       .o_error         (mshr_error),
       .o_install_any   (install_any),
       .o_install_pick  (install_pick),
-      .i_install_skip  ((inst_state_r == I_CHECK) && !inst_evict_only_r && !inst_ok_r),
-      .i_inst_read     ((inst_state_r == I_READ) && !inst_evict_only_r),
-      .i_inst_mshr     (inst_mshr_r),
+      .i_install_skip  (inst_skip),
+      .i_inst_read     (inst_read && !inst_evict_only),
+      .i_inst_mshr     (inst_mshr),
       .o_inst_read_gnt (inst_read_gnt),
       .o_fill_data     (fill_data),
-      .i_installed     (inst_state_r == I_WRITE),
-      .i_installed_way (inst_way_r),
+      .i_installed     (inst_write),
+      .i_installed_way (inst_way),
       .i_release       (rp_release),
       .i_release_idx   (rp_mshr_r),
       .i_wb_valid      (wb_entry_valid),
@@ -619,8 +461,8 @@ module ume_ctr_cache
   logic wb_walk_valid;
   logic wb_walk_ready;
   walk_req_t wb_walk;
-  page_idx_t inst_victim_page_r;
-  line_addr_t inst_victim_addr_r;
+  page_idx_t inst_victim_page;
+  line_addr_t inst_victim_addr;
 
   ume_meta_wbuf #(
       .ENTRIES    (WB_ENTRIES),
@@ -631,8 +473,8 @@ module ume_ctr_cache
       .i_rst_n           (i_rst_n),
       .i_alloc_valid     (wb_alloc),
       .o_alloc_ready     (wb_alloc_ready),
-      .i_alloc_line_addr (inst_victim_addr_r),
-      .i_alloc_page      (inst_victim_page_r),
+      .i_alloc_line_addr (inst_victim_addr),
+      .i_alloc_page      (inst_victim_page),
       .i_alloc_data      (ram_rdata),
       .i_alloc_word_valid('1),
       .o_entry_valid     (wb_entry_valid),
@@ -697,198 +539,53 @@ module ume_ctr_cache
   end
 
   // Installer and flush write-back: they own the data RAM once the pipeline drains
-  logic flush_active_r;
-  logic flush_sweep_r;
-  set_t flush_set_r;
-  logic [WAYS-1:0] flush_dirty_vec;
-  logic flush_evict;
-  logic [WAYS-1:0] inst_cand;
-  logic [WAYS-1:0] inst_free;
-  logic inst_victim_any;
-  way_t inst_victim;
-  logic inst_victim_dirty;
-  logic lru_any;
-  way_t lru_way;
-  set_t touch_set_r;
-  way_t touch_way_r;
-
-  assign flush_dirty_vec = valid_r[flush_set_r] & dirty_r[flush_set_r];
-  assign flush_evict = flush_active_r && flush_sweep_r && (|flush_dirty_vec);
-  assign inst_ok = inst_victim_any && (!inst_victim_dirty || wb_alloc_ready);
-  assign inst_start = (inst_state_r == I_IDLE) && !inv_step && (install_any || flush_evict);
-
-  // Pick the victim: a free way, else the least recently used way that is
-  // neither pinned for replay nor busy under re-encryption
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      page_idx_t way_page;
-      way_page = {tag_r[inst_set_r][w], inst_set_r};
-      inst_free[w] = !valid_r[inst_set_r][w];
-      inst_cand[w] = !pin_r[inst_set_r][w];
-      for (int r = 0; r < RECS; r++) begin
-        if (rec_busy[r] && rec_busy_page[r] == way_page) begin
-          inst_cand[w] = 1'b0;
-        end
-      end
-      if (inst_evict_only_r) begin
-        inst_cand[w] = valid_r[inst_set_r][w] && dirty_r[inst_set_r][w];
-        inst_free[w] = 1'b0;
-      end
-    end
-    inst_victim_any = lru_any;
-    inst_victim = lru_way;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (inst_free[w]) begin
-        inst_victim_any = 1'b1;
-        inst_victim = WAY_W'(w);
-      end
-    end
-    inst_victim_dirty = valid_r[inst_set_r][inst_victim] && dirty_r[inst_set_r][inst_victim];
-  end
-
-  // Age the ways on every answer and install. An answer touches its way a cycle late,
-  // which can only make a victim choice slightly stale, never wrong.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      touch_valid_r <= 1'b0;
-    end else begin
-      touch_valid_r <= ex_go && !ex_err_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    touch_set_r <= ex_set_r;
-    touch_way_r <= ex_way_r;
-  end
-
-  ume_meta_lru #(
-      .SETS(SETS),
-      .WAYS(WAYS)
-  ) u_lru (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_touch    (touch_valid_r || (inst_state_r == I_WRITE)),
-      .i_touch_set(touch_valid_r ? touch_set_r : inst_set_r),
-      .i_touch_way(touch_valid_r ? touch_way_r : inst_way_r),
-      .i_pick_set (inst_set_r),
-      .i_pick_cand(inst_cand),
-      .o_pick_any (lru_any),
-      .o_pick_way (lru_way)
+  ume_ctr_install #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .MSHRS(MSHRS),
+      .RECS (RECS)
+  ) u_install (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_live          (live),
+      .i_meta_base     (i_cfg.meta_base),
+      .i_tag           (tag_r),
+      .i_valid         (valid_r),
+      .i_dirty         (dirty_r),
+      .i_pin           (pin_r),
+      .i_rec_busy      (rec_busy),
+      .i_rec_busy_page (rec_busy_page),
+      .i_install_any   (install_any),
+      .i_install_pick  (install_pick),
+      .i_mshr_page     (mshr_page),
+      .i_read_gnt      (inst_read_gnt),
+      .i_fill_data     (fill_data),
+      .i_ex_valid      (ex_valid),
+      .i_wr_pending    (wr_pending),
+      .i_inv_step      (inv_step),
+      .i_touch_valid   (ex_go && !ex_err),
+      .i_touch_set     (ex_set),
+      .i_touch_way     (ex_way),
+      .i_wb_alloc_ready(wb_alloc_ready),
+      .i_wb_empty      (wb_empty),
+      .i_flush_valid   (i_flush_valid),
+      .o_flush_ready   (o_flush_ready),
+      .o_flush_done    (o_flush_done),
+      .o_busy          (inst_busy),
+      .o_skip          (inst_skip),
+      .o_read          (inst_read),
+      .o_capture       (inst_capture),
+      .o_write         (inst_write),
+      .o_set           (inst_set),
+      .o_way           (inst_way),
+      .o_evict         (inst_evict),
+      .o_evict_only    (inst_evict_only),
+      .o_mshr          (inst_mshr),
+      .o_data          (inst_data),
+      .o_victim_page   (inst_victim_page),
+      .o_victim_addr   (inst_victim_addr),
+      .o_wb_alloc      (wb_alloc)
   );
-
-  logic inst_drained;
-  logic inst_victim_any_r;
-  way_t inst_victim_r;
-  logic inst_victim_dirty_r;
-
-  // Register the victim choice and use it a cycle later. The drain waits for the last
-  // execute write, so the registered choice is current when the installer leaves it.
-  always_ff @(posedge i_clk) begin
-    inst_ok_r <= inst_ok;
-    inst_victim_any_r <= inst_victim_any;
-    inst_victim_r <= inst_victim;
-    inst_victim_dirty_r <= inst_victim_dirty;
-  end
-  logic inst_capture_done;
-
-  assign inst_drained = !ex_valid_r && !wr_pending_r && inst_ok_r;
-  assign wb_alloc = (inst_state_r == I_CAPTURE) && inst_evict_r;
-  assign inst_capture_done = (inst_state_r == I_CAPTURE);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inst_state_r <= I_IDLE;
-    end else begin
-      case (inst_state_r)
-        I_IDLE: begin
-          if (inst_start) begin
-            inst_state_r <= I_PICK;
-          end
-        end
-
-        // Hold the pipeline only with a victim in hand, because the replays that
-        // would unpin one cannot run while the installer holds it
-        I_PICK: begin
-          inst_state_r <= I_CHECK;
-        end
-        I_CHECK: begin
-          inst_state_r <= inst_ok_r ? I_DRAIN : I_IDLE;
-        end
-        I_DRAIN: begin
-          if (!inst_victim_any_r) begin
-            inst_state_r <= I_IDLE;
-          end else if (inst_drained) begin
-            inst_state_r <= I_READ;
-          end
-        end
-        I_READ: begin
-          if (inst_evict_only_r || inst_read_gnt) begin
-            inst_state_r <= I_CAPTURE;
-          end
-        end
-        I_CAPTURE: begin
-          inst_state_r <= inst_evict_only_r ? I_IDLE : I_WRITE;
-        end
-        I_WRITE: begin
-          inst_state_r <= I_IDLE;
-        end
-        default: inst_state_r <= I_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (inst_start) begin
-      inst_evict_only_r <= !install_any;
-      inst_mshr_r <= install_pick;
-      inst_set_r <= install_any ? mshr_page[install_pick][SET_W-1:0] : flush_set_r;
-    end
-    if (inst_state_r == I_DRAIN && inst_drained) begin
-      inst_way_r   <= inst_victim_r;
-      inst_evict_r <= inst_victim_dirty_r;
-    end
-    if (inst_state_r == I_READ) begin
-      inst_victim_page_r <= {tag_r[inst_set_r][inst_way_r], inst_set_r};
-      inst_victim_addr_r <= line_addr_t'(ctr_block_addr(
-          i_cfg.meta_base, {tag_r[inst_set_r][inst_way_r], inst_set_r}
-      ) >> LINE_OFS_W);
-    end
-    if (inst_state_r == I_CAPTURE) begin
-      inst_data_r <= fill_data;
-    end
-  end
-
-  // Flush: write back every dirty block, then wait for the buffer to empty
-  logic flush_done_r;
-
-  assign o_flush_ready = !flush_active_r && live;
-  assign o_flush_done  = flush_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flush_active_r <= 1'b0;
-      flush_sweep_r <= 1'b0;
-      flush_set_r <= '0;
-      flush_done_r <= 1'b0;
-    end else begin
-      flush_done_r <= 1'b0;
-      if (i_flush_valid && o_flush_ready) begin
-        flush_active_r <= 1'b1;
-        flush_sweep_r <= 1'b1;
-        flush_set_r <= '0;
-      end else if (flush_active_r && flush_sweep_r) begin
-        if (!(|flush_dirty_vec) && !((inst_state_r != I_IDLE) && inst_evict_only_r)) begin
-          flush_set_r <= flush_set_r + 1'b1;
-          if (flush_set_r == set_t'(SETS - 1)) begin
-            flush_sweep_r <= 1'b0;
-          end
-        end
-      end else if (flush_active_r && wb_empty && (inst_state_r == I_IDLE)) begin
-        flush_active_r <= 1'b0;
-        flush_done_r   <= 1'b1;
-      end
-    end
-  end
 
   // Invalidate: drop blocks of a page range, one set per cycle, no write-back
   ume_meta_inv_sweep #(
@@ -927,15 +624,15 @@ module ume_ctr_cache
       pin_r   <= '0;
     end else begin
       if (ex_go && ex_inc) begin
-        dirty_r[ex_set_r][ex_way_r] <= 1'b1;
+        dirty_r[ex_set][ex_way] <= 1'b1;
       end
-      if (inst_capture_done && inst_evict_r) begin
-        dirty_r[inst_set_r][inst_way_r] <= 1'b0;
+      if (inst_capture && inst_evict) begin
+        dirty_r[inst_set][inst_way] <= 1'b0;
       end
-      if (inst_state_r == I_WRITE) begin
-        valid_r[inst_set_r][inst_way_r] <= 1'b1;
-        dirty_r[inst_set_r][inst_way_r] <= 1'b0;
-        pin_r[inst_set_r][inst_way_r]   <= 1'b1;
+      if (inst_write) begin
+        valid_r[inst_set][inst_way] <= 1'b1;
+        dirty_r[inst_set][inst_way] <= 1'b0;
+        pin_r[inst_set][inst_way]   <= 1'b1;
       end
       if (rp_release && !rp_err_r) begin
         pin_r[rp_req_r.page[SET_W-1:0]][rp_way_r] <= 1'b0;
@@ -952,8 +649,8 @@ module ume_ctr_cache
   end
 
   always_ff @(posedge i_clk) begin
-    if (inst_state_r == I_WRITE) begin
-      tag_r[inst_set_r][inst_way_r] <= mshr_page[inst_mshr_r][PAGE_IDX_W-1:SET_W];
+    if (inst_write) begin
+      tag_r[inst_set][inst_way] <= mshr_page[inst_mshr][PAGE_IDX_W-1:SET_W];
     end
   end
 
@@ -1003,11 +700,6 @@ module ume_ctr_cache
   assign o_changed = changed_r;
 
   // Assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
-      o_rsp
-  ))
-  else $error("ctr_cache: response changed while stalled");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dn_valid && !i_dn_ready |=> o_dn_valid && $stable(
       o_dn
   ))
@@ -1017,11 +709,6 @@ module ume_ctr_cache
       o_walk
   ))
   else $error("ctr_cache: walk request changed while stalled");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reenc_valid && !i_reenc_ready |=> o_reenc_valid && $stable(
-      o_reenc
-  ))
-  else $error("ctr_cache: re-encryption request changed while stalled");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lk_valid |-> $onehot0(
       lk_hit_vec
@@ -1033,7 +720,5 @@ module ume_ctr_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_en && ram_we |-> !(rp_go && !rp_err_r) && !lk_do_hit)
   else $error("ctr_cache: data RAM read and write in one cycle");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inst_state_r == I_WRITE |-> !touch_valid_r)
-  else $error("ctr_cache: answer and install touch the replacement state together");
 
 endmodule

@@ -69,24 +69,11 @@ module ume_mac_cache
   typedef logic [MLINE_W-1:0] mline_t;
   typedef logic [WORDS-1:0] words_t;
 
-  typedef enum logic [2:0] {
-    I_IDLE,
-    I_PICK,
-    I_DRAIN,
-    I_READ,
-    I_CAPTURE,
-    I_WRITE
-  } inst_state_e;
 
   typedef struct packed {
     logic re;
     mac_req_t req;
   } entry_t;
-
-  function automatic line_addr_t mline_addr(input logic [PAGE_ADDR_W-1:0] base,
-                                            input mline_t mline);
-    return line_addr_t'(mac_line_addr(base, {mline, {WORD_W{1'b0}}}) >> LINE_OFS_W);
-  endfunction
 
   // Take nothing on any port during reset or in the cycle after it
   logic live_r;
@@ -168,21 +155,24 @@ module ume_mac_cache
 
   // Shared pipeline state
   logic inst_busy;
-  logic wr_pending_r;
-  logic ex_valid_r;
+  logic inst_skip;
+  logic inst_read;
+  logic inst_capture;
+  logic inst_write;
+  logic wr_pending;
+  logic ex_valid;
   logic ex_go;
   logic ex_free;
   logic rp_valid_r;
   logic rp_go;
   logic rp_refetch;
-  inst_state_e inst_state_r;
-  set_t inst_set_r;
-  way_t inst_way_r;
-  logic inst_evict_r;
-  logic inst_present_r;
-  logic inst_evict_only_r;
-  logic [MSHR_W-1:0] inst_mshr_r;
-  line_t inst_data_r;
+  set_t inst_set;
+  way_t inst_way;
+  logic inst_evict;
+  logic inst_present;
+  logic inst_evict_only;
+  logic [MSHR_W-1:0] inst_mshr;
+  line_t inst_data;
   set_t inv_set;
   page_idx_t inv_first;
   logic [WIN_PAGES_W-1:0] inv_end;
@@ -191,8 +181,7 @@ module ume_mac_cache
   set_t inv_hit_set;
   logic [WAYS-1:0] inv_hit_r;
 
-  assign inst_busy = (inst_state_r != I_IDLE) && (inst_state_r != I_PICK);
-  assign ex_free   = !ex_valid_r || ex_go;
+  assign ex_free = !ex_valid || ex_go;
 
   // Lookup stage
   mline_t lk_mline;
@@ -250,7 +239,7 @@ module ume_mac_cache
       if (lk_mshr_hit) begin
         lk_go = wait_free_any && !lk_hold_re;
       end else if (lk_serve) begin
-        lk_go = !rp_valid_r && !wr_pending_r && ex_free;
+        lk_go = !rp_valid_r && !wr_pending && ex_free;
       end else begin
         lk_go = wait_free_any && mshr_free_any;
       end
@@ -290,7 +279,7 @@ module ume_mac_cache
   // A read behind a write that allocated the line may find its tag missing, and then
   // the MSHR goes back to fetch and merge with the read still at the head
   assign rp_refetch = rp_valid_r && !inst_busy && !rp_err_r && !rp_entry_r.req.write && !rp_word_ok;
-  assign rp_go = rp_valid_r && !inst_busy && ex_free && (rp_err_r || !wr_pending_r) && !rp_refetch;
+  assign rp_go = rp_valid_r && !inst_busy && ex_free && (rp_err_r || !wr_pending) && !rp_refetch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -322,26 +311,26 @@ module ume_mac_cache
   logic [SET_W+WAY_W-1:0] ram_addr;
   line_t ram_wdata;
   line_t ram_rdata;
-  logic [SET_W+WAY_W-1:0] wr_addr_r;
-  line_t wr_data_r;
+  logic [SET_W+WAY_W-1:0] wr_addr;
+  line_t wr_data;
 
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;
     ram_addr = {lk_set, lk_way};
-    ram_wdata = wr_data_r;
-    if (wr_pending_r) begin
+    ram_wdata = wr_data;
+    if (wr_pending) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
-      ram_addr = wr_addr_r;
-    end else if (inst_state_r == I_WRITE) begin
+      ram_addr = wr_addr;
+    end else if (inst_write) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
-      ram_addr = {inst_set_r, inst_way_r};
-      ram_wdata = inst_data_r;
-    end else if (inst_state_r == I_READ) begin
-      ram_en   = inst_evict_r || inst_present_r;
-      ram_addr = {inst_set_r, inst_way_r};
+      ram_addr = {inst_set, inst_way};
+      ram_wdata = inst_data;
+    end else if (inst_read) begin
+      ram_en   = inst_evict || inst_present;
+      ram_addr = {inst_set, inst_way};
     end else if (rp_go && !rp_err_r) begin
       ram_en   = 1'b1;
       ram_addr = {rp_set, rp_way_r};
@@ -363,145 +352,52 @@ module ume_mac_cache
   );
 
   // Execute stage
-  entry_t ex_entry_r;
-  logic ex_err_r;
-  set_t ex_set_r;
-  way_t ex_way_r;
-  logic ex_cap_valid_r;
-  line_t ex_cap_r;
-  logic fwd_valid_r;
-  logic [SET_W+WAY_W-1:0] fwd_addr_r;
-  line_t fwd_r;
-  line_t ex_line;
-  line_t ex_line_new;
+  logic ex_err;
+  set_t ex_set;
+  way_t ex_way;
   logic [WORD_W-1:0] ex_word;
   logic ex_write;
-  mac_rsp_t ex_rsp;
-  logic ex_rsp_full;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ex_valid_r <= 1'b0;
-    end else if (rp_go || lk_do_hit) begin
-      ex_valid_r <= 1'b1;
-    end else if (ex_go) begin
-      ex_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rp_go) begin
-      ex_entry_r <= rp_entry_r;
-      ex_err_r   <= rp_err_r;
-      ex_set_r   <= rp_set;
-      ex_way_r   <= rp_way_r;
-    end else if (lk_do_hit) begin
-      ex_entry_r <= lk_entry;
-      ex_err_r   <= 1'b0;
-      ex_set_r   <= lk_set;
-      ex_way_r   <= lk_way;
-    end
-  end
-
-  // The line written by the last write is newer than a read issued beside it
-  always_comb begin
-    if (ex_cap_valid_r) begin
-      ex_line = ex_cap_r;
-    end else if (fwd_valid_r && fwd_addr_r == {ex_set_r, ex_way_r}) begin
-      ex_line = fwd_r;
-    end else begin
-      ex_line = ram_rdata;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ex_cap_valid_r <= 1'b0;
-    end else begin
-      ex_cap_valid_r <= ex_valid_r && !ex_go;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ex_valid_r && !ex_cap_valid_r) begin
-      ex_cap_r <= ex_line;
-    end
-  end
-
-  assign ex_word  = ex_entry_r.req.line[WORD_W-1:0];
-  assign ex_write = !ex_err_r && ex_entry_r.req.write;
-
-  always_comb begin
-    ex_line_new = ex_line;
-    ex_line_new[ex_word*MAC_W+:MAC_W] = mac_to_lanes(ex_entry_r.req.mac);
-    ex_rsp.src = ex_entry_r.req.src;
-    ex_rsp.tag = ex_entry_r.req.tag;
-    ex_rsp.error = ex_err_r;
-    ex_rsp.mac = (ex_err_r || ex_entry_r.req.write) ? '0 :
-        lanes_to_mac(ex_line[ex_word*MAC_W+:MAC_W]);
-  end
-
-  // Answer queues, one per port
-  logic [1:0] rspq_full;
-
-  assign ex_rsp_full = rspq_full[ex_entry_r.re];
-  assign ex_go = ex_valid_r && !ex_rsp_full;
-
-  ume_meta_queue #(
-      .WIDTH($bits(mac_rsp_t))
-  ) u_trk_rspq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (ex_go && !ex_entry_r.re),
-      .i_data (ex_rsp),
-      .o_full (rspq_full[0]),
-      .i_pop  (o_trk_rsp_valid && i_trk_rsp_ready),
-      .o_valid(o_trk_rsp_valid),
-      .o_data (o_trk_rsp)
+  ume_mac_exec #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_exec (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rp_go        (rp_go),
+      .i_rp_re        (rp_entry_r.re),
+      .i_rp_req       (rp_entry_r.req),
+      .i_rp_err       (rp_err_r),
+      .i_rp_set       (rp_set),
+      .i_rp_way       (rp_way_r),
+      .i_lk_hit       (lk_do_hit),
+      .i_lk_re        (lk_entry.re),
+      .i_lk_req       (lk_entry.req),
+      .i_lk_set       (lk_set),
+      .i_lk_way       (lk_way),
+      .i_ram_rdata    (ram_rdata),
+      .i_installed    (inst_write),
+      .o_wr_pending   (wr_pending),
+      .o_wr_addr      (wr_addr),
+      .o_wr_data      (wr_data),
+      .o_valid        (ex_valid),
+      .o_go           (ex_go),
+      .o_write        (ex_write),
+      .o_err          (ex_err),
+      .o_set          (ex_set),
+      .o_way          (ex_way),
+      .o_word         (ex_word),
+      .o_trk_rsp_valid(o_trk_rsp_valid),
+      .i_trk_rsp_ready(i_trk_rsp_ready),
+      .o_trk_rsp      (o_trk_rsp),
+      .o_re_rsp_valid (o_re_rsp_valid),
+      .i_re_rsp_ready (i_re_rsp_ready),
+      .o_re_rsp       (o_re_rsp)
   );
-
-  ume_meta_queue #(
-      .WIDTH($bits(mac_rsp_t))
-  ) u_re_rspq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (ex_go && ex_entry_r.re),
-      .i_data (ex_rsp),
-      .o_full (rspq_full[1]),
-      .i_pop  (o_re_rsp_valid && i_re_rsp_ready),
-      .o_valid(o_re_rsp_valid),
-      .o_data (o_re_rsp)
-  );
-
-  // Write the updated line back in the next cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_pending_r <= 1'b0;
-      fwd_valid_r  <= 1'b0;
-    end else begin
-      wr_pending_r <= ex_go && ex_write;
-      if (ex_go && ex_write) begin
-        fwd_valid_r <= 1'b1;
-      end else if (inst_state_r == I_WRITE) begin
-        fwd_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ex_go && ex_write) begin
-      wr_addr_r <= {ex_set_r, ex_way_r};
-      wr_data_r <= ex_line_new;
-      fwd_addr_r <= {ex_set_r, ex_way_r};
-      fwd_r <= ex_line_new;
-    end
-  end
 
   // MSHRs and fetches
   logic install_any;
   logic [MSHR_W-1:0] install_pick;
-  logic inst_start;
-  logic inst_ok;
   logic inst_read_gnt;
   line_t fill_data;
   logic fetch_valid;
@@ -541,13 +437,13 @@ module ume_mac_cache
       .o_retry(mshr_retry),
       .o_install_any(install_any),
       .o_install_pick(install_pick),
-      .i_install_skip((inst_state_r == I_PICK) && !inst_evict_only_r && !inst_ok),
-      .i_inst_read((inst_state_r == I_READ) && !inst_evict_only_r && mshr_fetched[inst_mshr_r]),
-      .i_inst_mshr(inst_mshr_r),
+      .i_install_skip(inst_skip),
+      .i_inst_read((inst_read) && !inst_evict_only && mshr_fetched[inst_mshr]),
+      .i_inst_mshr(inst_mshr),
       .o_inst_read_gnt(inst_read_gnt),
       .o_fill_data(fill_data),
-      .i_installed(inst_state_r == I_WRITE),
-      .i_installed_way(inst_way_r),
+      .i_installed(inst_write),
+      .i_installed_way(inst_way),
       .i_refetch(rp_refetch),
       .i_release(rp_release),
       .i_replay_idx(rp_mshr_r),
@@ -574,7 +470,7 @@ module ume_mac_cache
   walk_req_t unused_wb_walk;
   logic wb_err_valid;
   err_evt_t wb_err;
-  line_addr_t inst_victim_addr_r;
+  line_addr_t inst_victim_addr;
 
   ume_meta_wbuf #(
       .ENTRIES    (WB_ENTRIES),
@@ -586,10 +482,10 @@ module ume_mac_cache
       .i_rst_n           (i_rst_n),
       .i_alloc_valid     (wb_alloc),
       .o_alloc_ready     (wb_alloc_ready),
-      .i_alloc_line_addr (inst_victim_addr_r),
+      .i_alloc_line_addr (inst_victim_addr),
       .i_alloc_page      ('0),
       .i_alloc_data      (ram_rdata),
-      .i_alloc_word_valid(word_valid_r[inst_set_r][inst_way_r]),
+      .i_alloc_word_valid(word_valid_r[inst_set][inst_way]),
       .o_entry_valid     (wb_entry_valid),
       .o_entry_line_addr (wb_entry_line_addr),
       .o_entry_page      (unused_wb_page),
@@ -630,202 +526,53 @@ module ume_mac_cache
   end
 
   // Installer and flush write-back own the data RAM once the pipeline drains
-  logic flush_active_r;
-  logic flush_sweep_r;
-  set_t flush_set_r;
-  logic [WAYS-1:0] flush_dirty_vec;
-  logic flush_evict;
-  logic [TAGB_W-1:0] inst_tag;
-  logic [WAYS-1:0] inst_present_vec;
-  logic inst_present;
-  logic [WAYS-1:0] inst_cand;
-  logic [WAYS-1:0] inst_free;
-  logic inst_victim_any;
-  way_t inst_victim;
-  logic inst_victim_dirty;
-  logic inst_drained;
-  logic lru_any;
-  way_t lru_way;
-  logic touch_valid_r;
-  set_t touch_set_r;
-  way_t touch_way_r;
-
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      flush_dirty_vec[w] = line_valid_r[flush_set_r][w] && (|word_dirty_r[flush_set_r][w]);
-    end
-  end
-
-  assign flush_evict = flush_active_r && flush_sweep_r && (|flush_dirty_vec);
-  assign inst_tag = mshr_mline[inst_mshr_r][MLINE_W-1:SET_W];
-
-  // A line that is still present takes the merge in place, else a free way, else the
-  // least recently used way that is not pinned
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      inst_present_vec[w] = !inst_evict_only_r && line_valid_r[inst_set_r][w]
-                            && (tag_r[inst_set_r][w] == inst_tag);
-      inst_free[w] = !inst_evict_only_r && !line_valid_r[inst_set_r][w];
-      if (inst_evict_only_r) begin
-        inst_cand[w] = line_valid_r[inst_set_r][w] && (|word_dirty_r[inst_set_r][w]);
-      end else begin
-        inst_cand[w] = !pin_r[inst_set_r][w];
-      end
-    end
-    inst_present = |inst_present_vec;
-    inst_victim_any = lru_any;
-    inst_victim = lru_way;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (inst_free[w]) begin
-        inst_victim_any = 1'b1;
-        inst_victim = WAY_W'(w);
-      end
-    end
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (inst_present_vec[w]) begin
-        inst_victim_any = 1'b1;
-        inst_victim = WAY_W'(w);
-      end
-    end
-    inst_victim_dirty = !inst_present && line_valid_r[inst_set_r][inst_victim]
-                        && (|word_dirty_r[inst_set_r][inst_victim]);
-  end
-
-  // Age the ways on every answer and install, an answer a cycle late
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      touch_valid_r <= 1'b0;
-    end else begin
-      touch_valid_r <= ex_go && !ex_err_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    touch_set_r <= ex_set_r;
-    touch_way_r <= ex_way_r;
-  end
-
-  ume_meta_lru #(
-      .SETS(SETS),
-      .WAYS(WAYS)
-  ) u_lru (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_touch    (touch_valid_r || (inst_state_r == I_WRITE)),
-      .i_touch_set(touch_valid_r ? touch_set_r : inst_set_r),
-      .i_touch_way(touch_valid_r ? touch_way_r : inst_way_r),
-      .i_pick_set (inst_set_r),
-      .i_pick_cand(inst_cand),
-      .o_pick_any (lru_any),
-      .o_pick_way (lru_way)
+  ume_mac_install #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .MSHRS(MSHRS)
+  ) u_install (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_live          (live),
+      .i_meta_base     (i_cfg.meta_base),
+      .i_tag           (tag_r),
+      .i_line_valid    (line_valid_r),
+      .i_word_valid    (word_valid_r),
+      .i_word_dirty    (word_dirty_r),
+      .i_pin           (pin_r),
+      .i_install_any   (install_any),
+      .i_install_pick  (install_pick),
+      .i_mshr_mline    (mshr_mline),
+      .i_mshr_fetched  (mshr_fetched),
+      .i_read_gnt      (inst_read_gnt),
+      .i_fill_data     (fill_data),
+      .i_ram_rdata     (ram_rdata),
+      .i_ex_valid      (ex_valid),
+      .i_wr_pending    (wr_pending),
+      .i_inv_step      (inv_step),
+      .i_touch_valid   (ex_go && !ex_err),
+      .i_touch_set     (ex_set),
+      .i_touch_way     (ex_way),
+      .i_wb_alloc_ready(wb_alloc_ready),
+      .i_wb_empty      (wb_empty),
+      .i_flush_valid   (i_flush_valid),
+      .o_flush_ready   (o_flush_ready),
+      .o_flush_done    (o_flush_done),
+      .o_busy          (inst_busy),
+      .o_skip          (inst_skip),
+      .o_read          (inst_read),
+      .o_capture       (inst_capture),
+      .o_write         (inst_write),
+      .o_set           (inst_set),
+      .o_way           (inst_way),
+      .o_evict         (inst_evict),
+      .o_present       (inst_present),
+      .o_evict_only    (inst_evict_only),
+      .o_mshr          (inst_mshr),
+      .o_data          (inst_data),
+      .o_victim_addr   (inst_victim_addr),
+      .o_wb_alloc      (wb_alloc)
   );
-
-  assign inst_ok = inst_victim_any && (!inst_victim_dirty || wb_alloc_ready);
-  assign inst_start = (inst_state_r == I_IDLE) && !inv_step && (install_any || flush_evict);
-  assign inst_drained = !ex_valid_r && !wr_pending_r && inst_ok;
-  assign wb_alloc = (inst_state_r == I_CAPTURE) && inst_evict_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inst_state_r <= I_IDLE;
-    end else begin
-      case (inst_state_r)
-        I_IDLE: begin
-          if (inst_start) begin
-            inst_state_r <= I_PICK;
-          end
-        end
-
-        // Hold the pipeline only with a victim in hand, because the replays that
-        // would unpin one cannot run while the installer holds it
-        I_PICK: begin
-          inst_state_r <= inst_ok ? I_DRAIN : I_IDLE;
-        end
-        I_DRAIN: begin
-          if (!inst_victim_any) begin
-            inst_state_r <= I_IDLE;
-          end else if (inst_drained) begin
-            inst_state_r <= I_READ;
-          end
-        end
-        I_READ: begin
-          if (inst_evict_only_r || !mshr_fetched[inst_mshr_r] || inst_read_gnt) begin
-            inst_state_r <= I_CAPTURE;
-          end
-        end
-        I_CAPTURE: begin
-          inst_state_r <= inst_evict_only_r ? I_IDLE : I_WRITE;
-        end
-        I_WRITE: begin
-          inst_state_r <= I_IDLE;
-        end
-        default: inst_state_r <= I_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (inst_start) begin
-      inst_evict_only_r <= !install_any;
-      inst_mshr_r <= install_pick;
-      inst_set_r <= install_any ? mshr_mline[install_pick][SET_W-1:0] : flush_set_r;
-    end
-    if (inst_state_r == I_DRAIN && inst_drained) begin
-      inst_way_r <= inst_victim;
-      inst_evict_r <= inst_victim_dirty || inst_evict_only_r;
-      inst_present_r <= inst_present;
-    end
-
-    if (inst_state_r == I_READ) begin
-      inst_victim_addr_r <=
-          mline_addr(i_cfg.meta_base, {tag_r[inst_set_r][inst_way_r], inst_set_r});
-    end
-
-    // Keep local tags and take fetched ones for the rest
-    if (inst_state_r == I_CAPTURE) begin
-      for (int w = 0; w < WORDS; w++) begin
-        if (inst_present_r && word_valid_r[inst_set_r][inst_way_r][w]) begin
-          inst_data_r[w*MAC_W+:MAC_W] <= ram_rdata[w*MAC_W+:MAC_W];
-        end else if (mshr_fetched[inst_mshr_r]) begin
-          inst_data_r[w*MAC_W+:MAC_W] <= fill_data[w*MAC_W+:MAC_W];
-        end else begin
-          inst_data_r[w*MAC_W+:MAC_W] <= '0;
-        end
-      end
-    end
-  end
-
-  // Flush: write back every dirty line, then wait for the buffer to empty
-  logic flush_done_r;
-
-  assign o_flush_ready = !flush_active_r && live;
-  assign o_flush_done  = flush_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flush_active_r <= 1'b0;
-      flush_sweep_r <= 1'b0;
-      flush_set_r <= '0;
-      flush_done_r <= 1'b0;
-    end else begin
-      flush_done_r <= 1'b0;
-      if (i_flush_valid && o_flush_ready) begin
-        flush_active_r <= 1'b1;
-        flush_sweep_r <= 1'b1;
-        flush_set_r <= '0;
-      end else if (flush_active_r && flush_sweep_r) begin
-        if (!(|flush_dirty_vec) && !((inst_state_r != I_IDLE) && inst_evict_only_r)) begin
-          flush_set_r <= flush_set_r + 1'b1;
-          if (flush_set_r == set_t'(SETS - 1)) begin
-            flush_sweep_r <= 1'b0;
-          end
-        end
-      end else if (flush_active_r && wb_empty && (inst_state_r == I_IDLE)) begin
-        flush_active_r <= 1'b0;
-        flush_done_r   <= 1'b1;
-      end
-    end
-  end
 
   // Invalidate: drop lines of a page range, one set per cycle, no write-back
   ume_meta_inv_sweep #(
@@ -857,8 +604,8 @@ module ume_mac_cache
   // Find the ways of a set that fall in the range, and drop them in the next cycle
   always_ff @(posedge i_clk) begin
     for (int w = 0; w < WAYS; w++) begin
-      inv_hit_r[w] <= in_range(page_idx_t'({tag_r[inv_set][w], inv_set} >> PAGE_SHIFT),
-                               inv_first, inv_end);
+      inv_hit_r[w] <=
+          in_range(page_idx_t'({tag_r[inv_set][w], inv_set} >> PAGE_SHIFT), inv_first, inv_end);
     end
   end
 
@@ -871,22 +618,22 @@ module ume_mac_cache
       pin_r <= '0;
     end else begin
       if (ex_go && ex_write) begin
-        word_valid_r[ex_set_r][ex_way_r][ex_word] <= 1'b1;
-        word_dirty_r[ex_set_r][ex_way_r][ex_word] <= 1'b1;
+        word_valid_r[ex_set][ex_way][ex_word] <= 1'b1;
+        word_dirty_r[ex_set][ex_way][ex_word] <= 1'b1;
       end
-      if (inst_state_r == I_CAPTURE && inst_evict_r) begin
-        word_dirty_r[inst_set_r][inst_way_r] <= '0;
+      if (inst_capture && inst_evict) begin
+        word_dirty_r[inst_set][inst_way] <= '0;
       end
-      if (inst_state_r == I_WRITE) begin
-        line_valid_r[inst_set_r][inst_way_r] <= 1'b1;
-        pin_r[inst_set_r][inst_way_r] <= 1'b1;
-        if (mshr_fetched[inst_mshr_r]) begin
-          word_valid_r[inst_set_r][inst_way_r] <= '1;
-        end else if (!inst_present_r) begin
-          word_valid_r[inst_set_r][inst_way_r] <= '0;
+      if (inst_write) begin
+        line_valid_r[inst_set][inst_way] <= 1'b1;
+        pin_r[inst_set][inst_way] <= 1'b1;
+        if (mshr_fetched[inst_mshr]) begin
+          word_valid_r[inst_set][inst_way] <= '1;
+        end else if (!inst_present) begin
+          word_valid_r[inst_set][inst_way] <= '0;
         end
-        if (!inst_present_r) begin
-          word_dirty_r[inst_set_r][inst_way_r] <= '0;
+        if (!inst_present) begin
+          word_dirty_r[inst_set][inst_way] <= '0;
         end
       end
       if (lk_do_miss && lk_hit) begin
@@ -908,8 +655,8 @@ module ume_mac_cache
   end
 
   always_ff @(posedge i_clk) begin
-    if (inst_state_r == I_WRITE) begin
-      tag_r[inst_set_r][inst_way_r] <= mshr_mline[inst_mshr_r][MLINE_W-1:SET_W];
+    if (inst_write) begin
+      tag_r[inst_set][inst_way] <= mshr_mline[inst_mshr][MLINE_W-1:SET_W];
     end
   end
 
@@ -980,16 +727,6 @@ module ume_mac_cache
   assign unused_walk = ^{unused_wb_walk_valid, unused_wb_walk, unused_wb_page};
 
   // Assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trk_rsp_valid && !i_trk_rsp_ready |=> o_trk_rsp_valid && $stable(
-      o_trk_rsp
-  ))
-  else $error("mac_cache: tracker answer changed while stalled");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_re_rsp_valid && !i_re_rsp_ready |=> o_re_rsp_valid && $stable(
-      o_re_rsp
-  ))
-  else $error("mac_cache: re-encryption answer changed while stalled");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dn_valid && !i_dn_ready |=> o_dn_valid && $stable(
       o_dn
   ))
@@ -1008,7 +745,5 @@ module ume_mac_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_fatal && wb_err_valid |=> fill_err_pending_r)
   else $error("mac_cache: fill error report lost");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inst_state_r == I_WRITE |-> !touch_valid_r)
-  else $error("mac_cache: answer and install touch the replacement state together");
 
 endmodule

@@ -1724,9 +1724,9 @@ between a request and its grant.
 From the cycle in which the synchronized ``i_qreq_n`` falls until the engine
 runs again, whether the request is pending, granted or denied,
 ``o_key_ready`` is low and initialization starts are refused with
-``INIT_CMD.REFUSED``. A load that was already waiting for ``o_key_ready``
-when the request arrived, behind an earlier load, is still taken and
-finished before the grant.
+``INIT_CMD.REFUSED``. A load that is waiting for ``o_key_ready`` behind an
+earlier load when the request arrives is taken only after the engine runs
+again.
 
 Retained state
 ~~~~~~~~~~~~~~

@@ -359,7 +359,6 @@ module ume_top
   logic cache_walk_ready;
   walk_req_t cache_walk;
   logic key_open;
-  logic key_wait_r;
   logic key_in_valid;
 
   // Statistics, interrupts and power
@@ -778,18 +777,10 @@ module ume_top
   end
 
   // Close the key port while a quiesce is requested or granted
-  // A load that the key table already sees waiting stays visible until it is
-  // taken, because the table expects a presented load to be held.
+  // The key table sees a load only in a cycle in which it can take it, so a
+  // load it has seen never has to be withdrawn when the port closes.
   assign key_open = qreq_n_sync && !q_stop;
-  assign key_in_valid = i_key_valid && (key_open || key_wait_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      key_wait_r <= 1'b0;
-    end else begin
-      key_wait_r <= key_in_valid && !key_ready;
-    end
-  end
+  assign key_in_valid = i_key_valid && key_open && key_ready;
 
   // Key table
   // A tree key load is refused while a tree is valid or being built, and a
@@ -1099,8 +1090,8 @@ module ume_top
 
   // Q-channel controller
   // Drained means every accepted request, key load and re-encryption is done.
-  assign q_drained = !front_busy && !tracker_busy && !key_load_busy && !key_wait_r &&
-      !reenc_busy && !reenc_valid && !reenc_start_valid;
+  assign q_drained = !front_busy && !tracker_busy && !key_load_busy && !reenc_busy &&
+      !reenc_valid && !reenc_start_valid;
 
   ume_qchannel u_qchannel (
       .i_clk             (i_clk),
@@ -1196,7 +1187,7 @@ module ume_top
   assign o_m_arvalid = m_arvalid && rst_n;
   assign o_m_rready = m_rready && rst_n;
   assign o_pready = pready && rst_n;
-  assign o_key_ready = key_ready && rst_n && (key_open || key_wait_r);
+  assign o_key_ready = key_ready && rst_n && key_open;
   assign o_irq = irq && rst_n;
   assign o_qdeny = qdeny && rst_n;
   assign o_qactive = active;

@@ -84,7 +84,7 @@ most of them reset the unit in the middle of traffic.
    * - ``ctr_basic``
      - meta
      - Counter cache at full geometry with light traffic, answers in arrival
-       order per page.
+       order per page, one metadata-change pulse per answered increment.
      - passes
    * - ``ctr_evict``
      - meta

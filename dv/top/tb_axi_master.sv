@@ -65,6 +65,13 @@ module tb_axi_master
   longint first_read_beat = -1;
   longint last_read_beat = -1;
 
+  // Bursts kept for the ordering and write-latency reports
+  bit history_on = 1'b0;
+  axi_txn history[$];
+  longint done_cycle[int unsigned];
+  longint w_last_cycle[int unsigned];
+  axi_txn r_open;
+
   axi_txn ar_queue[$];
   axi_txn aw_queue[$];
   axi_txn w_queue[$];
@@ -82,6 +89,7 @@ module tb_axi_master
     issued++;
     outstanding++;
     unaccepted++;
+    if (history_on) history.push_back(txn);
     if (txn.write) begin
       aw_queue.push_back(txn);
       w_queue.push_back(txn);
@@ -103,10 +111,66 @@ module tb_axi_master
     ar_current = null;
     aw_current = null;
     w_current = null;
+    r_open = null;
     w_beat = 0;
     outstanding = 0;
     unaccepted = 0;
     reads_open = 0;
+  endfunction
+
+  // Check that every burst of the fast ID finished before the first answer to the slow ID
+  function automatic int unsigned overtake_report(input logic [5:0] slow, input logic [5:0] fast);
+    longint slow_first = -1;
+    longint slow_accept = -1;
+    longint fast_last = -1;
+    longint wait_sum = 0;
+    longint wait_max = 0;
+    int unsigned fast_count = 0;
+    int unsigned late = 0;
+
+    // Find the first answer to the slow ID
+    foreach (history[i]) begin
+      axi_txn txn;
+      longint answer;
+      txn = history[i];
+      if (txn.id != slow || !txn.done) continue;
+      answer = txn.write ? done_cycle[txn.number] : txn.first_cycle;
+      if (slow_first < 0 || answer < slow_first) begin
+        slow_first  = answer;
+        slow_accept = txn.accept_cycle;
+      end
+    end
+
+    // Measure the fast ID against it
+    foreach (history[i]) begin
+      axi_txn txn;
+      longint answer;
+      txn = history[i];
+      if (txn.id != fast || !txn.done) continue;
+      answer = txn.write ? done_cycle[txn.number] : txn.first_cycle;
+      fast_count++;
+      wait_sum += answer - txn.accept_cycle;
+      if (answer - txn.accept_cycle > wait_max) wait_max = answer - txn.accept_cycle;
+      if (done_cycle[txn.number] > fast_last) fast_last = done_cycle[txn.number];
+      if (slow_first >= 0 && done_cycle[txn.number] > slow_first) late++;
+    end
+    if (slow_first < 0 || fast_count == 0) begin
+      $error("overtake: no finished bursts of ID %0d or ID %0d to compare", slow, fast);
+      return 1;
+    end
+    $display(
+        "[%0d] overtake: ID %0d answered %0d cycles after its address, ID %0d finished %0d bursts by cycle %0d",
+        i_cycle, slow, slow_first - slow_accept, fast, fast_count, fast_last);
+    $display("[%0d] overtake: ID %0d waited %0d cycles on average and %0d at most for its answers",
+             i_cycle, fast, wait_sum / fast_count, wait_max);
+    if (late != 0) begin
+      $error("overtake: %0d bursts of ID %0d finished after the first answer to ID %0d at cycle %0d",
+             late, fast, slow, slow_first);
+      return 1;
+    end
+    $display("[%0d] overtake: ID %0d finished %0d cycles ahead of the first answer to ID %0d",
+             i_cycle, fast, slow_first - fast_last, slow);
+    return 0;
   endfunction
 
   function automatic bit gap(input int unsigned pct);
@@ -186,6 +250,7 @@ module tb_axi_master
         last_progress = i_cycle;
         o_wvalid <= 1'b0;
         if (o_wlast) begin
+          w_last_cycle[w_current.number] = i_cycle;
           w_current = null;
           w_beat = 0;
         end else begin
@@ -221,6 +286,21 @@ module tb_axi_master
           beat_t mask;
           txn  = rd_expect[i_rid][0];
           beat = txn.beats_seen;
+
+          // Check that no other burst's beats come between this burst's
+          if (r_open != null && r_open != txn) begin
+            errors++;
+            if (errors <= REPORT_LIMIT)
+              $error(
+                  "R beat of ID %0d inside read %0d of ID %0d, which has %0d of %0d beats",
+                  i_rid,
+                  r_open.number,
+                  r_open.id,
+                  r_open.beats_seen,
+                  int'(r_open.len) + 1
+              );
+          end
+          r_open = txn;
           mask = lanes_to_bits(txn.lanes[beat]);
           if (beat == 0) txn.first_cycle = i_cycle;
 
@@ -259,6 +339,8 @@ module tb_axi_master
           if (beat == int'(txn.len)) begin
             void'(rd_expect[i_rid].pop_front());
             txn.done = 1'b1;
+            done_cycle[txn.number] = i_cycle;
+            r_open = null;
             reads_open--;
             completed++;
             outstanding--;
@@ -303,6 +385,8 @@ module tb_axi_master
                   txn.resp[0]
               );
           end
+          txn.done = 1'b1;
+          done_cycle[txn.number] = i_cycle;
           completed++;
           outstanding--;
         end

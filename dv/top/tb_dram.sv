@@ -81,6 +81,16 @@ module tb_dram
   int unsigned valid_gap_pct = 0;
   int unsigned interleave_pct = 0;
 
+  // Random latency per transaction from a private generator, bounds inclusive
+  bit random_latency = 1'b0;
+  logic [31:0] random_state = 32'h1;
+  int unsigned read_min = 0;
+  int unsigned read_max = 0;
+  int unsigned write_min = 0;
+  int unsigned write_max = 0;
+  longint read_latency_max_seen = 0;
+  longint write_latency_max_seen = 0;
+
   // Metadata region for the traffic counts
   logic [39:0] meta_lo = '0;
   logic [39:0] meta_hi = '0;
@@ -101,6 +111,8 @@ module tb_dram
   line_data_t mem[line_index_t];
   line_data_t snapshots[string];
   longint last_beat_cycle[line_index_t];
+  longint write_commit_cycle[line_index_t];
+  longint write_b_cycle[line_index_t];
   int unsigned extra_delay[line_index_t];
   int unsigned extra_write_delay[line_index_t];
   error_rule rules[$];
@@ -193,11 +205,47 @@ module tb_dram
     return latency_jitter == 0 ? 0 : longint'($urandom_range(latency_jitter));
   endfunction
 
+  // Seed the random latency, or turn it off with a zero seed
+  function automatic void set_random_latency(input logic [31:0] seed, input int unsigned rd_min,
+                                             input int unsigned rd_max, input int unsigned wr_min,
+                                             input int unsigned wr_max);
+    random_latency = seed != 0;
+    random_state = seed;
+    read_min = rd_min;
+    read_max = rd_max < rd_min ? rd_min : rd_max;
+    write_min = wr_min;
+    write_max = wr_max < wr_min ? wr_min : wr_max;
+  endfunction
+
+  // Draw from min to max with an xorshift step, so the sequence follows the seed alone
+  function automatic longint draw(input int unsigned low, input int unsigned high);
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return longint'(low) + longint'(random_state % (high - low + 1));
+  endfunction
+
+  function automatic longint read_delay();
+    longint delay;
+    if (!random_latency) return longint'(read_latency) + jitter();
+    delay = draw(read_min, read_max);
+    if (delay > read_latency_max_seen) read_latency_max_seen = delay;
+    return delay;
+  endfunction
+
+  function automatic longint write_delay();
+    longint delay;
+    if (!random_latency) return longint'(write_latency) + jitter();
+    delay = draw(write_min, write_max);
+    if (delay > write_latency_max_seen) write_latency_max_seen = delay;
+    return delay;
+  endfunction
+
   // Oldest request of its ID that is due, picked at random when reordering
-  function automatic int pick(ref dram_req queue[$]);
+  function automatic int pick(ref dram_req queue[$], input bit reads);
     int eligible[$];
     bit seen[logic [ID_W-1:0]];
-    foreach (r_active[i]) seen[r_active[i].id] = 1'b1;
+    if (reads) foreach (r_active[i]) seen[r_active[i].id] = 1'b1;
     foreach (queue[i]) begin
       if (!seen.exists(queue[i].id)) begin
         seen[queue[i].id] = 1'b1;
@@ -251,7 +299,7 @@ module tb_dram
         req.burst = i_arburst;
         req.resp = take_error(1'b0, i_araddr);
         // Count the latency from the AR handshake to the first valid beat
-        req.ready_cycle = i_cycle + longint'(read_latency) - 1 + jitter();
+        req.ready_cycle = i_cycle + read_delay() - 1;
         if (extra_delay.exists(i_araddr[39:6])) begin
           req.ready_cycle += longint'(extra_delay[i_araddr[39:6]]);
         end
@@ -317,7 +365,8 @@ module tb_dram
             poke(addr, data);
           end
         end
-        req.ready_cycle = i_cycle + longint'(write_latency) + jitter();
+        req.ready_cycle = i_cycle + write_delay();
+        write_commit_cycle[req.addr[39:6]] = i_cycle;
         if (extra_write_delay.exists(req.addr[39:6])) begin
           req.ready_cycle += longint'(extra_write_delay[req.addr[39:6]]);
         end
@@ -349,7 +398,7 @@ module tb_dram
       end
       if (!(o_rvalid && !i_rready)) begin
         int index;
-        index = pick(rd_pending);
+        index = pick(rd_pending, 1'b1);
         if (index >= 0 && (r_active.size() == 0 || $urandom_range(99) < interleave_pct)) begin
           r_active.push_back(rd_pending[index]);
           rd_pending.delete(index);
@@ -381,13 +430,14 @@ module tb_dram
       if (o_bvalid && i_bready) begin
         write_ids.delete(o_bid);
         write_lines.delete(b_addr[39:6]);
+        write_b_cycle[b_addr[39:6]] = i_cycle;
         o_bvalid <= 1'b0;
         last_progress = i_cycle;
         outstanding--;
       end
       if (!(o_bvalid && !i_bready) && $urandom_range(99) >= valid_gap_pct) begin
         int index;
-        index = pick(b_pending);
+        index = pick(b_pending, 1'b0);
         if (index >= 0) begin
           o_bvalid <= 1'b1;
           o_bid <= b_pending[index].id;

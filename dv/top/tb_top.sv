@@ -957,6 +957,54 @@ module tb_top;
 `endif
   endtask
 
+  // Last W beat to B of each single-line write since wlat_begin, split at the memory
+  task automatic write_latency_report();
+    longint sum[3] = '{0, 0, 0};
+    longint low[3] = '{-1, -1, -1};
+    longint high[3] = '{0, 0, 0};
+    int unsigned count = 0;
+    wait_all();
+    foreach (u_master.history[i]) begin
+      axi_txn txn;
+      logic [33:0] line;
+      longint w_last, part[3];
+      txn = u_master.history[i];
+      if (!txn.write) continue;
+      line = txn.addr[39:6];
+      w_last = u_master.w_last_cycle[txn.number];
+      if (!u_dram.write_commit_cycle.exists(line) || u_dram.write_commit_cycle[line] < w_last ||
+          !u_dram.write_b_cycle.exists(line)) begin
+        tb_errors++;
+        if (tb_errors <= REPORT_LIMIT * 5)
+          $error("write latency: write %0d at %h made no DRAM write", txn.number, txn.addr);
+        continue;
+      end
+
+      // Split into engine, memory and return
+      part[0] = u_dram.write_commit_cycle[line] - w_last;
+      part[1] = u_dram.write_b_cycle[line] - u_dram.write_commit_cycle[line];
+      part[2] = u_master.done_cycle[txn.number] - u_dram.write_b_cycle[line];
+      $display("[%0d] write latency: write %0d at %h, %0d cycles (%0d to DRAM, %0d in DRAM, %0d back)",
+               cycle, txn.number, txn.addr, part[0] + part[1] + part[2], part[0], part[1], part[2]);
+      for (int k = 0; k < 3; k++) begin
+        sum[k] += part[k];
+        if (low[k] < 0 || part[k] < low[k]) low[k] = part[k];
+        if (part[k] > high[k]) high[k] = part[k];
+      end
+      count++;
+    end
+    if (count == 0) begin
+      tb_errors++;
+      $error("write latency: no writes measured");
+      return;
+    end
+    $display("[%0d] write latency over %0d writes, last W beat to B: mean %0d, from %0d to %0d cycles",
+             cycle, count, (sum[0] + sum[1] + sum[2]) / count, low[0] + low[1] + low[2],
+             high[0] + high[1] + high[2]);
+    $display("[%0d] write latency parts: last W beat to DRAM write %0d to %0d, DRAM %0d to %0d, DRAM B to B %0d to %0d",
+             cycle, low[0], high[0], low[1], high[1], low[2], high[2]);
+  endtask
+
   // Scenario interpreter
   initial begin
     string op;
@@ -1218,6 +1266,34 @@ module tb_top;
         "lat_begin": window_reads.delete();
         "lat_end": latency_check(int'(number()));
         "gate_check": gate_check(int'(number()));
+        "dram_random": begin
+          logic [31:0] seed;
+          int unsigned bounds[4];
+          seed = 32'(number());
+          foreach (bounds[k]) bounds[k] = int'(number());
+          if (seed == 0)
+            $display("[%0d] random DRAM latency off, largest drawn %0d for reads and %0d for writes",
+                     cycle, u_dram.read_latency_max_seen, u_dram.write_latency_max_seen);
+          else
+            $display("[%0d] random DRAM latency, seed %h, reads %0d to %0d, writes %0d to %0d cycles",
+                     cycle, seed, bounds[0], bounds[1], bounds[2], bounds[3]);
+          u_dram.set_random_latency(seed, bounds[0], bounds[1], bounds[2], bounds[3]);
+        end
+        "overtake_begin", "wlat_begin": begin
+          u_master.history.delete();
+          u_master.history_on = 1'b1;
+        end
+        "overtake_end": begin
+          logic [5:0] slow;
+          slow = 6'(number());
+          wait_all();
+          tb_errors += u_master.overtake_report(slow, 6'(number()));
+          u_master.history_on = 1'b0;
+        end
+        "wlat_end": begin
+          write_latency_report();
+          u_master.history_on = 1'b0;
+        end
         default: begin
           $error("scenario %s: unknown operation '%s'", scenario_name, op);
           finish_test(1'b1);

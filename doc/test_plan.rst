@@ -252,6 +252,46 @@ Normal operation
      - Initialization of a sub-region for another key ID with traffic
        outside the region.
      - fails, known issue
+   * - ``top_partial_merge``
+     - Partial lines of every narrow size, unaligned INCR starts, the first
+       and last lines of INCR and WRAP bursts and sparse strobes merged into
+       the old data, read back at once, stored under the next minor, and
+       their tags compared in DRAM once the MAC lines are evicted. Then a
+       one-byte write over a tampered line fails, logs and locks.
+     - fails, known issue
+   * - ``top_partial_after_write``
+     - Partial and narrow writes behind a full write of the same line, with
+       its B or the write data held, behind a refused write, and a full
+       write behind a partial one.
+     - fails, known issue
+   * - ``top_partial_overflow``
+     - A partial write that overflows its page's minor counter, with reads
+       of every line of the page in flight before and after it.
+     - fails, known issue
+   * - ``top_wrap_first_line_twice``
+     - WRAP bursts whose last beats come back to their first line, which is
+       written once as a full line.
+     - fails, known issue
+   * - ``top_random_partial``
+     - As ``top_random``, with protected write bursts of every size and
+       kind and random strobes.
+     - fails, known issue
+   * - ``top_random_latency``
+     - The traffic of ``top_random`` with a random latency for every DRAM
+       read (4 to 300 cycles) and write response (2 to 150 cycles), drawn
+       from a fixed seed.
+     - passes
+   * - ``top_overtake_cold_walk``
+     - Reads and then writes of one ID to lines whose metadata is cached
+       finish ahead of an older request of another ID that walks a cold
+       counter block and level-1 node. The log gives how long the cached
+       requests waited.
+     - fails, known issue
+   * - ``top_write_latency``
+     - Prints the cycles from the last W beat to B of single-line writes
+       with counter and MAC hits, split at the memory. The requirements set
+       no target for it.
+     - passes
    * - ``top_tree_mac_vectors``
      - Tree MACs in DRAM against the worked example and generated nodes.
      - planned

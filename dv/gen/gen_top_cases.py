@@ -1182,10 +1182,12 @@ def scenario_reset(cold):
     s.save()
 
 
-def random_traffic(name, seed, count):
+def random_traffic(name, seed, count, partial=False, latency=None):
     s = Scenario(name, seed)
     m = s.model
     s.stress()
+    if latency:
+        s.op("dram_random", *latency)
     s.bring_up(32, [5, 6], 5)
     s.note("%d random bursts" % count)
     for _ in range(count):
@@ -1193,6 +1195,8 @@ def random_traffic(name, seed, count):
         ident = s.rng.randrange(8)
         if kind < 0.25:
             random_passthrough(s, 1, PASS_BASE, 0x8000)
+        elif kind < 0.55 and partial and s.rng.random() < 0.5:
+            random_partial_write(s, ident)
         elif kind < 0.55:
             count_lines = s.rng.choice([1, 1, 1, 2, 4])
             addr = WIN_BASE + s.rng.randrange(32 * 64 - count_lines + 1) * LINE
@@ -1217,6 +1221,8 @@ def random_traffic(name, seed, count):
         else:
             s.read_lines(META_BASE + s.rng.randrange(64) * LINE, 1, ident=ident)
     s.sync()
+    if latency:
+        s.op("dram_random", 0, 0, 0, 0, 0)
     s.check_status()
     s.expect_window()
     s.save()
@@ -1803,6 +1809,313 @@ def scenario_partial_write_dn_error():
     s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
     s.save()
 
+def partial_beats(s, addr, length, size, burst, sparse=0.0):
+    """Random data and active lanes for each beat, some lanes dropped at random."""
+    beats, lanes = [], []
+    for beat_addr in beat_addrs(addr, length, size, burst):
+        beats.append(s.rng.randbytes(32))
+        mask = beat_lanes(beat_addr, size)
+        if s.rng.random() < sparse:
+            mask &= s.rng.getrandbits(32)
+        lanes.append(mask)
+    return beats, lanes
+
+
+def random_partial_write(s, ident):
+    """A protected write burst of any size and kind, with random strobes on some beats."""
+    size = s.rng.choice([0, 1, 2, 3, 4, 5, 5, 5])
+    nbytes = 1 << size
+    burst = s.rng.choice([INCR, INCR, WRAP])
+    length = s.rng.choice([1, 3, 7, 15]) if burst == WRAP else s.rng.randrange(1 + min(15, 4096 // nbytes - 1))
+    total = nbytes * (length + 1)
+    addr = WIN_BASE + s.rng.randrange(32 * PAGE // nbytes) * nbytes
+    if burst == INCR:
+        if (addr + total - 1) & ~4095 != addr & ~4095:
+            addr = (addr & ~4095) + 4096 - total
+        if s.rng.random() < 0.3:
+            addr += s.rng.randrange(nbytes)
+    beats, lanes = partial_beats(s, addr, length, size, burst, sparse=0.3)
+    s.write(addr, beats, lanes, size=size, burst=burst, user=s.rng.choice([5, 5, 5, 6, 7]), ident=ident)
+
+
+def write_then_read(s, addr, beats, lanes, size=5, burst=INCR, ident=None):
+    """A write burst, then reads of its lines accepted after its AW."""
+    length = len(beats) - 1
+    resp = s.write(addr, beats, lanes, size=size, burst=burst, user=5, ident=ident)
+    lines = []
+    for beat_addr in beat_addrs(addr, length, size, burst):
+        if beat_addr & ~63 not in lines:
+            lines.append(beat_addr & ~63)
+    for line in lines:
+        s.read_lines(line, 1, user=5, ordered=True)
+    return resp, lines
+
+
+def expect_mac_lines(s, lines):
+    """Push the MAC lines of lines out of the MAC cache, then compare them in DRAM.
+
+    Eight reads of other MAC lines in the same set replace every way of the set.
+    """
+    m = s.model
+    indexes = sorted({m.window_line(line) >> 3 for line in lines})
+    s.sync()
+    for index in indexes:
+        s.op("dram_watch", 0, m.meta_base + index * LINE, m.meta_base + (index + 1) * LINE)
+        for k in range(1, 9):
+            s.read_lines(m.win_base + (index + 32 * k) * 8 * LINE, 1, user=5)
+        s.sync()
+        s.op("dram_quiet", 100)
+        s.note("MAC line %d written back with the tags of the merged lines" % index)
+        s.op("dram_watch_least", 0, 0, 1)
+        s.op("dram_expect", m.meta_base + index * LINE, line_hex(m.mac_line(index)))
+
+
+def scenario_partial_merge():
+    s = attack_setup("partial_merge", 1071, pages=48)
+    m = s.model
+    base = WIN_BASE + 2 * PAGE
+    s.note("old data in 32 lines")
+    s.write_lines(base, 32, user=5)
+    s.sync()
+    targets = []
+
+    s.note("narrow INCR writes from an unaligned start, one size each, with same-line reads")
+    for size in range(5):
+        nbytes = 1 << size
+        addr = base + size * LINE + s.rng.randrange(64 // nbytes) * nbytes + s.rng.randrange(nbytes)
+        length = s.rng.randrange((64 - (addr & 63 & ~(nbytes - 1))) // nbytes)
+        beats, lanes = partial_beats(s, addr, length, size, INCR, sparse=0.3)
+        targets += write_then_read(s, addr, beats, lanes, size=size)[1]
+
+    s.note("first and last lines of INCR bursts partial, the middle line full")
+    beats, lanes = partial_beats(s, base + 5 * LINE + 0x24, 3, 5, INCR)
+    targets += write_then_read(s, base + 5 * LINE + 0x24, beats, lanes)[1]
+    beats, lanes = partial_beats(s, base + 8 * LINE + 0x30, 7, 4, INCR)
+    targets += write_then_read(s, base + 8 * LINE + 0x30, beats, lanes, size=4)[1]
+
+    s.note("WRAP bursts whose first and last lines are partial")
+    beats, lanes = partial_beats(s, base + 12 * LINE + 0x60, 3, 5, WRAP)
+    lanes[3] &= 0x00FF_FF00
+    targets += write_then_read(s, base + 12 * LINE + 0x60, beats, lanes, burst=WRAP)[1]
+    beats, lanes = partial_beats(s, base + 16 * LINE + 0x10, 3, 4, WRAP)
+    lanes[0] &= 0x0F0F_0F0F
+    targets += write_then_read(s, base + 16 * LINE + 0x10, beats, lanes, size=4, burst=WRAP)[1]
+    beats, lanes = partial_beats(s, base + 14 * LINE + 0x38, 15, 3, WRAP)
+    lanes[5] &= lanes[5] - 1
+    lanes[15] &= lanes[15] - 1
+    targets += write_then_read(s, base + 14 * LINE + 0x38, beats, lanes, size=3, burst=WRAP)[1]
+
+    s.note("sparse strobes: random, alternate bytes, none, the last byte, the first byte")
+    sparse = [s.rng.getrandbits(32) for _ in range(4)] + [0x5555_5555, 0xAAAA_AAAA, 0, 0]
+    sparse += [0, 1 << 31, 1, 0]
+    for n in range(6):
+        addr = base + (20 + n) * LINE
+        beats = [s.rng.randbytes(32), s.rng.randbytes(32)]
+        targets += write_then_read(s, addr, beats, sparse[2 * n:2 * n + 2])[1]
+    s.sync()
+    for line in targets:
+        s.expect_line(line)
+
+    s.note("reads of every line, narrow and WRAP reads of the merged lines")
+    s.read_lines(base, 32, user=5)
+    s.read(base + 5 * LINE + 0x24, 7, 3, user=5)
+    s.read(base + 14 * LINE + 0x38, 15, 3, WRAP, user=5)
+    s.sync()
+
+    s.note("the merged tags, once their MAC lines leave the cache")
+    expect_mac_lines(s, targets)
+
+    s.note("a one-byte write over a tampered line fails, logs the line and locks")
+    tampered = base + 40 * LINE
+    s.op("dram_watch", 1, tampered, tampered + LINE)
+    s.op("dram_flip", tampered, 130)
+    cipher = bytearray(m.dram_line(tampered))
+    cipher[16] ^= 1 << 2
+    m.dram_put(tampered, cipher)
+    s.write(tampered + 0x29, [s.rng.randbytes(32)], [1 << 9], size=0, user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.op("dram_watch_check", 1, 1_000_000, 0)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY | INT_DN_FATAL)
+    s.expect_line(tampered)
+    s.note("protected lines are refused after the lock")
+    s.read_lines(base, 1, user=5)
+    s.write(base, [bytes(32)], [0xFF], user=5)
+    s.sync()
+    s.save()
+
+
+def scenario_wrap_first_line_twice():
+    s = attack_setup("wrap_first_line_twice", 1077)
+    base = WIN_BASE + 4 * PAGE
+    s.note("WRAP bursts that come back to their first line, with every strobe set")
+    s.write_lines(base, 16, user=5)
+    s.sync()
+    lines = []
+    for n, (size, length, offset) in enumerate([(3, 15, 0x38), (4, 7, 0x70), (5, 3, 0x60), (3, 15, 0x08)]):
+        addr = base + 2 * n * LINE + offset
+        beats, lanes = partial_beats(s, addr, length, size, WRAP)
+        lines += write_then_read(s, addr, beats, lanes, size=size, burst=WRAP)[1]
+    s.sync()
+    s.note("each line was written once, so it carries minor 2")
+    for line in lines:
+        s.expect_line(line)
+    s.apb_read(REG_STAT_BASE + 4, 16 + len(lines))
+    s.check_status()
+    s.check_error_log()
+    s.save()
+
+
+def scenario_partial_after_write():
+    s = attack_setup("partial_after_write", 1072)
+    base = WIN_BASE + 5 * PAGE
+    for n in range(8):
+        addr = base + 3 * n * LINE
+        slow = n % 2 == 0
+        s.note("partial writes behind a full write of line %d%s" % (3 * n, ", its B held" if slow else ""))
+        if slow:
+            s.op("dram_write_delay", addr, 150)
+        if n >= 4:
+            s.op("w_hold", 100)
+        s.write_lines(addr, 1, user=5, ident=1)
+        beats, lanes = partial_beats(s, addr, 1, 5, INCR, sparse=1.0)
+        s.write(addr, beats, lanes, user=5, ident=2 if n % 3 else 1, ordered=True)
+        narrow = addr + 4 * s.rng.randrange(16)
+        s.write(narrow, [s.rng.randbytes(32)], [beat_lanes(narrow, 2)], size=2, user=5, ident=3,
+                ordered=True)
+        s.read_lines(addr, 1, user=5, ident=4, ordered=True)
+        s.sync()
+        if slow:
+            s.op("dram_write_delay", addr, 0)
+        s.expect_line(addr)
+
+    s.note("a partial write behind a refused write keeps the older data")
+    addr = base + 40 * LINE
+    s.write_lines(addr, 1, user=7, ident=1)
+    beats, lanes = partial_beats(s, addr, 1, 5, INCR, sparse=1.0)
+    s.write(addr, beats, lanes, user=5, ident=2, ordered=True)
+    s.read_lines(addr, 1, user=5, ident=3, ordered=True)
+    s.sync()
+
+    s.note("a full write behind a partial write, and partial writes of one ID in a row")
+    addr = base + 41 * LINE
+    beats, lanes = partial_beats(s, addr, 1, 5, INCR, sparse=1.0)
+    s.write(addr, beats, lanes, user=5, ident=1)
+    s.write_lines(addr, 1, user=5, ident=1, ordered=True)
+    for k in range(4):
+        beats, lanes = partial_beats(s, addr + 16 * k, 0, 4, INCR)
+        s.write(addr + 16 * k, beats, lanes, size=4, user=5, ident=5, ordered=True)
+    s.read_lines(addr, 1, user=5, ident=5, ordered=True)
+    s.sync()
+    s.expect_line(base + 40 * LINE)
+    s.expect_line(addr)
+    s.check_status()
+    s.check_error_log()
+    s.save()
+
+
+def scenario_partial_overflow():
+    s = Scenario("partial_overflow", 1073)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    page = WIN_BASE + 3 * PAGE
+    written = 9 * LINE
+    s.note("pattern data in the page, then line 9 to minor 127")
+    for line in range(0, 64, 5):
+        s.write_lines(page + line * LINE, 1, user=5)
+    preload_minor(s, [page + written], 127)
+    s.note("reads of every line around a partial write that overflows")
+    for line in range(64):
+        s.read_lines(page + line * LINE, 1, user=5, ident=line % 8)
+    beats, lanes = partial_beats(s, page + written + 0x14, 2, 4, INCR, sparse=0.5)
+    s.write(page + written + 0x14, beats, lanes, size=4, user=5, ident=9, ordered=True)
+    for line in range(64):
+        s.read_lines(page + line * LINE, 1, user=5, ident=line % 8, ordered=line in (0, 9))
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+    s.check_error_log()
+    s.note("the page is stored under the new major, the written line merged")
+    for line in range(64):
+        s.expect_line(page + line * LINE)
+    for line in range(64):
+        s.read_lines(page + line * LINE, 1, user=5)
+    s.sync()
+    s.save()
+
+
+def scenario_overtake_cold_walk():
+    s = Scenario("overtake_cold_walk", 1074)
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(64, [5], 5)
+    m = s.model
+    slow, fast = 1, 2
+    s.note("data in page 0 and its metadata cached")
+    s.write_lines(WIN_BASE, 32, user=5)
+    s.sync()
+    s.read_lines(WIN_BASE, 32, user=5)
+    s.sync()
+    s.op("dram_quiet", 100)
+    for page in (40, 50):
+        s.op("dram_delay", m.ctr_addr(page), 1500)
+        s.op("dram_delay", m.node_addr(1, page >> 3), 1500)
+    s.op("dram_watch", 0, m.ctr_addr(40), m.ctr_addr(40) + LINE)
+    s.op("dram_watch", 1, m.ctr_addr(50), m.ctr_addr(50) + LINE)
+
+    s.note("ID %d reads a page with a cold counter block and level-1 node, ID %d reads cached lines" % (slow, fast))
+    s.op("overtake_begin")
+    s.read_lines(page_line(40, 7), 1, user=5, ident=slow)
+    s.read_lines(page_line(0, 3), 1, user=5, ident=slow)
+    s.op("accepted")
+    for line in range(16):
+        s.read_lines(page_line(0, line), 1, user=5, ident=fast)
+    s.sync()
+    s.op("overtake_end", slow, fast)
+    s.op("dram_watch_least", 0, 1, 0)
+
+    s.note("ID %d writes a page with a cold counter block, ID %d writes cached lines" % (slow, fast))
+    s.op("overtake_begin")
+    s.write_lines(page_line(50, 2), 1, user=5, ident=slow)
+    s.write_lines(page_line(0, 4), 1, user=5, ident=slow)
+    s.op("accepted")
+    for line in range(16, 32):
+        s.write_lines(page_line(0, line), 1, user=5, ident=fast)
+    s.sync()
+    s.op("overtake_end", slow, fast)
+    s.op("dram_watch_least", 1, 1, 0)
+    for page in (40, 50):
+        s.op("dram_delay", m.ctr_addr(page), 0)
+        s.op("dram_delay", m.node_addr(1, page >> 3), 0)
+    s.read_lines(page_line(50, 2), 1, user=5)
+    s.read_lines(WIN_BASE, 32, user=5)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.save()
+
+
+def scenario_write_latency():
+    s = Scenario("write_latency", 1075)
+    s.quiet_timing()
+    s.bring_up(16, [5], 5)
+    s.note("one write to every line of four pages, so their counter blocks and MAC lines are cached")
+    s.stream(True, WIN_BASE, 256, 16, 8, 5, False, 0x3A7E)
+    s.sync()
+    s.op("dram_quiet", 100)
+    s.op("count_clear")
+    s.note("single-line writes one at a time, with no metadata traffic allowed")
+    s.op("wlat_begin")
+    for line in s.rng.sample(range(256), 64):
+        s.write_lines(WIN_BASE + line * LINE, 1, user=5, ident=line % 64)
+        s.sync()
+    s.op("wlat_end")
+    s.op("count_check", 1, 0)
+    s.expect_window()
+    s.save()
+
 
 def scenario_cipher_vectors():
     s = Scenario("cipher_vectors", 1045)
@@ -2248,6 +2561,14 @@ def main():
     scenario_partial_write()
     scenario_init_twice()
     scenario_partial_write_dn_error()
+    scenario_partial_merge()
+    scenario_wrap_first_line_twice()
+    scenario_partial_after_write()
+    scenario_partial_overflow()
+    random_traffic("random_partial", 1076, 400, partial=True)
+    random_traffic("random_latency", 1011, 400, latency=(0x5EED_0001, 4, 300, 2, 150))
+    scenario_overtake_cold_walk()
+    scenario_write_latency()
     scenario_cipher_vectors()
     scenario_warm_reset_clean()
     scenario_lock_quiesce()

@@ -270,11 +270,12 @@ Normal operation
      - fails, known issue
    * - ``top_wrap_first_line_twice``
      - WRAP bursts whose last beats come back to their first line, which is
-       written once as a full line.
+       written once, as a full line when every strobe is set.
      - fails, known issue
    * - ``top_random_partial``
      - As ``top_random``, with protected write bursts of every size and
-       kind and random strobes.
+       kind and random strobes. WRAP bursts over several lines start at a
+       line, so none comes back to its first line.
      - fails, known issue
    * - ``top_random_latency``
      - The traffic of ``top_random`` with a random latency for every DRAM

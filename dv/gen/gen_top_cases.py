@@ -1834,6 +1834,11 @@ def random_partial_write(s, ident):
             addr = (addr & ~4095) + 4096 - total
         if s.rng.random() < 0.3:
             addr += s.rng.randrange(nbytes)
+
+    # Start a WRAP burst over several lines at a line start, so that it never comes back to its
+    # first line, which top_wrap_first_line_twice covers on its own
+    if burst == WRAP and total > LINE:
+        addr &= ~(LINE - 1)
     beats, lanes = partial_beats(s, addr, length, size, burst, sparse=0.3)
     s.write(addr, beats, lanes, size=size, burst=burst, user=s.rng.choice([5, 5, 5, 6, 7]), ident=ident)
 
@@ -1893,17 +1898,18 @@ def scenario_partial_merge():
     beats, lanes = partial_beats(s, base + 8 * LINE + 0x30, 7, 4, INCR)
     targets += write_then_read(s, base + 8 * LINE + 0x30, beats, lanes, size=4)[1]
 
-    s.note("WRAP bursts whose first and last lines are partial")
-    beats, lanes = partial_beats(s, base + 12 * LINE + 0x60, 3, 5, WRAP)
+    s.note("WRAP bursts from a line start whose first and last lines are partial, and one inside a line")
+    beats, lanes = partial_beats(s, base + 13 * LINE, 3, 5, WRAP)
+    lanes[0] &= 0xFFFF_FF0F
     lanes[3] &= 0x00FF_FF00
-    targets += write_then_read(s, base + 12 * LINE + 0x60, beats, lanes, burst=WRAP)[1]
-    beats, lanes = partial_beats(s, base + 16 * LINE + 0x10, 3, 4, WRAP)
+    targets += write_then_read(s, base + 13 * LINE, beats, lanes, burst=WRAP)[1]
+    beats, lanes = partial_beats(s, base + 18 * LINE, 15, 4, WRAP)
+    lanes[0] &= 0x0000_FFF0
+    lanes[15] &= 0x7FFF_0000
+    targets += write_then_read(s, base + 18 * LINE, beats, lanes, size=4, burst=WRAP)[1]
+    beats, lanes = partial_beats(s, base + 14 * LINE + 0x10, 3, 4, WRAP)
     lanes[0] &= 0x0F0F_0F0F
-    targets += write_then_read(s, base + 16 * LINE + 0x10, beats, lanes, size=4, burst=WRAP)[1]
-    beats, lanes = partial_beats(s, base + 14 * LINE + 0x38, 15, 3, WRAP)
-    lanes[5] &= lanes[5] - 1
-    lanes[15] &= lanes[15] - 1
-    targets += write_then_read(s, base + 14 * LINE + 0x38, beats, lanes, size=3, burst=WRAP)[1]
+    targets += write_then_read(s, base + 14 * LINE + 0x10, beats, lanes, size=4, burst=WRAP)[1]
 
     s.note("sparse strobes: random, alternate bytes, none, the last byte, the first byte")
     sparse = [s.rng.getrandbits(32) for _ in range(4)] + [0x5555_5555, 0xAAAA_AAAA, 0, 0]
@@ -1958,6 +1964,12 @@ def scenario_wrap_first_line_twice():
         addr = base + 2 * n * LINE + offset
         beats, lanes = partial_beats(s, addr, length, size, WRAP)
         lines += write_then_read(s, addr, beats, lanes, size=size, burst=WRAP)[1]
+    s.note("the same with one strobe low in each part of the first line, a partial write")
+    addr = base + 8 * LINE + 0x60
+    beats, lanes = partial_beats(s, addr, 3, 5, WRAP)
+    lanes[0] &= ~(1 << 3)
+    lanes[3] &= ~(1 << 30)
+    lines += write_then_read(s, addr, beats, lanes, burst=WRAP)[1]
     s.sync()
     s.note("each line was written once, so it carries minor 2")
     for line in lines:

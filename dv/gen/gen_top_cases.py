@@ -1809,6 +1809,7 @@ def scenario_partial_write_dn_error():
     s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
     s.save()
 
+
 def partial_beats(s, addr, length, size, burst, sparse=0.0):
     """Random data and active lanes for each beat, some lanes dropped at random."""
     beats, lanes = [], []
@@ -1826,7 +1827,10 @@ def random_partial_write(s, ident):
     size = s.rng.choice([0, 1, 2, 3, 4, 5, 5, 5])
     nbytes = 1 << size
     burst = s.rng.choice([INCR, INCR, WRAP])
-    length = s.rng.choice([1, 3, 7, 15]) if burst == WRAP else s.rng.randrange(1 + min(15, 4096 // nbytes - 1))
+    if burst == WRAP:
+        length = s.rng.choice([1, 3, 7, 15])
+    else:
+        length = s.rng.randrange(1 + min(15, 4096 // nbytes - 1))
     total = nbytes * (length + 1)
     addr = WIN_BASE + s.rng.randrange(32 * PAGE // nbytes) * nbytes
     if burst == INCR:
@@ -2077,7 +2081,8 @@ def scenario_overtake_cold_walk():
     s.op("dram_watch", 0, m.ctr_addr(40), m.ctr_addr(40) + LINE)
     s.op("dram_watch", 1, m.ctr_addr(50), m.ctr_addr(50) + LINE)
 
-    s.note("ID %d reads a page with a cold counter block and level-1 node, ID %d reads cached lines" % (slow, fast))
+    s.note("ID %d reads a page with a cold counter block and level-1 node, ID %d reads cached lines"
+           % (slow, fast))
     s.op("overtake_begin")
     s.read_lines(page_line(40, 7), 1, user=5, ident=slow)
     s.read_lines(page_line(0, 3), 1, user=5, ident=slow)

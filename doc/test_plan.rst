@@ -285,8 +285,8 @@ Normal operation
    * - ``top_overtake_cold_walk``
      - Reads and then writes of one ID to lines whose metadata is cached
        finish ahead of an older request of another ID that walks a cold
-       counter block and level-1 node. The log gives how long the cached
-       requests waited.
+       counter block and cold level-1 and level-2 nodes. The log gives how
+       long the cached requests waited.
      - fails, known issue
    * - ``top_write_latency``
      - Prints the cycles from the last W beat to B of single-line writes

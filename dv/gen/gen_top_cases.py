@@ -2066,7 +2066,7 @@ def scenario_overtake_cold_walk():
     s = Scenario("overtake_cold_walk", 1074)
     s.quiet_timing()
     s.op("watchdog", 100000)
-    s.bring_up(64, [5], 5)
+    s.bring_up(512, [5], 5)
     m = s.model
     slow, fast = 1, 2
     s.note("data in page 0 and its metadata cached")
@@ -2075,16 +2075,18 @@ def scenario_overtake_cold_walk():
     s.read_lines(WIN_BASE, 32, user=5)
     s.sync()
     s.op("dram_quiet", 100)
-    for page in (40, 50):
+    cold = (300, 400)
+    for page in cold:
         s.op("dram_delay", m.ctr_addr(page), 1500)
-        s.op("dram_delay", m.node_addr(1, page >> 3), 1500)
-    s.op("dram_watch", 0, m.ctr_addr(40), m.ctr_addr(40) + LINE)
-    s.op("dram_watch", 1, m.ctr_addr(50), m.ctr_addr(50) + LINE)
+        for level in (1, 2):
+            s.op("dram_delay", m.node_addr(level, page >> (3 * level)), 1500)
+    s.op("dram_watch", 0, m.node_addr(2, cold[0] >> 6), m.node_addr(2, cold[0] >> 6) + LINE)
+    s.op("dram_watch", 1, m.node_addr(2, cold[1] >> 6), m.node_addr(2, cold[1] >> 6) + LINE)
 
-    s.note("ID %d reads a page with a cold counter block and level-1 node, ID %d reads cached lines"
-           % (slow, fast))
+    s.note("ID %d reads a page whose counter block and level-1 and level-2 nodes are cold, "
+           "ID %d reads cached lines" % (slow, fast))
     s.op("overtake_begin")
-    s.read_lines(page_line(40, 7), 1, user=5, ident=slow)
+    s.read_lines(page_line(cold[0], 7), 1, user=5, ident=slow)
     s.read_lines(page_line(0, 3), 1, user=5, ident=slow)
     s.op("accepted")
     for line in range(16):
@@ -2093,9 +2095,9 @@ def scenario_overtake_cold_walk():
     s.op("overtake_end", slow, fast)
     s.op("dram_watch_least", 0, 1, 0)
 
-    s.note("ID %d writes a page with a cold counter block, ID %d writes cached lines" % (slow, fast))
+    s.note("ID %d writes a page with a cold counter block and tree, ID %d writes cached lines" % (slow, fast))
     s.op("overtake_begin")
-    s.write_lines(page_line(50, 2), 1, user=5, ident=slow)
+    s.write_lines(page_line(cold[1], 2), 1, user=5, ident=slow)
     s.write_lines(page_line(0, 4), 1, user=5, ident=slow)
     s.op("accepted")
     for line in range(16, 32):
@@ -2103,10 +2105,11 @@ def scenario_overtake_cold_walk():
     s.sync()
     s.op("overtake_end", slow, fast)
     s.op("dram_watch_least", 1, 1, 0)
-    for page in (40, 50):
+    for page in cold:
         s.op("dram_delay", m.ctr_addr(page), 0)
-        s.op("dram_delay", m.node_addr(1, page >> 3), 0)
-    s.read_lines(page_line(50, 2), 1, user=5)
+        for level in (1, 2):
+            s.op("dram_delay", m.node_addr(level, page >> (3 * level)), 0)
+    s.read_lines(page_line(cold[1], 2), 1, user=5)
     s.read_lines(WIN_BASE, 32, user=5)
     s.sync()
     s.check_status()

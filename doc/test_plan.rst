@@ -268,6 +268,11 @@ Normal operation
      - A partial write that overflows its page's minor counter, with reads
        of every line of the page in flight before and after it.
      - fails, known issue
+   * - ``top_partial_tree_fail``
+     - A line, its MAC line and its counter block replayed after they have
+       left the caches, then a partial write of the line. It fails at
+       level 1 with ``TREE_MAC``, locks, and writes nothing to the line.
+     - fails, known issue
    * - ``top_wrap_first_line_twice``
      - WRAP bursts whose last beats come back to their first line, which is
        written once, as a full line when every strobe is set.

@@ -439,6 +439,9 @@ class Engine:
             self.int_status |= INT_REFUSED
             return SLVERR
         page, wline = self.page(addr), self.window_line(addr)
+        if page in self.stale_pages:
+            self.log(CAUSE_TREE_MAC, *self.stale_pages[page])
+            return SLVERR
         major, key_id, minors = self.pages[page]
         merged = bytearray(64)
 
@@ -2062,6 +2065,50 @@ def scenario_partial_overflow():
     s.save()
 
 
+def scenario_partial_tree_fail():
+    s = attack_setup("partial_tree_fail", 1078, pages=576)
+    m = s.model
+    s.op("watchdog", 100000)
+    page = 8
+    target = page_line(page, 21)
+    wline = m.window_line(target)
+    replayed = [target, m.mac_line_addr(wline), m.ctr_addr(page)]
+    s.note("snapshot of a line, its MAC line and its counter block, then a write of the line")
+    old = {}
+    for index, addr in enumerate(replayed):
+        s.op("dram_snap", "old%d" % index, addr)
+        old[addr] = m.dram_line(addr)
+    s.write_lines(target, 1, user=5)
+    s.sync()
+
+    s.note("reads in the same counter and MAC cache sets push the new versions out")
+    watch(s, 0, replayed[2])
+    watch(s, 1, replayed[1])
+    for k in range(1, 9):
+        s.read_lines(page_line(page + 64 * k), 1, user=5)
+        s.read_lines(m.win_base + (wline + 256 * k) * LINE, 1, user=5)
+    s.sync()
+    s.op("dram_quiet", 400)
+    s.op("dram_watch_least", 0, 0, 1)
+    s.op("dram_watch_least", 1, 0, 1)
+
+    s.note("old versions put back, then a partial write of the line fails at level 1 and writes nothing")
+    for index, addr in enumerate(replayed):
+        s.op("dram_restore", "old%d" % index, addr)
+        m.dram_put(addr, old[addr])
+    m.stale_pages[page] = (1, m.ctr_addr(page))
+    watch(s, 0, target)
+    s.write(target + 0x20, [s.rng.randbytes(32)], [0x00FF_F000], user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.op("dram_watch_check", 0, 1_000_000, 0)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY | INT_DN_FATAL)
+    s.expect_line(target)
+    s.save()
+
+
 def scenario_overtake_cold_walk():
     s = Scenario("overtake_cold_walk", 1074)
     s.quiet_timing()
@@ -2585,6 +2632,7 @@ def main():
     scenario_wrap_first_line_twice()
     scenario_partial_after_write()
     scenario_partial_overflow()
+    scenario_partial_tree_fail()
     random_traffic("random_partial", 1076, 400, partial=True)
     random_traffic("random_latency", 1011, 400, latency=(0x5EED_0001, 4, 300, 2, 150))
     scenario_overtake_cold_walk()

@@ -418,15 +418,16 @@ The addresses follow the layout of the specification.
    * - Level-3 node 0
      - 0x2_9400_0000
 
-Eviction steps assume that the counter cache set is page[5:0] and that the
-node cache set is the node index[4:0] at every level. The built node cache
-XORs the level into its set index (see the specification's metadata caches),
-so a test built from these steps must pick its pages for that index. Reading line 0 of pages
-P + 64k for k = 1 to 8 then evicts the counter block of page P, and reading
-line 0 of the pages 256k + 8n for k = 1 to 8 evicts level-1 node n. If the
-specification indexes the caches otherwise, use pages that fall into the same
-set. A test whose race depends on internal timing sweeps the stated delay and
-must pass at every value.
+Eviction steps follow the index of the specification's metadata caches. The
+counter cache set of page p is p mod 64, and the node cache set of node n of
+level k is (n mod 32) XOR k. Reading line 0 of pages P + 64k for k = 1 to 8
+then evicts the counter block of page P, and reading line 0 of the pages
+256k + 8n for k = 1 to 8 evicts level-1 node n. Level-1 node 3 + 32k falls in
+set 2, which is the set of level-2 node 0, so reading line 0 of pages
+24 + 256k for k = 1 to 16 evicts level-2 node 0. Sixteen fills are used there
+because the node cache replaces round robin, and sixteen fills into a set
+clear every way however many were free. A test whose race depends on internal
+timing sweeps the stated delay and must pass at every value.
 
 ``ctr_refetch_races_update_walk``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -451,7 +452,7 @@ A dirty level-1 node is evicted and refetched before its new MAC reaches its
 parent (case 1, one level up).
 
 #. Write line 0 of page 8 with pattern A.
-#. Evict level-2 node 0 by reading line 0 of pages 256k, k = 1 to 8.
+#. Evict level-2 node 0 by reading line 0 of pages 24 + 256k, k = 1 to 16.
 #. Make the DRAM model hold every read of level-2 node 0 for D cycles.
    Sweep D from 200 to 800 in steps of 100.
 #. Evict the counter block of page 8 by reading line 0 of pages 8 + 64k,
@@ -686,18 +687,22 @@ of its own line.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A fill must not evict a block whose waiters are still being answered
-(rule 8). This test is planned and not written yet.
+(rule 8). The test runs eight rounds, on page P = 8(r + 1) in round r = 0
+to 7, with a window of 584 pages.
 
-#. Read line 0 of pages 8 + 64k, k = 1 to 7, which fills the counter set of
-   page 8 with clean blocks.
-#. Make the DRAM model hold the reads of the counter blocks of pages 8 and
-   520 and release both in the same cycle.
-#. In consecutive cycles, read lines 0 to 3 of page 8 with IDs 0 to 3 and
-   line 0 of page 520 with ID 4.
+#. Read line 0 of pages P + 1 and P + 513, which caches the level-1 nodes of
+   pages P and P + 512, and of pages P + 64k, k = 1 to 7, which fills the
+   counter set of page P with clean blocks.
+#. Make the DRAM model hold every read of the counter block of page P for 200
+   cycles and of page P + 512 for 200 - r cycles, so that in one of the rounds
+   both fills arrive together.
+#. In consecutive cycles, read lines 0 to 3 of page P with IDs 0 to 3 and
+   line 0 of page P + 512 with ID 4.
 
-Expected: every read completes with zeros. The fill of page 520 meets the
-draining block of page 8 only when the replacement policy can choose a block
-that was just filled (for example a pseudo-LRU tree). Under true LRU the test
+Expected: every read completes with zeros, and the counter blocks are fetched
+at least 88 times in all. The fill of page P + 512 meets the draining block of
+page P only when the replacement policy can choose a block that was just
+filled (for example a pseudo-LRU tree). Under the specified LRU the test
 checks only that nothing hangs.
 
 ``ctr_update_meets_expected_in_flight``

@@ -356,9 +356,10 @@ traffic drains).
      - DR-15
      - passes
    * - ``top_node_refetch_races_update_walk``
-     - A level-1 node refetched while level-2 node 0 is held.
+     - A level-1 node refetched while level-2 node 0 is held, swept over the
+       delay. Level-2 node 0 is evicted through its own node cache set.
      - DR-15
-     - fails, known issue
+     - passes
    * - ``top_replay_subtree_delayed``
      - Two pages, a level-1 node and its parent replayed while level 3 is
        late. Neither read returns OKAY.
@@ -374,10 +375,11 @@ traffic drains).
        an expected MAC in flight.
      - DR-21
      - passes
-   * - ``fill_evicts_draining_block``
-     - A fill into the set of a block whose waiters still drain.
+   * - ``top_fill_evicts_draining_block``
+     - Fills of two blocks of one full counter set meet while four waiters of
+       one of them drain, swept over eight offsets.
      - DR-24
-     - planned
+     - passes
    * - ``top_key_reload_drain``
      - A slot reloaded with traffic of two key IDs in flight.
      - none
@@ -422,9 +424,11 @@ traffic drains).
      - DR-09
      - fails, known issue
    * - ``top_warm_reset_dirty``
-     - Warm reset after writes without a quiesce.
+     - A quiesce sets ``CLEAN``, a write clears it, and a warm reset in the
+       middle of write traffic then drops the tree with no tamper report.
+       Refusals until a new initialization, then traffic.
      - DR-09
-     - planned
+     - fails, known issue
    * - ``top_lock_quiesce``
      - A quiesce after a lock is granted without a flush.
      - DR-12
@@ -455,6 +459,68 @@ Resets
    * - ``top_cold_reset_idle``, ``top_warm_reset_idle``, ``top_both_resets``
      - Each reset alone with no traffic, and both resets together.
      - planned
+   * - ``top_warm_reset_first_access``
+     - Warm reset alone in the middle of traffic. Passthrough and protected
+       lines, an APB read and a key load in the first cycle after it, then
+       the kept registers, the statistics, the Q-channel pins and a new
+       initialization.
+     - fails, known issue
+   * - ``top_cold_reset_first_access``
+     - The same with the cold reset, where every address is passthrough.
+     - passes
+
+Q-channel, initialization and key reload
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 54 16
+
+   * - Test
+     - Checks
+     - Result
+   * - ``top_quiesce_traffic``
+     - A quiesce with reads, writes and a re-encryption in flight. Every
+       accepted burst completes before the grant, the key port stays closed,
+       ``CLEAN`` and ``QUIESCED`` are set, the metadata image is whole and the
+       flush is counted in the statistics. Requests wait for the exit, and
+       ``CLEAN`` holds until the first write.
+     - fails, known issue
+   * - ``top_quiesce_init_deny``
+     - A quiesce during a whole-window initialization is denied, ``QDENY``
+       holds until ``QREQn`` rises, traffic is served meanwhile and an
+       initialization start is refused.
+     - passes
+   * - ``top_quiesce_replay_warm``
+     - A line, its MAC line, counter block and level-1 to level-5 nodes
+       rolled back while quiesced, then a warm reset. The read fails with
+       ``TREE_MAC`` at level 6.
+     - fails, known issue
+   * - ``top_init_one_page``
+     - One page initialized for another key ID while it is re-encrypted, with
+       requests to it before and during the command and traffic to the pages
+       around it.
+     - fails, known issue
+   * - ``top_init_straddle``
+     - A region across a level-1 and a level-2 node edge with traffic around
+       it, then a replay of a line from before the command, with its MAC line
+       and counter block, caught at level 1.
+     - fails, known issue
+   * - ``top_init_window_end``
+     - The last pages of a window whose last level-1 node is partly outside
+       it, with traffic before the region and past the window end, then a
+       replay of a data line from before the command, caught at its tag.
+     - fails, known issue
+   * - ``top_key_reload_owner``
+     - The slot of the window's owner reloaded with its own, another key ID
+       and passthrough in flight. Later requests use the new key, and a line
+       written under the old key then fails its tag and locks.
+     - passes
+   * - ``top_key_reload_held_twice``
+     - Writes accepted after one reload's handshake and still held when a
+       second reload of the slot is taken. Each is stored under the key that
+       its acceptance cycle names.
+     - fails, known issue
 
 Measured targets
 ~~~~~~~~~~~~~~~~

@@ -1922,6 +1922,675 @@ def scenario_init_partial():
     s.save()
 
 
+class RegionEngine(Engine):
+    """The model with a running initialization command, whose region refuses every line."""
+
+    def __init__(self):
+        super().__init__()
+        self.init_running = None
+
+    def refused(self, addr, user):
+        if self.init_running and self.init_running[0] <= self.page(addr) < self.init_running[1]:
+            return True
+        return super().refused(addr, user)
+
+
+def quiesce_grant(s):
+    """Hold QREQn low until the grant, after which DRAM holds every metadata line."""
+    s.op("q_request", 1)
+    s.model.quiesce()
+    s.sync()
+
+
+def check_statistics(s, values):
+    """Every statistics counter, zero unless given."""
+    for index in range(14):
+        s.apb_read(REG_STAT_BASE + 4 * index, values.get(index, 0))
+
+
+def start_region(s, first, count, key_id):
+    m = s.model
+    m.init_page, m.init_pages, m.init_key = first, count, key_id
+    m.init_done, m.init_refused = True, False
+    s.apb_write(REG_INIT_PAGE, first)
+    s.apb_write(REG_INIT_PAGES, count)
+    s.apb_write(REG_INIT_CMD, key_id << 8 | 1)
+    m.init_running = (first, first + count)
+
+
+def finish_region(s, first, count, key_id):
+    m = s.model
+    s.poll(REG_STATUS, ST_INIT_BUSY, 0, 20_000 + count * 400)
+    s.apb_read(REG_INIT_CMD, key_id << 8 | INIT_DONE, INIT_FIELDS)
+    m.init_running = None
+    m.initialize(key_id, first, count)
+
+    # A node that reaches past the region may be built or updated, so its DRAM copy is not predicted
+    end = first + count
+    for level in range(1, DRAM_LEVELS + 1):
+        span = 8 ** level
+        for index in range(first // span, (end - 1) // span + 1):
+            if not (first <= index * span and (index + 1) * span <= end):
+                m.forget(m.node_addr(level, index))
+
+
+def scenario_quiesce_traffic():
+    s = Scenario("quiesce_traffic", 1070)
+    m = s.model
+    s.stress()
+    s.bring_up(16, [5], 5)
+    page = WIN_BASE + 6 * PAGE
+    s.note("data in pages 0 to 3, line 0 of page 6 to minor 127")
+    for n in range(16):
+        s.write_lines(WIN_BASE + (n % 4) * PAGE + 4 * n * LINE, 1, user=5)
+    s.write_lines(page + 9 * LINE, 1, user=5)
+    preload_minor(s, [page], 127)
+    s.op("dram_quiet", 100)
+    s.op("count_clear")
+    s.apb_write(REG_STAT_BASE + 4 * 9, 0)
+    s.apb_write(REG_STAT_BASE + 4 * 10, 0)
+
+    s.note("reads, writes and a re-encryption in flight when the quiesce is requested")
+    for line in range(1, 64):
+        s.op("dram_delay", page + line * LINE, 40)
+    s.write_lines(page, 1, user=5, ident=1)
+    s.read_lines(page + 9 * LINE, 1, user=5, ident=2)
+    for n in range(16):
+        s.read_lines(WIN_BASE + (n % 4) * PAGE + 4 * n * LINE, 1, user=5, ident=n % 8)
+        s.write_lines(WIN_BASE + (8 + n % 4) * PAGE + 2 * n * LINE, 2, user=5, ident=8 + n % 4)
+    s.op("accepted")
+    s.note("every accepted burst completes before the grant")
+    quiesce_grant(s)
+    for line in range(1, 64):
+        s.op("dram_delay", page + line * LINE, 0)
+
+    s.note("quiesced: clean and quiesced status, key port closed, flush counted")
+    s.apb_read(REG_STATUS, s.status() | ST_QUIESCED)
+    s.op("q_pins", 0, 0)
+    s.op("key_ready", 0)
+    s.op("stat_meta_check", 1, 1)
+    s.expect_metadata()
+    s.expect_window()
+
+    s.note("requests presented while quiesced wait for the exit")
+    s.read_lines(WIN_BASE + 8 * PAGE, 2, user=5, ident=20)
+    s.write_lines(PASS_BASE + 0x40, 1, ident=21)
+    s.op("idle", 100)
+    s.op("unaccepted", 2)
+    s.op("qactive", 1)
+    s.op("key_ready", 0)
+    s.op("q_release")
+    s.sync()
+    s.note("CLEAN stays set until the first counter change")
+    s.check_status()
+    s.write_lines(WIN_BASE + 9 * PAGE + 7 * LINE, 1, user=5)
+    s.sync()
+    s.check_status()
+
+    s.note("data written before the quiesce reads back after it")
+    for n in range(16):
+        s.read_lines(WIN_BASE + (8 + n % 4) * PAGE + 2 * n * LINE, 2, user=5, ident=n % 4)
+    for line in range(0, 64, 7):
+        s.read_lines(page + line * LINE, 1, user=5, ident=5)
+    s.sync()
+    s.check_error_log()
+    s.expect_window()
+    s.save()
+
+
+def scenario_quiesce_init_deny():
+    s = Scenario("quiesce_init_deny", 1071)
+    m = s.model
+    s.stress()
+    s.bring_up(64, [5], 5)
+    lines = [WIN_BASE + n * 8 * PAGE + n * LINE for n in range(8)]
+    for addr in lines:
+        s.write_lines(addr, 1, user=5)
+    s.sync()
+
+    s.note("a quiesce requested while a whole-window initialization runs is denied")
+    m.init_page, m.init_pages, m.init_key, m.init_done, m.init_refused = 0, 64, 5, True, False
+    s.apb_write(REG_INIT_PAGE, 0)
+    s.apb_write(REG_INIT_PAGES, 64)
+    s.apb_write(REG_INIT_CMD, 5 << 8 | 1)
+    s.op("q_request", 0)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY | ST_TREE_KEY_VALID, 0xFFFF_FFFF & ~ST_REENC_BUSY)
+    s.note("QDENY stays high and passthrough traffic is served while the command runs")
+    random_passthrough(s, 24, PASS_BASE, 0x4000)
+    s.sync()
+    s.op("q_pins", 1, 1)
+    s.poll(REG_STATUS, ST_INIT_BUSY | ST_TREE_VALID, ST_TREE_VALID, 20_000 + 64 * 400)
+    s.apb_read(REG_INIT_CMD, 5 << 8 | INIT_DONE, INIT_FIELDS)
+    m.initialize(5)
+
+    s.note("after the command QDENY holds until QREQn rises, and protected traffic is served")
+    s.op("q_pins", 1, 1)
+    for addr in lines:
+        s.write_lines(addr + 2 * LINE, 1, user=5)
+        s.read_lines(addr + 2 * LINE, 1, user=5, ordered=True)
+        s.read_lines(addr, 1, user=5)
+    s.sync()
+    s.note("an initialization start while QREQn is low is refused")
+    s.apb_write(REG_INIT_CMD, 5 << 8 | 1)
+    s.op("idle", 4)
+    s.apb_read(REG_INIT_CMD, 5 << 8 | INIT_REFUSED, INIT_FIELDS)
+    m.init_done, m.init_refused = False, True
+    m.int_status |= INT_INIT_DONE
+    s.op("q_pins", 1, 1)
+    s.op("q_release")
+    s.op("q_pins", 1, 0)
+    s.check_status()
+    s.check_interrupts(0x1F)
+    for addr in lines:
+        s.read_lines(addr + 2 * LINE, 1, user=5)
+    s.sync()
+    s.expect_window()
+    s.save()
+
+
+def scenario_quiesce_replay_warm():
+    s = attack_setup("quiesce_replay_warm", 1072, 64)
+    m = s.model
+    page = 37
+    target = WIN_BASE + page * PAGE + 11 * LINE
+    s.note("first version of line 11 of page 37 flushed by a quiesce")
+    s.write_lines(target, 1, user=5)
+    for n in range(6):
+        s.write_lines(WIN_BASE + 9 * n * PAGE + n * LINE, 1, user=5)
+    s.sync()
+    quiesce_grant(s)
+    s.op("q_release")
+    replayed = [target, m.mac_line_addr(m.window_line(target)), m.ctr_addr(page)]
+    replayed += [m.node_addr(level, page >> (3 * level)) for level in range(1, DRAM_LEVELS + 1)]
+    s.note("snapshot of the line, its MAC line, its counter block and nodes of levels 1 to 5")
+    for index, addr in enumerate(replayed):
+        s.op("dram_snap", "old%d" % index, addr)
+
+    s.note("second version flushed, then the first put back while the engine is quiesced")
+    s.write_lines(target, 1, user=5)
+    s.write_lines(WIN_BASE + 50 * PAGE + 3 * LINE, 1, user=5)
+    s.sync()
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    quiesce_grant(s)
+    s.apb_read(REG_STATUS, s.status() | ST_QUIESCED)
+    s.op("key_ready", 0)
+    s.expect_metadata()
+    for index, addr in enumerate(replayed):
+        s.op("dram_restore", "old%d" % index, addr)
+        m.forget(addr)
+    m.stale_pages[page] = (DRAM_LEVELS + 1, replayed[-1])
+
+    s.note("warm reset while quiesced, left in the stopped state")
+    s.op("reset_assert", 2)
+    m.warm_reset()
+    s.op("idle", 4)
+    s.op("reset_release", 0, 0, 0)
+    s.op("q_pins", 0, 0)
+    s.op("q_release")
+    s.check_registers(statistics=True)
+
+    s.note("data key reloaded, the replay is caught against the on-chip level 6")
+    s.op("key", 5, 0, s.keys_loaded[5].hex())
+    m.keys[5] = s.keys_loaded[5]
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 2_000)
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY | INT_DN_FATAL)
+    s.save()
+
+
+def scenario_reset_first_access(cold):
+    name = "cold_reset_first_access" if cold else "warm_reset_first_access"
+    s = Scenario(name, 1074 if cold else 1073)
+    m = s.model
+    s.stress()
+    s.bring_up(16, [5, 6], 5)
+    s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
+    m.int_enable = INT_INTEGRITY | INT_DN_FATAL
+    s.apb_write(REG_ARB_SHARE, 0x0A53)
+    m.arb_share = 0x0A53
+    kept = WIN_BASE + 12 * PAGE + 5 * LINE
+
+    s.note("traffic in flight when the %s reset comes" % ("cold" if cold else "warm"))
+    for n in range(24):
+        s.write_lines(WIN_BASE + n * PAGE // 4, 2, user=5)
+        s.read_lines(WIN_BASE + 8 * PAGE + n * LINE, 2, user=5)
+        s.write_lines(PASS_BASE + n * 0x100, 1)
+        s.read_lines(PASS_BASE + 0x4000 + n * LINE, 1)
+    s.op("idle", 150)
+    s.op("reset_assert", 1 if cold else 2)
+    for n in range(24):
+        m.forget(PASS_BASE + n * 0x100)
+        m.forget(WIN_BASE + n * PAGE // 4)
+        m.forget(WIN_BASE + n * PAGE // 4 + LINE)
+    if cold:
+        m.cold_reset()
+    else:
+        m.warm_reset()
+    s.read_set.clear()
+    s.write_set.clear()
+
+    s.note("AXI, APB and key requests presented in the first cycle after the reset")
+    s.read_lines(PASS_BASE + 0x8000, 2, ident=1)
+    s.write_lines(PASS_BASE + 0x9000, 1, ident=3)
+    s.read_lines(kept, 1, user=6, ident=2)
+    s.write_lines(WIN_BASE + 13 * PAGE, 1, user=6, ident=4)
+    s.op("idle", 6)
+    key = s.rng.randbytes(16)
+    s.op("reset_release", 1, 5, key.hex())
+    m.keys[5] = key
+    s.sync()
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 2_000)
+    s.op("q_pins", 1, 0)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+    if cold:
+        check_statistics(s, {2: 5})
+    else:
+        check_statistics(s, {2: 3, 11: 2})
+
+    if cold:
+        s.note("bring-up again with fresh keys")
+        s.bring_up(16, [5, 6], 5)
+    else:
+        s.note("tree dropped by the warm reset, window initialized again under the kept tree key")
+        s.load_key(6, s.rng.randbytes(16))
+        s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 2_000)
+        s.initialize(5)
+        s.check_status()
+    s.expect_metadata()
+    s.expect_window(sample=0.1)
+    s.note("protected traffic after the reset")
+    for n in range(16):
+        s.write_lines(WIN_BASE + n * PAGE + n * LINE, 1, user=5)
+    s.sync()
+    for n in range(16):
+        s.read_lines(WIN_BASE + n * PAGE + n * LINE, 1, user=5)
+    s.read_lines(PASS_BASE + 0x9000, 1)
+    s.sync()
+    s.check_error_log()
+    s.save()
+
+
+def scenario_warm_reset_dirty():
+    s = Scenario("warm_reset_dirty", 1075)
+    m = s.model
+    s.stress()
+    s.bring_up(16, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
+    m.int_enable = INT_INTEGRITY | INT_DN_FATAL
+    written = [WIN_BASE + s.rng.randrange(1024) * LINE for _ in range(16)]
+    for addr in written:
+        s.write_lines(addr, 1, user=5)
+    s.sync()
+    s.note("a granted quiesce sets CLEAN, and the first write after it clears it")
+    quiesce_grant(s)
+    s.op("q_release")
+    s.check_status()
+    s.write_lines(WIN_BASE + 3 * PAGE, 1, user=5)
+    s.sync()
+    s.check_status()
+
+    s.note("warm reset in the middle of write traffic")
+    for n in range(24):
+        s.write_lines(WIN_BASE + n * PAGE // 2 + 8 * LINE, 1, user=5)
+        s.read_lines(WIN_BASE + n * PAGE // 2 + 16 * LINE, 1, user=5)
+    s.op("idle", 100)
+    s.op("reset_assert", 2)
+    for n in range(24):
+        m.forget(WIN_BASE + n * PAGE // 2 + 8 * LINE)
+    m.warm_reset()
+    s.read_set.clear()
+    s.write_set.clear()
+    s.op("idle", 4)
+    s.op("reset_release", 0, 0, 0)
+
+    s.note("the tree is dropped without a report of tampering")
+    s.check_registers()
+    s.op("key", 5, 0, s.keys_loaded[5].hex())
+    m.keys[5] = s.keys_loaded[5]
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 2_000)
+    for addr in written[:8]:
+        s.read_lines(addr, 1, user=5)
+    s.write_lines(WIN_BASE + 5 * PAGE, 1, user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    s.clear_interrupts()
+
+    s.note("a whole-window initialization builds a new tree under the next major")
+    s.initialize(5)
+    s.check_status()
+    s.expect_metadata()
+    for addr in written:
+        s.write_lines(addr, 1, user=5)
+    s.sync()
+    for addr in written:
+        s.read_lines(addr, 1, user=5)
+    s.sync()
+    s.check_error_log()
+    s.expect_window()
+    s.save()
+
+
+def scenario_init_one_page():
+    s = Scenario("init_one_page", 1076)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.bring_up(32, [5, 6], 5)
+    region = 13
+    s.note("data in pages 11 to 15, line 0 of page 13 to minor 127")
+    for page in range(11, 16):
+        for line in range(0, 64, 9):
+            s.write_lines(page_line(page, line + 1), 1, user=5)
+    preload_minor(s, [page_line(region)], 127)
+
+    s.note("requests to page 13 accepted before the start, one of them overflows")
+    for line in range(1, 64):
+        s.op("dram_delay", page_line(region, line), 60)
+    s.write_lines(page_line(region, 20), 1, user=5, ident=1)
+    s.read_lines(page_line(region, 10), 1, user=5, ident=2)
+    s.write_lines(page_line(region), 1, user=5, ident=3)
+    s.op("accepted")
+    s.poll(REG_STATUS, ST_REENC_BUSY, ST_REENC_BUSY, 2_000)
+
+    s.note("page 13 initialized for key ID 6 while it is re-encrypted")
+    start_region(s, region, 1, 6)
+    for line in (5, 10, 63):
+        s.read_lines(page_line(region, line), 1, user=5)
+    s.write_lines(page_line(region, 30), 1, user=6)
+    s.read_lines(page_line(region, 31), 1, user=6)
+    s.op("accepted")
+    s.note("the refused requests were accepted while the command ran")
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("traffic to the pages around it is served throughout")
+    for line in range(0, 64, 9):
+        s.read_lines(page_line(12, line + 1), 1, user=5)
+        s.write_lines(page_line(14, line + 2), 1, user=5)
+        s.read_lines(page_line(11, line + 1), 1, user=5)
+        s.write_lines(page_line(15, line + 3), 1, user=5)
+    s.sync()
+    for line in range(1, 64):
+        s.op("dram_delay", page_line(region, line), 0)
+    finish_region(s, region, 1, 6)
+    s.check_status()
+
+    s.note("old lines of page 13 read as zeros under key ID 6, and key ID 5 is refused")
+    for line in (0, 1, 10, 19, 20, 63):
+        s.read_lines(page_line(region, line), 1, user=6)
+    s.read_lines(page_line(region, 2), 1, user=5)
+    for line in range(0, 64, 9):
+        s.read_lines(page_line(12, line + 1), 1, user=5)
+        s.read_lines(page_line(14, line + 2), 1, user=5)
+    s.sync()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_init_straddle():
+    s = Scenario("init_straddle", 1077)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(256, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
+    m.int_enable = INT_INTEGRITY | INT_DN_FATAL
+    s.note("data in pages 48 to 87, and the first version of line 7 of page 66")
+    for page in range(48, 88):
+        s.write_lines(page_line(page, page % 64), 1, user=5)
+    target = page_line(66, 7)
+    s.write_lines(target, 1, user=5)
+    s.sync()
+    replayed = [target, m.mac_line_addr(m.window_line(target)), m.ctr_addr(66)]
+    for index, addr in enumerate(replayed):
+        s.op("dram_snap", "old%d" % index, addr)
+
+    s.note("pages 60 to 75 initialized again, across level-1 and level-2 node edges")
+    for page in (56, 57, 58, 59, 76, 77, 78, 79):
+        s.write_lines(page_line(page, 30), 1, user=5)
+    start_region(s, 60, 16, 5)
+    for page in (60, 63, 64, 66, 71, 72, 75):
+        s.read_lines(page_line(page, 1), 1, user=5)
+        s.write_lines(page_line(page, 2), 1, user=5)
+    s.op("accepted")
+    s.note("the refused requests were accepted while the command ran")
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("traffic to the pages around the region is served throughout")
+    for page in list(range(48, 60)) + list(range(76, 88)) + [127, 128, 191, 192]:
+        s.read_lines(page_line(page, page % 64), 1, user=5)
+        s.write_lines(page_line(page, 40), 1, user=5)
+    s.sync()
+    finish_region(s, 60, 16, 5)
+    s.check_status()
+
+    s.note("old lines of the region read as zeros")
+    for page in (60, 64, 71, 75):
+        s.read_lines(page_line(page, page % 64), 1, user=5)
+        s.read_lines(page_line(page, 1), 1, user=5)
+    for page in (56, 59, 76, 79):
+        s.read_lines(page_line(page, 30), 1, user=5)
+        s.read_lines(page_line(page, 40), 1, user=5)
+    s.sync()
+    s.expect_window()
+    s.expect_metadata()
+
+    s.note("quiesce, then the pre-initialization line 7 of page 66 put back with its metadata")
+    quiesce_grant(s)
+    s.expect_metadata()
+    for index, addr in enumerate(replayed):
+        s.op("dram_restore", "old%d" % index, addr)
+        m.forget(addr)
+    m.stale_pages[66] = (1, m.ctr_addr(66))
+    s.op("q_release")
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY | INT_DN_FATAL)
+    s.save()
+
+
+def scenario_init_window_end():
+    s = Scenario("init_window_end", 1078)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(203, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
+    m.int_enable = INT_INTEGRITY | INT_DN_FATAL
+    s.note("data in pages 180 to 202, and the first version of line 30 of page 195")
+    for page in range(180, 203):
+        s.write_lines(page_line(page, page % 64), 1, user=5)
+    target = page_line(195, 30)
+    s.write_lines(target, 1, user=5)
+    s.sync()
+    s.op("dram_snap", "old", target)
+    old = m.dram_line(target)
+
+    s.note("the last 13 pages of the window initialized again")
+    start_region(s, 190, 13, 5)
+    for page in (190, 196, 202):
+        s.read_lines(page_line(page, 63), 1, user=5)
+        s.write_lines(page_line(page, 62), 1, user=5)
+    s.op("accepted")
+    s.note("the refused requests were accepted while the command ran")
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("traffic before the region and past the window end is served throughout")
+    for page in list(range(180, 190)) + [0, 1, 2, 3]:
+        s.read_lines(page_line(page, page % 64), 1, user=5)
+        s.write_lines(page_line(page, 50), 1, user=5)
+    s.write_lines(page_line(203), 1)
+    s.read_lines(page_line(204, 5), 1)
+    s.sync()
+    finish_region(s, 190, 13, 5)
+    s.check_status()
+
+    s.note("old lines of the region read as zeros, the last line of the window included")
+    for page in (190, 194, 199, 202):
+        s.read_lines(page_line(page, page % 64), 1, user=5)
+    s.read_lines(page_line(202, 63), 1, user=5)
+    for page in range(180, 190):
+        s.read_lines(page_line(page, 50), 1, user=5)
+    s.read_lines(page_line(203), 1)
+    s.sync()
+    s.expect_window()
+    s.expect_metadata()
+
+    s.note("the pre-initialization ciphertext of line 30 of page 195 put back")
+    s.op("dram_restore", "old", target)
+    m.dram_put(target, old)
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY | INT_DN_FATAL)
+    s.save()
+
+
+def scenario_key_reload_owner():
+    s = Scenario("key_reload_owner", 1079)
+    m = s.model
+    s.stress()
+    s.bring_up(16, [5, 6], 5)
+    before = [WIN_BASE + n * PAGE + 3 * n * LINE for n in range(8)]
+    for addr in before:
+        s.write_lines(addr, 1, user=5)
+    s.sync()
+
+    s.note("key IDs 5 and 6 and passthrough in flight when slot 5, the window's owner, is reloaded")
+    for n, addr in enumerate(before):
+        s.read_lines(addr, 1, user=5, ident=n)
+        s.write_lines(addr + LINE, 1, user=5, ident=8 + n % 2)
+        s.read_lines(WIN_BASE + (8 + n) * PAGE, 1, user=6, ident=10)
+        s.write_lines(WIN_BASE + (8 + n) * PAGE + LINE, 1, user=6, ident=11)
+        s.read_lines(PASS_BASE + n * 3 * LINE, 1, user=5, ident=12)
+        s.write_lines(PASS_BASE + 0x1000 + n * 3 * LINE, 1, user=6, ident=13)
+    s.op("accepted")
+    s.load_key(5, s.rng.randbytes(16))
+
+    s.note("requests after the handshake are held, then served with the new key")
+    after = [WIN_BASE + (8 + n) * PAGE + 20 * LINE for n in range(8)]
+    for n in range(8):
+        s.read_lines(WIN_BASE + (8 + n) * PAGE + 2 * LINE, 1, user=6, ident=22)
+        s.read_lines(PASS_BASE + 0x2000 + n * LINE, 1, user=6, ident=23)
+    for n, addr in enumerate(after):
+        s.write_lines(addr, 1, user=5, ident=20 + n % 2)
+    for n, addr in enumerate(after):
+        s.read_lines(addr, 1, user=5, ident=24 + n % 2, ordered=True)
+    s.sync()
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 5_000)
+    s.check_status()
+    s.check_error_log()
+    for addr in before + after:
+        s.expect_line(addr)
+        s.expect_line(addr + LINE)
+
+    s.note("a line written under the old key fails its tag under the new one and locks")
+    s.read_lines(before[0], 1, user=5)
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.save()
+
+
+def scenario_key_reload_held_twice():
+    s = Scenario("key_reload_held_twice", 1080)
+    m = s.model
+    s.quiet_timing()
+    s.bring_up(16, [5], 5)
+    for round_index, delay in enumerate((400, 150, 0)):
+        s.note("round %d: traffic of key ID 5 in flight, DRAM %d cycles late" % (round_index, delay))
+        drained = [WIN_BASE + (2 + round_index) * PAGE + 4 * n * LINE for n in range(6)]
+        written = [WIN_BASE + (5 + round_index) * PAGE + 4 * n * LINE for n in range(4)]
+        for addr in drained:
+            s.write_lines(addr, 1, user=5)
+        s.sync()
+        for addr in drained:
+            s.op("dram_delay", addr, delay)
+        for addr in written:
+            s.op("dram_write_delay", addr, delay)
+        for addr in drained:
+            s.read_lines(addr, 1, user=5, ident=10)
+        for addr in written:
+            s.write_lines(addr, 1, user=5, ident=11)
+        s.op("accepted")
+        s.load_key(5, s.rng.randbytes(16))
+
+        s.note("three writes after the first handshake, held for the first reload")
+        held = [WIN_BASE + (9 + round_index) * PAGE + (3 + n) * LINE for n in range(3)]
+        stored = {}
+        for n, addr in enumerate(held):
+            s.write_lines(addr, 1, user=5, ident=1 + n)
+            s.op("key_mark")
+            major, _, minors = m.pages[m.page(addr)]
+            minor = minors[m.window_line(addr) % 64]
+            stored[addr] = (m.dram_line(addr), m.plaintext(addr), major, minor)
+        s.note("a second reload of slot 5, taken as soon as the port is ready")
+        second = s.rng.randbytes(16)
+        s.load_key(5, second)
+        after = WIN_BASE + (12 + round_index) * PAGE + 5 * LINE
+        s.write_lines(after, 1, user=5, ident=3)
+        s.read_lines(after, 1, user=5, ident=4, ordered=True)
+        s.sync()
+        s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 5_000)
+        for addr in drained:
+            s.op("dram_delay", addr, 0)
+        for addr in written:
+            s.op("dram_write_delay", addr, 0)
+        s.note("a write accepted before the second handshake is stored under the first new key")
+        for addr in held:
+            first, plain, major, minor = stored[addr]
+            later = seal(second, addr, major, minor, plain)[0]
+            s.op("dram_expect_key", addr, line_hex(first), line_hex(later))
+            m.forget(addr)
+        s.expect_line(after)
+        for addr in written:
+            s.expect_line(addr)
+    s.check_status()
+    s.check_error_log()
+    s.save()
+
+
+def scenario_fill_evicts_draining_block():
+    s = model_setup("fill_evicts_draining_block", 1081, 584)
+    m = s.model
+    s.op("dram_watch", 0, m.ctr_addr(0), m.ctr_addr(584))
+    for offset in range(8):
+        page = 8 * (offset + 1)
+        s.note("fills of pages %d and %d meet as four waiters drain, offset %d"
+               % (page, page + 512, offset))
+        s.read_lines(page_line(page + 1), 1, user=1, ident=0)
+        s.read_lines(page_line(page + 513), 1, user=1, ident=0)
+        for k in range(1, 8):
+            s.read_lines(page_line(page + 64 * k), 1, user=1, ident=0)
+        s.sync()
+        s.op("dram_delay", m.ctr_addr(page), 200)
+        s.op("dram_delay", m.ctr_addr(page + 512), 200 - offset)
+        for line in range(4):
+            s.read_lines(page_line(page, line), 1, user=1, ident=line)
+        s.read_lines(page_line(page + 512), 1, user=1, ident=4)
+        s.sync()
+        s.op("dram_delay", m.ctr_addr(page), 0)
+        s.op("dram_delay", m.ctr_addr(page + 512), 0)
+    s.note("every counter block was fetched")
+    s.op("dram_watch_least", 0, 8 * 11, 0)
+    model_end(s)
+
+
 def scenario_read_behind_write():
     s = Scenario("read_behind_write", 1050)
     s.stress()
@@ -2015,8 +2684,19 @@ def scenario_ctr_refetch_races_update_walk():
     model_end(s)
 
 
+def evict_level2_node0(s):
+    """Line 0 of 16 pages whose level-1 nodes fall in the node cache set of level-2 node 0.
+
+    Level-1 node 3 + 32k sits in set (3 XOR 1) = 2, the set of level-2 node 0 (0 XOR 2).
+    Sixteen fills evict every way of a round-robin set however many ways were free, and
+    the same pages miss again in the next round.
+    """
+    for k in range(1, 17):
+        s.read_lines(page_line(24 + 256 * k), 1, user=1, ident=0)
+
+
 def scenario_node_refetch_races_update_walk():
-    s = model_setup("node_refetch_races_update_walk", 1062, 4112)
+    s = model_setup("node_refetch_races_update_walk", 1062, 4128)
     m = s.model
     watch(s, 0, m.node_addr(1, 1))
     watch(s, 1, m.node_addr(2, 0))
@@ -2025,7 +2705,7 @@ def scenario_node_refetch_races_update_walk():
         s.op("dram_delay", m.node_addr(2, 0), 0)
         s.write_lines(page_line(8), 1, user=1, ident=0)
         s.sync()
-        evict_level1(s, 0, delay // 100)
+        evict_level2_node0(s)
         s.sync()
         s.op("dram_delay", m.node_addr(2, 0), delay)
         evict_counter(s, 8, delay // 100)
@@ -2252,6 +2932,18 @@ def main():
     scenario_warm_reset_clean()
     scenario_lock_quiesce()
     scenario_init_partial()
+    scenario_quiesce_traffic()
+    scenario_quiesce_init_deny()
+    scenario_quiesce_replay_warm()
+    scenario_reset_first_access(False)
+    scenario_reset_first_access(True)
+    scenario_warm_reset_dirty()
+    scenario_init_one_page()
+    scenario_init_straddle()
+    scenario_init_window_end()
+    scenario_key_reload_owner()
+    scenario_key_reload_held_twice()
+    scenario_fill_evicts_draining_block()
     scenario_read_behind_write()
     scenario_reset_first_cycle()
     scenario_same_cycle_ar_aw()

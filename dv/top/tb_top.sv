@@ -856,6 +856,148 @@ module tb_top;
     tb_progress = cycle;
   endtask
 
+  // Q-channel request held across scenario steps, and checks of the side pins
+  localparam int unsigned Q_SYNC_CYCLES = 4;
+
+  task automatic q_request(input bit expect_grant);
+    int unsigned waited = 0;
+    bit key_ready_seen = 1'b0;
+    @(posedge clk);
+    qreq_n <= 1'b0;
+    forever begin
+      @(posedge clk);
+      waited++;
+      // Allow the synchronizer before the key port must close
+      if (waited > Q_SYNC_CYCLES && key_ready) key_ready_seen = 1'b1;
+      if (!qaccept_n || qdeny) break;
+    end
+    $display("[%0d] quiesce %s after %0d cycles", cycle, qdeny ? "denied" : "granted", waited);
+    if (!qaccept_n !== expect_grant) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("quiesce %s, expected %s", qdeny ? "denied" : "granted",
+               expect_grant ? "grant" : "deny");
+    end
+    if (!qaccept_n && qdeny) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5) $error("QACCEPTn and QDENY asserted together");
+    end
+    if (!qaccept_n && u_master.outstanding != u_master.unaccepted) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("quiesce granted with %0d accepted bursts still open",
+               u_master.outstanding - u_master.unaccepted);
+    end
+    if (!qaccept_n && key_ready_seen) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("key port ready while the quiesce request was pending");
+    end
+    tb_progress = cycle;
+  endtask
+
+  task automatic q_release();
+    @(posedge clk);
+    qreq_n <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (qaccept_n && !qdeny) break;
+    end
+    $display("[%0d] quiesce released", cycle);
+    tb_progress = cycle;
+  endtask
+
+  task automatic pin_check(input string name, input logic value, input logic expected);
+    if (value !== expected) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5) $error("%s is %b, expected %b", name, value, expected);
+    end
+  endtask
+
+  // Metadata lines counted by the engine against those the memory saw
+  task automatic stat_meta_check(input longint min_reads, input longint min_writes);
+    logic [APB_DATA_W-1:0] reads;
+    logic [APB_DATA_W-1:0] writes;
+    apb_read(REG_STAT_BASE + APB_ADDR_W'(4 * STAT_META_RD_LINES), reads, 1'b0);
+    apb_read(REG_STAT_BASE + APB_ADDR_W'(4 * STAT_META_WR_LINES), writes, 1'b0);
+    $display("[%0d] metadata lines: %0d read and %0d written, memory saw %0d and %0d", cycle,
+             reads, writes, u_dram.meta_read_bytes / 64, u_dram.meta_write_bytes / 64);
+    if (longint'(reads) != u_dram.meta_read_bytes / 64 ||
+        longint'(writes) != u_dram.meta_write_bytes / 64 ||
+        longint'(reads) < min_reads || longint'(writes) < min_writes) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("metadata statistics differ from the memory or are below %0d reads and %0d writes",
+               min_reads, min_writes);
+    end
+  endtask
+
+  // Writes whose key depends on their acceptance against the last key handshake
+  longint key_cycle = -1;
+  axi_txn key_marked[$];
+
+  always @(posedge clk) if (key_valid && key_ready) key_cycle = cycle;
+
+  task automatic key_race_expect(input logic [39:0] addr, input line_data_t earlier,
+                                 input line_data_t later);
+    axi_txn txn;
+    line_data_t expected;
+    if (key_marked.size() == 0) begin
+      tb_errors++;
+      $error("no write marked for the key handshake");
+      return;
+    end
+    txn = key_marked.pop_front();
+    expected = txn.accepted && txn.accept_cycle < key_cycle ? earlier : later;
+    $display("[%0d] write %0d accepted in cycle %0d, key handshake in cycle %0d, so the %s key",
+             cycle, txn.number, txn.accept_cycle, key_cycle,
+             expected === earlier ? "earlier" : "later");
+    if (u_dram.peek(addr) !== expected) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("DRAM line %h: %h, expected %h", addr, u_dram.peek(addr), expected);
+    end
+  endtask
+
+  task automatic side_op(input string op);
+    case (op)
+      "q_request": q_request(1'(number()));
+      "q_release": q_release();
+      "q_pins": begin
+        logic accept_n;
+        accept_n = 1'(number());
+        pin_check("QACCEPTn", qaccept_n, accept_n);
+        pin_check("QDENY", qdeny, 1'(number()));
+      end
+      "qactive": pin_check("QACTIVE", qactive, 1'(number()));
+      "key_ready": pin_check("key port ready", key_ready, 1'(number()));
+      "unaccepted": begin
+        int unsigned expected;
+        expected = int'(number());
+        if (u_master.unaccepted != expected) begin
+          tb_errors++;
+          if (tb_errors <= REPORT_LIMIT * 5)
+            $error("%0d bursts wait for their address handshake, expected %0d",
+                   u_master.unaccepted, expected);
+        end
+      end
+      "stat_meta_check": begin
+        longint min_reads;
+        min_reads = longint'(number());
+        stat_meta_check(min_reads, longint'(number()));
+      end
+      "key_mark": key_marked.push_back(last_write);
+      "dram_expect_key": begin
+        logic [39:0] addr;
+        line_data_t earlier;
+        addr    = 40'(number());
+        earlier = line_data_t'(number());
+        key_race_expect(addr, earlier, line_data_t'(number()));
+      end
+      default: ;
+    endcase
+  endtask
+
   // Throughput over the read beats between thr_begin and thr_end
   task automatic throughput_check(input int unsigned min_permille);
     longint cycles;
@@ -1201,6 +1343,9 @@ module tb_top;
           reset_release(side_ports, slot, KEY_W'(number()));
         end
         "quiesce": quiesce(1'(number()));
+        "q_request", "q_release", "q_pins", "qactive", "key_ready", "unaccepted",
+            "stat_meta_check", "key_mark", "dram_expect_key":
+        side_op(op);
         "irq": begin
           logic expected;
           expected = 1'(number());

@@ -30,8 +30,11 @@ package ``rumur``, and ``make model`` is not part of CI.
 
 The configurations in the first table must pass. Times were measured on an
 idle machine with eight threads and grow several-fold when the machine is
-loaded. The configurations in the second table select an earlier rule and
-must fail with the stated message. They run single-threaded, so that the
+loaded. The rows marked loaded were measured on a busy machine after the
+owed-retry rule replaced the parking rule, which changed only the
+configurations with overflows. ``tree_long`` and ``line_errors_long`` have not
+been run with that rule. The configurations in the second table select an
+earlier rule and must fail with the stated message. They run single-threaded, so that the
 search is breadth first and reports the same shortest trace every time. Each
 finds its trace in about a minute or less, and the log of each run in
 ``$(BUILD)/model`` holds it. A whole ``make model`` takes about 15 minutes,
@@ -57,12 +60,12 @@ most of it spent compiling the verifiers.
    * - ``reenc``
      - 2 pages of 2 lines, counters that overflow on the first write,
        wrong key IDs, 3 entries, 3 requests
-     - 713,624
-     - 8 s
+     - 769,400
+     - 37 s (loaded)
    * - ``reenc_long``
      - as ``reenc`` with 1 page and 4 requests
-     - 1,036,989
-     - 13 s
+     - 1,010,951
+     - 44 s (loaded)
    * - ``order``
      - 1 line, 3 entries, 3 requests
      - 1,997
@@ -70,12 +73,12 @@ most of it spent compiling the verifiers.
    * - ``overflow_chain``
      - 3 pages of 1 line, counters that overflow on the first write, one read
        ID, a fixed order of 5 requests
-     - 8,243
-     - under 1 s
+     - 12,388
+     - 1 s (loaded)
    * - ``line_errors``
      - 1 page of 2 lines, partial writes, 2 read errors, 1 retry, 3 requests
-     - 440,080
-     - 7 s
+     - 577,264
+     - 22 s (loaded)
    * - ``pipeline``
      - 2 pages, 1-line cache, 3 stages, 6 requests
      - 523,383
@@ -123,6 +126,12 @@ most of it spent compiling the verifiers.
    * - ``reenc_busy_hold``
      - busy answer, younger requests to the page held in the tracker while
        an older one waits to retry, retries first
+     - false mismatch on a data tag
+     - ``overflow_retry_behind_younger_write``
+   * - ``reenc_owed_any``
+     - busy answer and owed retries recorded as built, but after
+       re-encryption any request to the page is served, not only the oldest
+       owed retry
      - false mismatch on a data tag
      - ``overflow_retry_behind_younger_write``
    * - ``reenc_no_discard``
@@ -276,9 +285,14 @@ block whose waiters were still draining.
    while an older write to its line is still in flight (DR-06).
 #. The counter cache compares the key ID before it increments, so a refused
    write changes nothing (DR-05).
-#. The counter cache owns the busy state of a page under re-encryption. A
-   request that reaches it for that page joins the block's waiter list in
-   arrival order and is answered when re-encryption ends (DR-03, case 3).
+#. The counter cache owns the busy state of a page under re-encryption. It
+   answers busy to a request for that page and records it in the page's
+   owed list, in the order of first busy answers. Once re-encryption ends it
+   serves only the oldest owed retry of the page and answers every other
+   request to the page busy, which puts that request at the end of the list
+   (DR-03, case 3). A request that finds the block's MSHR still draining
+   joins the MSHR and is answered busy in its turn, so the owed list keeps
+   arrival order.
 #. When re-encryption of a page ends, every entry on that page without a
    counter copy drops its fetched or in-flight line and tag and fetches them
    again. The tracker must apply this before it accepts the next counter
@@ -319,17 +333,24 @@ Decisions
 
 The plan left the following open, and the models settle them as stated.
 
-- A request for a busy page waits in the counter cache instead of being
-  answered busy. With a busy answer and a retry, a younger request that is
-  already in the counter channel reaches the counter cache after
-  re-encryption ends but before the older retry. Holding younger requests in
-  the tracker and sending retries first does not help, because that request
-  has already left (``reenc_busy_hold``). In the model the tracker therefore
-  never sees the busy status. The built counter cache keeps the busy answer
-  instead and records, per busy page, the requests it answered busy in order.
-  Once re-encryption ends it serves only the oldest owed retry and answers
-  every other request to the page busy behind it. The specification states
-  that rule. It closes the same race, but the models do not check it.
+- With a plain busy answer and a retry, a younger request that is already
+  in the counter channel reaches the counter cache after re-encryption ends
+  but before the older retry. Holding younger requests in the tracker and
+  sending retries first does not help, because that request has already
+  left (``reenc_busy_hold``). The model first parked such a request in the
+  block's waiter list (``BUSY_RULE`` 3), so that the tracker never saw the
+  busy status. The built counter cache keeps the busy answer instead and
+  records the owed retries of each page, and the model now checks that rule
+  (``BUSY_RULE`` 4, the default). The tracker holds every request allocated
+  while its page is under re-encryption, or while an older request to the
+  page waits to retry, and every younger request behind a held one, so
+  counter requests still leave in allocation order. It sends the retries of
+  a page in any order once re-encryption has ended, and the counter cache
+  alone puts them in order (``reenc_owed_any`` fails without that).
+- The specification gives two rules for a request that meets a page under
+  re-encryption while the block's MSHR is still draining: the busy answer
+  and the MSHR join. The model joins the MSHR, as the drain has priority over
+  new requests in the pipeline, and answers busy as the waiter drains.
 - The busy page is one register in the counter cache, so a block under
   re-encryption can be evicted like any other.
 - A verify walk starts at the miss. The walker fetches the ancestors while
@@ -363,6 +384,8 @@ The following are outside the models, and the tests must cover them.
   states and growing). Three walk slots with three entries pass in 265 s on
   an idle machine, which is too close to the limit for ``make model``.
 - AES and GHASH resources and arbitration. A MAC computation is one step.
+- The counter cache's spare record. The model has an owed list for every
+  page, and its configurations have at most three pages.
 - Four lines in flight in the re-encryption engine (the model has one).
 - Livelock. A cycle of states that never reaches rest is not reported.
 - An increment with a wrong key ID at minor 127 in the variant that

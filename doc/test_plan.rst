@@ -636,14 +636,13 @@ configurations (``tree_long`` and ``line_errors_long``) were not run.
      - ``tree_no_snoop``, ``tree_refetch_early``,
        ``tree_node_refetch_early``, ``tree_install_early``,
        ``reenc_busy_at_alloc``, ``reenc_busy_retry``, ``reenc_busy_hold``,
-       ``reenc_no_discard``, ``reenc_inc_before_key``, ``order_late_copy``,
-       ``overflow_chain_plan``, ``line_errors_skip``,
+       ``reenc_owed_any``, ``reenc_no_discard``, ``reenc_inc_before_key``,
+       ``order_late_copy``, ``overflow_chain_plan``, ``line_errors_skip``,
        ``partial_errors_skip``, ``pipeline_no_forward``,
        ``pipeline_snoop_settled``
 
-Note that the counter cache's owed-retry rule of the specification is not the
-rule the models check. The models park a request for a busy page in its
-block's waiter list, so the built rule is covered by tests only.
+The models check the counter cache's owed-retry rule as the specification
+states it, except for the spare record, which only the tests reach.
 
 Mutants
 -------

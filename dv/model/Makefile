@@ -55,6 +55,8 @@ variants:
 	  $(REENC) BUSY_RULE=1
 	@$(RUN) reenc_busy_hold $(PROTOCOL) "false mismatch on a data tag" \
 	  $(REENC) BUSY_RULE=2
+	@$(RUN) reenc_owed_any $(PROTOCOL) "false mismatch on a data tag" \
+	  $(REENC) OWED_ORDER=false
 	@$(RUN) reenc_no_discard $(PROTOCOL) "false mismatch on a data tag" \
 	  $(REENC) DISCARD_AT_DONE=false
 	@$(RUN) reenc_inc_before_key $(PROTOCOL) \

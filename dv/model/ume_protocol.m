@@ -31,7 +31,8 @@ const
   -- Rule switches. True, or the highest value, selects the rule the
   -- specification keeps.
   SNOOP_EXPECTED : true;
-  BUSY_RULE : 3;
+  BUSY_RULE : 4;
+  OWED_ORDER : true;
   KEY_BEFORE_INC : true;
   COPY_AT_ALLOC : true;
   FETCH_AFTER_PARENT : 2;
@@ -173,7 +174,7 @@ type
 
   Reach : enum { REACH_SNOOP, REACH_EVICT_RACE, REACH_EARLY_CHECK, REACH_MAC_WINDOW,
                  REACH_BUSY, REACH_PARK, REACH_DROP, REACH_KEY, REACH_RETRY, REACH_COPY,
-                 REACH_CHANNEL_HELD };
+                 REACH_CHANNEL_HELD, REACH_OWED };
 
   ReencState : enum { R_IDLE, R_WAIT, R_NEXT, R_PEND, R_WRITE, R_WACK };
 
@@ -195,6 +196,7 @@ var
   ent : array[Ent] of Entry;
   chan : Queue;
   waiters : array[Page] of Queue;
+  owed : array[Page] of Queue;
   mshr : array[Page] of MshrState;
   cc : array[CtrIdx] of CtrLine;
   nc : array[NodeIdx] of NodeLine;
@@ -286,6 +288,21 @@ begin
     end;
   end;
   return false;
+end;
+
+-- Count held requests, which keep younger ones behind them
+function held_count() : Count;
+var n : Count;
+begin
+  n := 0;
+  for o : Ent do
+    if ent[o].live then
+      if !isundefined(ent[o].cst) then
+        if ent[o].cst = C_HOLD then n := n + 1; end;
+      end;
+    end;
+  end;
+  return n;
 end;
 
 function busy_page(p : Page) : boolean;
@@ -432,6 +449,18 @@ begin
   return true;
 end;
 
+-- Tell whether the counter cache can act on a request now
+function can_take(e : Ent) : boolean;
+var p : Page;
+begin
+  p := ent[e].page;
+  if BUSY_RULE != 0 & busy_page(p) then return true; end;
+  if BUSY_RULE = 4 & OWED_ORDER & owed[p].n > 0 then
+    if owed[p].q[0] != e then return true; end;
+  end;
+  return mshr[p] != M_IDLE | !resident(p) | can_serve(e);
+end;
+
 function scenario_op(w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean) : boolean;
 begin
   if SCENARIO = 0 then return true; end;
@@ -525,6 +554,7 @@ begin
     case REACH_RETRY: cover "a failed line read is retried" hit;
     case REACH_COPY: cover "a read takes its copy behind an unfinished older write" hit;
     case REACH_CHANNEL_HELD: cover "re-encryption ends with an overflow holding the channel" hit;
+    case REACH_OWED: cover "a request passes an owed retry and is answered busy" hit;
   end;
 end;
 
@@ -575,6 +605,35 @@ begin
   end;
   waiters[p].n := waiters[p].n - 1;
   undefine waiters[p].q[waiters[p].n];
+end;
+
+-- Record a busy answer once, in the order of first busy answers
+procedure owe(p : Page; e : Ent);
+begin
+  for j : Ent do
+    if j < owed[p].n then
+      if owed[p].q[j] = e then return; end;
+    end;
+  end;
+  owed[p].q[owed[p].n] := e;
+  owed[p].n := owed[p].n + 1;
+end;
+
+-- Remove a served request from the owed list, wherever it stands
+procedure drop_owed(p : Page; e : Ent);
+var found : boolean;
+begin
+  found := false;
+  for j : Ent do
+    if j < owed[p].n then
+      if owed[p].q[j] = e then found := true; end;
+      if found & j + 1 < owed[p].n then owed[p].q[j] := owed[p].q[j + 1]; end;
+    end;
+  end;
+  if found then
+    owed[p].n := owed[p].n - 1;
+    undefine owed[p].q[owed[p].n];
+  end;
 end;
 
 procedure drop_line(e : Ent);
@@ -787,6 +846,8 @@ begin
   for p : Page do
     undefine waiters[p];
     waiters[p].n := 0;
+    undefine owed[p];
+    owed[p].n := 0;
     mshr[p] := M_IDLE;
   end;
   for k : Level do
@@ -855,7 +916,10 @@ begin
     reached(REACH_BUSY, true);
     reached(REACH_PARK, true);
     reached(REACH_DROP, true);
+    reached(REACH_OWED, true);
   end;
+  if BUSY_RULE != 3 then reached(REACH_PARK, true); end;
+  if BUSY_RULE != 4 | !OWED_ORDER then reached(REACH_OWED, true); end;
   if !WRONG_KEY then reached(REACH_KEY, true); end;
   if DN_ERRORS = 0 then reached(REACH_RETRY, true); end;
   if !COPY_RACES then reached(REACH_COPY, true); end;
@@ -924,6 +988,9 @@ ruleset w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean d
       ent[e].cst := C_HOLD;
     elsif BUSY_RULE = 2 & retry_waiting(e) then
       ent[e].cst := C_HOLD;
+    elsif BUSY_RULE = 4
+          & (busy_page(p) | retry_waiting(e) | (COPY_AT_ALLOC & held_count() > 0)) then
+      ent[e].cst := C_HOLD;
     elsif !COPY_AT_ALLOC & !w & older_write_live(e) then
       ent[e].cst := C_HOLD;
     else
@@ -938,8 +1005,17 @@ ruleset e : Ent do
     ent[e].live & ent[e].cst = C_HOLD & !locked
     & !(BUSY_RULE = 0 & busy_page(ent[e].page))
     & !(BUSY_RULE = 2 & retry_waiting(e))
+    & !(BUSY_RULE = 4 & (busy_page(ent[e].page) | retry_waiting(e)))
     & !(!COPY_AT_ALLOC & !ent[e].write & older_write_live(e))
     & !(exists o : Ent do ent[o].live & o != e & ent[o].cst = C_HOLD & older(o, e) endexists)
+  ==>
+  begin
+    push_chan(e);
+  end;
+
+  -- Ask again once the page is no longer busy, in any order among the retries
+  rule "tracker retries a busy request"
+    BUSY_RULE = 4 & ent[e].live & !locked & ent[e].cst = C_BUSY & !busy_page(ent[e].page)
   ==>
   begin
     push_chan(e);
@@ -1055,10 +1131,7 @@ end;
 
 rule "counter cache takes a request"
   chan.n > 0 & !locked
-  & (BUSY_RULE != 0 & busy_page(ent[chan.q[0]].page)
-     | mshr[ent[chan.q[0]].page] != M_IDLE
-     | !resident(ent[chan.q[0]].page)
-     | can_serve(chan.q[0]))
+  & can_take(chan.q[0])
 ==>
 var e : Ent;
     p : Page;
@@ -1068,20 +1141,31 @@ begin
   reached(REACH_BUSY, busy_page(p));
   pop_chan();
 
-  -- Park a request for a busy page behind the block's waiters. A busy answer
-  -- and a later retry would let a younger request already in the channel pass.
+  -- Rule 3 parks a request for a busy page behind the block's waiters. Rule 4
+  -- answers it busy and records it, and after re-encryption serves only the
+  -- oldest owed retry of the page, so a younger request in the channel waits.
   if (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(p) then
     busy_answer(e);
   elsif BUSY_RULE = 3 & busy_page(p) then
     push_waiter(p, e);
     if mshr[p] = M_IDLE then mshr[p] := M_PARK; end;
-  elsif mshr[p] != M_IDLE then
-    push_waiter(p, e);
-  elsif resident(p) then
-    serve(e);
+  elsif BUSY_RULE = 4 & OWED_ORDER & !busy_page(p) & owed[p].n > 0 & owed[p].q[0] != e then
+    reached(REACH_OWED, ent[e].age > ent[owed[p].q[0]].age);
+    owe(p, e);
+    busy_answer(e);
+  elsif BUSY_RULE = 4 & busy_page(p) & mshr[p] = M_IDLE then
+    owe(p, e);
+    busy_answer(e);
   else
-    push_waiter(p, e);
-    mshr[p] := M_WAIT;
+    if BUSY_RULE = 4 & !busy_page(p) then drop_owed(p, e); end;
+    if mshr[p] != M_IDLE then
+      push_waiter(p, e);
+    elsif resident(p) then
+      serve(e);
+    else
+      push_waiter(p, e);
+      mshr[p] := M_WAIT;
+    end;
   end;
 end;
 
@@ -1097,6 +1181,10 @@ ruleset p : Page do
       busy_answer(e);
     elsif BUSY_RULE = 3 & busy_page(p) then
       mshr[p] := M_PARK;
+    elsif BUSY_RULE = 4 & busy_page(p) then
+      pop_waiter(p);
+      owe(p, e);
+      busy_answer(e);
     else
       pop_waiter(p);
       serve(e);

@@ -132,7 +132,9 @@ tasks all pass at their stated depths.
          reset.
        * ``tree_top``, ``regs`` and ``key_table_load`` pass, so the units keep
          their retained state.
-       * ``top_warm_reset_dirty`` is planned and not written.
+       * ``top_warm_reset_dirty``, ``top_warm_reset_first_access`` and
+         ``top_quiesce_replay_warm`` fail and are listed as known issues, for
+         the same reason and because quiesce is always denied.
    * - DR-10
      - The read line buffer and the pad buffer, built as single register
        files, need up to two reads per cycle, and two AES lanes can write one
@@ -189,9 +191,8 @@ tasks all pass at their stated depths.
        write-back is acknowledged and its new MAC has been written into its
        parent.
      - * ``top_evict_refetch`` and ``top_ctr_refetch_races_update_walk`` pass.
-       * ``top_node_refetch_races_update_walk`` fails and is listed as a known
-         issue, because its pages never evict the level-2 node, so the race is
-         not reached.
+       * ``top_node_refetch_races_update_walk`` passes. It evicts level-2
+         node 0 through level-1 nodes of its own node cache set.
        * ``ctr_race`` passes.
        * Model run ``tree`` passes, and ``tree_refetch_early`` and
          ``tree_node_refetch_early`` fail as expected.
@@ -224,13 +225,13 @@ tasks all pass at their stated depths.
        left the tracker. The counter cache therefore keeps, for each busy page,
        the tags it answered busy in order. Once re-encryption ends it serves
        only the oldest owed retry and answers every other request to the page
-       busy behind it (``ume_ctr_busy``). The models park such requests in the
-       block's waiter list instead. That was not built, so the built rule was
-       not itself model-checked.
+       busy behind it (``ume_ctr_busy``). The protocol model checks this rule
+       with the tracker sending retries in any order.
      - * ``top_overflow_retry_order`` and ``top_overflow_three_pages`` pass.
        * ``ctr_overflow`` and ``ctr_spill`` pass.
-       * Model runs ``reenc_busy_retry`` and ``reenc_busy_hold`` fail as
-         expected. No model checks the built rule.
+       * Model runs ``reenc``, ``reenc_long`` and ``line_errors`` pass with
+         the built rule, and ``reenc_busy_retry``, ``reenc_busy_hold`` and
+         ``reenc_owed_any`` fail as expected.
    * - DR-18
      - Three pages overflow in turn. A read that got busy on the first page
        is stuck behind increments waiting for the engine, while the engine
@@ -318,9 +319,9 @@ tasks all pass at their stated depths.
        and the victim is chosen only among unpinned ways.
      - * Model run ``pipeline`` passes. The case was found while the model was
          built.
-       * Not yet covered by a directed test. ``fill_evicts_draining_block``
-         is planned and not written. Under LRU the block just filled is the
-         newest of its set, so that test could only check that nothing hangs.
+       * ``top_fill_evicts_draining_block`` passes. Under LRU the block just
+         filled is the newest of its set, so the test checks only that nothing
+         hangs and that every read returns its data.
    * - DR-25
      - A page's re-encryption ends in the cycle in which an entry on the page
        without a counter copy receives its counter response. If the discard of

@@ -30,8 +30,11 @@ package ``rumur``, and ``make model`` is not part of CI.
 
 The configurations in the first table must pass. Times were measured on an
 idle machine with eight threads and grow several-fold when the machine is
-loaded. The configurations in the second table select an earlier rule and
-must fail with the stated message. They run single-threaded, so that the
+loaded. The rows marked loaded were measured on a busy machine after the
+owed-retry rule replaced the parking rule, which changed only the
+configurations with overflows. ``tree_long`` and ``line_errors_long`` have not
+been run with that rule. The configurations in the second table select an
+earlier rule and must fail with the stated message. They run single-threaded, so that the
 search is breadth first and reports the same shortest trace every time. Each
 finds its trace in about a minute or less, and the log of each run in
 ``$(BUILD)/model`` holds it. A whole ``make model`` takes about 15 minutes,
@@ -57,12 +60,12 @@ most of it spent compiling the verifiers.
    * - ``reenc``
      - 2 pages of 2 lines, counters that overflow on the first write,
        wrong key IDs, 3 entries, 3 requests
-     - 713,624
-     - 8 s
+     - 769,400
+     - 37 s (loaded)
    * - ``reenc_long``
      - as ``reenc`` with 1 page and 4 requests
-     - 1,036,989
-     - 13 s
+     - 1,010,951
+     - 44 s (loaded)
    * - ``order``
      - 1 line, 3 entries, 3 requests
      - 1,997
@@ -70,12 +73,12 @@ most of it spent compiling the verifiers.
    * - ``overflow_chain``
      - 3 pages of 1 line, counters that overflow on the first write, one read
        ID, a fixed order of 5 requests
-     - 8,243
-     - under 1 s
+     - 12,388
+     - 1 s (loaded)
    * - ``line_errors``
      - 1 page of 2 lines, partial writes, 2 read errors, 1 retry, 3 requests
-     - 440,080
-     - 7 s
+     - 577,264
+     - 22 s (loaded)
    * - ``pipeline``
      - 2 pages, 1-line cache, 3 stages, 6 requests
      - 523,383
@@ -123,6 +126,12 @@ most of it spent compiling the verifiers.
    * - ``reenc_busy_hold``
      - busy answer, younger requests to the page held in the tracker while
        an older one waits to retry, retries first
+     - false mismatch on a data tag
+     - ``overflow_retry_behind_younger_write``
+   * - ``reenc_owed_any``
+     - busy answer and owed retries recorded as built, but after
+       re-encryption any request to the page is served, not only the oldest
+       owed retry
      - false mismatch on a data tag
      - ``overflow_retry_behind_younger_write``
    * - ``reenc_no_discard``
@@ -276,9 +285,14 @@ block whose waiters were still draining.
    while an older write to its line is still in flight (DR-06).
 #. The counter cache compares the key ID before it increments, so a refused
    write changes nothing (DR-05).
-#. The counter cache owns the busy state of a page under re-encryption. A
-   request that reaches it for that page joins the block's waiter list in
-   arrival order and is answered when re-encryption ends (DR-03, case 3).
+#. The counter cache owns the busy state of a page under re-encryption. It
+   answers busy to a request for that page and records it in the page's
+   owed list, in the order of first busy answers. Once re-encryption ends it
+   serves only the oldest owed retry of the page and answers every other
+   request to the page busy, which puts that request at the end of the list
+   (DR-03, case 3). A request that finds the block's MSHR still draining
+   joins the MSHR and is answered busy in its turn, so the owed list keeps
+   arrival order.
 #. When re-encryption of a page ends, every entry on that page without a
    counter copy drops its fetched or in-flight line and tag and fetches them
    again. The tracker must apply this before it accepts the next counter
@@ -319,17 +333,24 @@ Decisions
 
 The plan left the following open, and the models settle them as stated.
 
-- A request for a busy page waits in the counter cache instead of being
-  answered busy. With a busy answer and a retry, a younger request that is
-  already in the counter channel reaches the counter cache after
-  re-encryption ends but before the older retry. Holding younger requests in
-  the tracker and sending retries first does not help, because that request
-  has already left (``reenc_busy_hold``). In the model the tracker therefore
-  never sees the busy status. The built counter cache keeps the busy answer
-  instead and records, per busy page, the requests it answered busy in order.
-  Once re-encryption ends it serves only the oldest owed retry and answers
-  every other request to the page busy behind it. The specification states
-  that rule. It closes the same race, but the models do not check it.
+- With a plain busy answer and a retry, a younger request that is already
+  in the counter channel reaches the counter cache after re-encryption ends
+  but before the older retry. Holding younger requests in the tracker and
+  sending retries first does not help, because that request has already
+  left (``reenc_busy_hold``). The model first parked such a request in the
+  block's waiter list (``BUSY_RULE`` 3), so that the tracker never saw the
+  busy status. The built counter cache keeps the busy answer instead and
+  records the owed retries of each page, and the model now checks that rule
+  (``BUSY_RULE`` 4, the default). The tracker holds every request allocated
+  while its page is under re-encryption, or while an older request to the
+  page waits to retry, and every younger request behind a held one, so
+  counter requests still leave in allocation order. It sends the retries of
+  a page in any order once re-encryption has ended, and the counter cache
+  alone puts them in order (``reenc_owed_any`` fails without that).
+- The specification gives two rules for a request that meets a page under
+  re-encryption while the block's MSHR is still draining: the busy answer
+  and the MSHR join. The model joins the MSHR, as the drain has priority over
+  new requests in the pipeline, and answers busy as the waiter drains.
 - The busy page is one register in the counter cache, so a block under
   re-encryption can be evicted like any other.
 - A verify walk starts at the miss. The walker fetches the ancestors while
@@ -363,6 +384,8 @@ The following are outside the models, and the tests must cover them.
   states and growing). Three walk slots with three entries pass in 265 s on
   an idle machine, which is too close to the limit for ``make model``.
 - AES and GHASH resources and arbitration. A MAC computation is one step.
+- The counter cache's spare record. The model has an owed list for every
+  page, and its configurations have at most three pages.
 - Four lines in flight in the re-encryption engine (the model has one).
 - Livelock. A cycle of states that never reaches rest is not reported.
 - An increment with a wrong key ID at minor 127 in the variant that
@@ -418,15 +441,16 @@ The addresses follow the layout of the specification.
    * - Level-3 node 0
      - 0x2_9400_0000
 
-Eviction steps assume that the counter cache set is page[5:0] and that the
-node cache set is the node index[4:0] at every level. The built node cache
-XORs the level into its set index (see the specification's metadata caches),
-so a test built from these steps must pick its pages for that index. Reading line 0 of pages
-P + 64k for k = 1 to 8 then evicts the counter block of page P, and reading
-line 0 of the pages 256k + 8n for k = 1 to 8 evicts level-1 node n. If the
-specification indexes the caches otherwise, use pages that fall into the same
-set. A test whose race depends on internal timing sweeps the stated delay and
-must pass at every value.
+Eviction steps follow the index of the specification's metadata caches. The
+counter cache set of page p is p mod 64, and the node cache set of node n of
+level k is (n mod 32) XOR k. Reading line 0 of pages P + 64k for k = 1 to 8
+then evicts the counter block of page P, and reading line 0 of the pages
+256k + 8n for k = 1 to 8 evicts level-1 node n. Level-1 node 3 + 32k falls in
+set 2, which is the set of level-2 node 0, so reading line 0 of pages
+24 + 256k for k = 1 to 16 evicts level-2 node 0. Sixteen fills are used there
+because the node cache replaces round robin, and sixteen fills into a set
+clear every way however many were free. A test whose race depends on internal
+timing sweeps the stated delay and must pass at every value.
 
 ``ctr_refetch_races_update_walk``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -451,7 +475,7 @@ A dirty level-1 node is evicted and refetched before its new MAC reaches its
 parent (case 1, one level up).
 
 #. Write line 0 of page 8 with pattern A.
-#. Evict level-2 node 0 by reading line 0 of pages 256k, k = 1 to 8.
+#. Evict level-2 node 0 by reading line 0 of pages 24 + 256k, k = 1 to 16.
 #. Make the DRAM model hold every read of level-2 node 0 for D cycles.
    Sweep D from 200 to 800 in steps of 100.
 #. Evict the counter block of page 8 by reading line 0 of pages 8 + 64k,
@@ -686,18 +710,22 @@ of its own line.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A fill must not evict a block whose waiters are still being answered
-(rule 8). This test is planned and not written yet.
+(rule 8). The test runs eight rounds, on page P = 8(r + 1) in round r = 0
+to 7, with a window of 584 pages.
 
-#. Read line 0 of pages 8 + 64k, k = 1 to 7, which fills the counter set of
-   page 8 with clean blocks.
-#. Make the DRAM model hold the reads of the counter blocks of pages 8 and
-   520 and release both in the same cycle.
-#. In consecutive cycles, read lines 0 to 3 of page 8 with IDs 0 to 3 and
-   line 0 of page 520 with ID 4.
+#. Read line 0 of pages P + 1 and P + 513, which caches the level-1 nodes of
+   pages P and P + 512, and of pages P + 64k, k = 1 to 7, which fills the
+   counter set of page P with clean blocks.
+#. Make the DRAM model hold every read of the counter block of page P for 200
+   cycles and of page P + 512 for 200 - r cycles, so that in one of the rounds
+   both fills arrive together.
+#. In consecutive cycles, read lines 0 to 3 of page P with IDs 0 to 3 and
+   line 0 of page P + 512 with ID 4.
 
-Expected: every read completes with zeros. The fill of page 520 meets the
-draining block of page 8 only when the replacement policy can choose a block
-that was just filled (for example a pseudo-LRU tree). Under true LRU the test
+Expected: every read completes with zeros, and the counter blocks are fetched
+at least 88 times in all. The fill of page P + 512 meets the draining block of
+page P only when the replacement policy can choose a block that was just
+filled (for example a pseudo-LRU tree). Under the specified LRU the test
 checks only that nothing hangs.
 
 ``ctr_update_meets_expected_in_flight``

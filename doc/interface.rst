@@ -716,9 +716,48 @@ Protected writes
 
 A full write increments the line's minor, encrypts the line, writes the
 ciphertext downstream and its tag into the MAC cache, and answers once the
-downstream write has been acknowledged. A partial write reads the old line,
-verifies it under its old counter, merges the new bytes and writes the line
-under the new counter.
+downstream write has been acknowledged.
+
+A partial write is a read-modify-write of the whole line. It takes a tracker
+entry like a full write, and its increment returns both the old and the new
+counter. The engine then:
+
+#. reads the old ciphertext and the old tag, once every older write to the
+   line has been acknowledged,
+#. checks the old tag under the old counter (pads and mask under the old IV),
+   with the counter block verified to the root as for a read,
+#. decrypts the old line and replaces the bytes whose strobes are set,
+#. encrypts and tags the merged line under the new counter, and writes the
+   whole line downstream with all 64 strobes set and its tag into the MAC
+   cache.
+
+Partial writes to different lines are processed in parallel, and the
+same-line order below holds for them as for full writes. A partial write whose
+increment overflows the minor starts re-encryption of the other 63 lines like
+a full write. Its own line is merged from the old data under the old major and
+minor and written under the new major with minor 0.
+
+A partial write ends in one of these ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Old tag matches
+     - The merged line is written, B is OKAY.
+   * - Old tag does not match, or the counter block's chain fails
+     - B is SLVERR, the line is not written, the error is logged (``DATA_TAG``
+       with level 0, or ``TREE_MAC``) and the engine locks.
+   * - Downstream error on the old line's read or on its MAC fill
+     - Retried as in the `Error table`_. When the retries are spent, B is
+       SLVERR and ``DN_FATAL`` is logged with the data line's address, also
+       for a failed MAC fill, and the engine locks, because the counter has
+       already moved.
+   * - Refused (lock, no tree, unloaded slot, key mismatch, region under
+       initialization)
+     - B is SLVERR as for a full write. The counter is not changed.
 
 Passthrough
 ~~~~~~~~~~~
@@ -1472,8 +1511,7 @@ finds.
    * - Metadata region (``REFUSE_META``)
      - Every line in the metadata region.
    * - Unsupported (``REFUSE_UNSUPPORTED``)
-     - Every line of a FIXED burst, and the lines listed as not built in
-       `Known limitations`_.
+     - Every line of a FIXED burst.
 
 Error table
 ~~~~~~~~~~~
@@ -1886,7 +1924,10 @@ Cache tag arrays see one read per lookup, which is one per line.
 
 For writes, the counter cache data macro holding the block sees one read and
 one write per line, and the write line buffer banks one write and two reads
-(GHASH and downstream).
+(GHASH and downstream). A partial write line also writes its old line into two
+16 x 256 banks and its old pads into four 16 x 128 banks. The old line banks
+are read once for the hash of the old line and once for the merge, and the
+old pad banks once for the merge.
 
 Known limitations
 -----------------
@@ -1901,10 +1942,6 @@ block answers as follows.
 
    * - Part
      - Behaviour until it is built
-   * - Read-modify-write of partial protected writes
-     - Every partial protected line write is refused
-       (``REFUSE_UNSUPPORTED``) and makes no downstream access. The full lines
-       of the same burst are written, and the burst's B is SLVERR.
    * - Q-channel controller and its flush
      - Every quiesce request is denied. ``o_qdeny`` follows the synchronized
        ``i_qreq_n`` inverted, one cycle later, and ``o_qaccept_n`` stays high,

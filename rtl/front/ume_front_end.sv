@@ -270,7 +270,7 @@ module ume_front_end
 
   // Refusal of one line, in the order of precedence
   function automatic refuse_e line_refusal(
-      input logic prot, input logic meta, input logic bad, input logic partial, input logic locked,
+      input logic prot, input logic meta, input logic bad, input logic locked,
       input logic tree_valid, input logic slot_valid, input logic init_hit);
     refuse_e reason;
     reason = REFUSE_NONE;
@@ -279,7 +279,7 @@ module ume_front_end
       else if (!tree_valid) reason = REFUSE_NO_TREE;
       else if (!slot_valid) reason = REFUSE_NO_KEY;
       else if (init_hit) reason = REFUSE_INIT;
-      else if (bad || partial) reason = REFUSE_UNSUPPORTED;
+      else if (bad) reason = REFUSE_UNSUPPORTED;
     end else begin
       if (meta) reason = REFUSE_META;
       else if (bad) reason = REFUSE_UNSUPPORTED;
@@ -559,7 +559,6 @@ module ume_front_end
       ar_sp_r.prot,
       ar_sp_r.meta,
       ar_sp_r.bad,
-      1'b0,
       i_locked,
       i_tree_valid,
       i_slot_valid[ar_sp_r.key_id],
@@ -703,7 +702,6 @@ module ume_front_end
       wl_sp_r.prot,
       wl_sp_r.meta,
       wl_sp_r.bad,
-      !(&wl_strb_r),
       i_locked,
       i_tree_valid,
       i_slot_valid[wl_sp_r.key_id],

@@ -85,6 +85,7 @@ module ume_tracker
 );
 
   localparam int unsigned IDX_FIELD_W = TRK_TAG_W - 1;
+  localparam int unsigned OLD_BIT = TRK_TAG_W - 2;
   localparam int unsigned AES_BITS = BLOCKS_PER_LINE + 1;
   localparam logic [AES_BITS-1:0] AES_ALL = '1;
 
@@ -92,6 +93,14 @@ module ume_tracker
 
   function automatic tag_t make_tag(input logic is_write, input logic [IDX_FIELD_W-1:0] index);
     return {is_write, index};
+  endfunction
+
+  // Work on the old line of a partial write carries a flag above the index
+  function automatic tag_t make_wr_tag(input logic old, input logic [WR_IDX_W-1:0] index);
+    tag_t tag;
+    tag = make_tag(1'b1, IDX_FIELD_W'(index));
+    tag[OLD_BIT] = old;
+    return tag;
   endfunction
 
   // AES results are GCM big-endian, buffers keep line byte order
@@ -198,6 +207,16 @@ module ume_tracker
   logic [WRITE_ENTRIES-1:0] wr_aes_want;
   logic [WRITE_ENTRIES-1:0] wr_stage_want;
   logic [WRITE_ENTRIES-1:0] wr_mac_want;
+  logic [WRITE_ENTRIES-1:0] wr_partial;
+  major_t [WRITE_ENTRIES-1:0] wr_old_major;
+  minor_t [WRITE_ENTRIES-1:0] wr_old_minor;
+  logic [WRITE_ENTRIES-1:0] wr_old_aes_want;
+  logic [WRITE_ENTRIES-1:0] wr_old_dn_want;
+  logic [WRITE_ENTRIES-1:0] wr_old_mac_want;
+  logic [WRITE_ENTRIES-1:0] wr_old_gh_want;
+  logic wr_tag_fail;
+  logic mac_wr_fatal;
+  line_addr_t mac_wr_fatal_addr;
   logic [WRITE_ENTRIES-1:0] wr_prot;
   logic [WRITE_ENTRIES-1:0] wr_written;
   logic [WRITE_ENTRIES-1:0] wr_done;
@@ -214,18 +233,24 @@ module ume_tracker
   logic [WR_IDX_W:0] wr_aes_pick;
   logic aes_take_rd;
   logic aes_take_wr;
+  logic aes_take_old;
   logic [AES_LANES-1:0] aes_fire;
   logic [AES_LANES-1:0] aes_rsp_write;
   logic [RD_IDX_W:0] rd_dn_pick;
   logic dn_take_rd;
+  logic [WR_IDX_W:0] old_dn_pick;
+  logic dn_take_old;
   logic [RD_IDX_W:0] rd_mac_pick;
   logic [WR_IDX_W:0] wr_mac_pick;
   logic mac_take_rd;
   logic mac_take_wr;
+  logic mac_take_old;
   logic mac_fire;
   mac_req_t mac_req_r;
   logic [RD_IDX_W:0] rd_gh_pick;
   logic gh_rd_issue;
+  logic [WR_IDX_W:0] old_gh_pick;
+  logic gh_old_issue;
   logic [WR_IDX_W:0] wr_stage_pick;
   logic st_issue;
   logic st_gh_take;
@@ -260,7 +285,7 @@ module ume_tracker
       .i_ctr_rsp(i_ctr_rsp),
       .i_aes_fire(aes_fire & ~aes_rsp_write),
       .i_aes_rsp(i_aes_rsp),
-      .i_dn_rsp_valid(i_dn_rsp_valid && !i_dn_rsp.write),
+      .i_dn_rsp_valid(i_dn_rsp_valid && !i_dn_rsp.write && !i_dn_rsp.tag[TRK_TAG_W-1]),
       .i_dn_rsp(i_dn_rsp),
       .i_mac_rsp_valid(i_mac_rsp_valid && (i_mac_rsp.src == MAC_SRC_TRACKER) &&
                        !i_mac_rsp.tag[TRK_TAG_W-1]),
@@ -308,26 +333,39 @@ module ume_tracker
       .i_ctr_retry    (ctr_load_retry),
       .i_ctr_idx      (WR_IDX_W'(ctr_load_tag)),
       .i_aes_sent     (aes_take_wr),
+      .i_aes_old      (aes_take_old),
       .i_aes_idx      (wr_aes_pick[WR_IDX_W-1:0]),
       .i_staged       (st_issue),
       .i_staged_idx   (wr_stage_pick[WR_IDX_W-1:0]),
       .i_gh_sent      (st_gh_take),
       .i_dn_sent      (st_dn_take),
       .i_stage_idx    (st_idx_r),
-      .i_mac_sent     (mac_take_wr),
+      .i_mac_sent     (mac_take_wr && !mac_take_old),
       .i_mac_idx      (wr_mac_pick[WR_IDX_W-1:0]),
       .i_mac_taken    (mac_fire && mac_req_r.write),
       .i_mac_taken_idx(WR_IDX_W'(mac_req_r.tag)),
+      .i_old_dn_sent  (dn_take_old),
+      .i_old_dn_idx   (old_dn_pick[WR_IDX_W-1:0]),
+      .i_old_mac_sent (mac_take_old),
+      .i_old_mac_idx  (wr_mac_pick[WR_IDX_W-1:0]),
+      .i_old_gh_sent  (gh_old_issue),
+      .i_old_gh_idx   (old_gh_pick[WR_IDX_W-1:0]),
       .i_ctr_rsp_valid(i_ctr_rsp_valid && i_ctr_rsp.tag[TRK_TAG_W-1]),
       .i_ctr_rsp      (i_ctr_rsp),
       .i_aes_fire     (aes_fire & aes_rsp_write),
       .i_aes_rsp      (i_aes_rsp),
-      .i_dn_rsp_valid (i_dn_rsp_valid && i_dn_rsp.write),
+      .i_dn_rsp_valid (i_dn_rsp_valid && i_dn_rsp.tag[TRK_TAG_W-1]),
       .i_dn_rsp       (i_dn_rsp),
       .i_gh_rsp_valid (i_gh_rsp_valid && i_gh_rsp.job[TRK_TAG_W-1]),
       .i_gh_rsp       (i_gh_rsp),
+      .i_mac_rsp_valid(i_mac_rsp_valid && (i_mac_rsp.src == MAC_SRC_TRACKER) &&
+                       i_mac_rsp.tag[TRK_TAG_W-1] && i_mac_rsp.tag[OLD_BIT]),
+      .i_mac_rsp      (i_mac_rsp),
+      .o_tag_fail     (wr_tag_fail),
       .o_fatal        (dn_wr_fatal),
       .o_fatal_addr   (dn_wr_fatal_addr),
+      .o_mac_fatal    (mac_wr_fatal),
+      .o_mac_fatal_addr(mac_wr_fatal_addr),
       .o_valid        (wr_valid),
       .o_cls          (wr_cls),
       .o_line_addr    (wr_line_addr),
@@ -339,12 +377,19 @@ module ume_tracker
       .o_overflow     (wr_ovf),
       .o_major        (wr_major),
       .o_minor        (wr_minor),
+      .o_partial      (wr_partial),
+      .o_old_major    (wr_old_major),
+      .o_old_minor    (wr_old_minor),
       .o_tag          (wr_tag),
       .o_staged       (wr_staged),
       .o_resp         (wr_resp),
       .o_aes_want     (wr_aes_want),
       .o_stage_want   (wr_stage_want),
       .o_mac_want     (wr_mac_want),
+      .o_old_aes_want (wr_old_aes_want),
+      .o_old_dn_want  (wr_old_dn_want),
+      .o_old_mac_want (wr_old_mac_want),
+      .o_old_gh_want  (wr_old_gh_want),
       .o_prot         (wr_prot),
       .o_written      (wr_written),
       .o_done         (wr_done),
@@ -445,19 +490,23 @@ module ume_tracker
   logic aes_turn_wr_r;
   logic aes_pick_valid_r;
   logic aes_pick_write_r;
+  logic aes_pick_old_r;
   logic [IDX_FIELD_W-1:0] aes_pick_idx_r;
   logic aes_load;
   logic aes_pick_free;
 
   // Pick in one cycle and build the request in the next, as for MAC requests
   assign rd_aes_pick = rd_pick(rd_aes_want, rd_head);
-  assign wr_aes_pick = wr_pick(wr_aes_want, wr_head);
+  assign wr_aes_pick = wr_pick(wr_aes_want | wr_old_aes_want, wr_head);
   assign aes_free = !aes_valid_r || i_aes_req_ready;
   assign aes_load = aes_pick_valid_r && aes_free;
   assign aes_pick_free = !aes_pick_valid_r || aes_load;
   assign aes_take_wr = aes_pick_free && wr_aes_pick[WR_IDX_W] &&
       (aes_turn_wr_r || !rd_aes_pick[RD_IDX_W]);
   assign aes_take_rd = aes_pick_free && rd_aes_pick[RD_IDX_W] && !aes_take_wr;
+
+  // The old counter's blocks go first, because the check waits for them
+  assign aes_take_old = wr_old_aes_want[wr_aes_pick[WR_IDX_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -482,9 +531,11 @@ module ume_tracker
   always_ff @(posedge i_clk) begin
     if (aes_take_wr) begin
       aes_pick_write_r <= 1'b1;
+      aes_pick_old_r <= aes_take_old;
       aes_pick_idx_r <= IDX_FIELD_W'(wr_aes_pick[WR_IDX_W-1:0]);
     end else if (aes_take_rd) begin
       aes_pick_write_r <= 1'b0;
+      aes_pick_old_r <= 1'b0;
       aes_pick_idx_r <= IDX_FIELD_W'(rd_aes_pick[RD_IDX_W-1:0]);
     end
   end
@@ -492,7 +543,16 @@ module ume_tracker
   always_ff @(posedge i_clk) begin
     if (aes_load) begin
       aes_req_r.job <= JOB_W'(make_tag(aes_pick_write_r, aes_pick_idx_r));
-      if (aes_pick_write_r) begin
+      if (aes_pick_write_r && aes_pick_old_r) begin
+        aes_req_r.job <= JOB_W'(make_wr_tag(1'b1, WR_IDX_W'(aes_pick_idx_r)));
+        aes_req_r.key <= '{tree: 1'b0, slot: wr_key[WR_IDX_W'(aes_pick_idx_r)]};
+        aes_req_r.data <= {
+          wr_line_addr[WR_IDX_W'(aes_pick_idx_r)],
+          wr_old_major[WR_IDX_W'(aes_pick_idx_r)],
+          wr_old_minor[WR_IDX_W'(aes_pick_idx_r)],
+          32'd0
+        };
+      end else if (aes_pick_write_r) begin
         aes_req_r.key <= '{tree: 1'b0, slot: wr_key[WR_IDX_W'(aes_pick_idx_r)]};
         aes_req_r.data <= {
           wr_line_addr[WR_IDX_W'(aes_pick_idx_r)],
@@ -518,14 +578,17 @@ module ume_tracker
   assign o_aes_req = aes_req_r;
 
   // One pad write per bank and cycle: a lane that would hit a bank already
-  // written by a lower lane in the same cycle is held for a cycle.
+  // written by a lower lane in the same cycle is held for a cycle. Old and
+  // new pads of a write sit in separate buffers.
   always_comb begin
     for (int l = 0; l < AES_LANES; l++) begin
       o_aes_rsp_ready[l] = 1'b1;
       for (int k = 0; k < l; k++) begin
         if (i_aes_rsp_valid[k] && (i_aes_rsp[k].counter == i_aes_rsp[l].counter) &&
             (i_aes_rsp[l].counter != 3'd1) &&
-            (i_aes_rsp[k].job[TRK_TAG_W-1] == i_aes_rsp[l].job[TRK_TAG_W-1])) begin
+            (i_aes_rsp[k].job[TRK_TAG_W-1] == i_aes_rsp[l].job[TRK_TAG_W-1]) &&
+            (!i_aes_rsp[l].job[TRK_TAG_W-1] ||
+             (i_aes_rsp[k].job[OLD_BIT] == i_aes_rsp[l].job[OLD_BIT]))) begin
           o_aes_rsp_ready[l] = 1'b0;
         end
       end
@@ -540,6 +603,9 @@ module ume_tracker
   logic [BLOCKS_PER_LINE-1:0] wpad_we;
   logic [BLOCKS_PER_LINE-1:0][WR_IDX_W-1:0] wpad_widx;
   logic [BLOCKS_PER_LINE-1:0][BLOCK_W-1:0] wpad_wdata;
+  logic [BLOCKS_PER_LINE-1:0] opad_we;
+  logic [BLOCKS_PER_LINE-1:0][WR_IDX_W-1:0] opad_widx;
+  logic [BLOCKS_PER_LINE-1:0][BLOCK_W-1:0] opad_wdata;
 
   always_comb begin
     rpad_we = '0;
@@ -548,10 +614,17 @@ module ume_tracker
     wpad_we = '0;
     wpad_widx = '0;
     wpad_wdata = '0;
+    opad_we = '0;
+    opad_widx = '0;
+    opad_wdata = '0;
     for (int l = 0; l < AES_LANES; l++) begin
       for (int j = 0; j < BLOCKS_PER_LINE; j++) begin
         if (aes_fire[l] && (i_aes_rsp[l].counter == 3'(j + 2))) begin
-          if (i_aes_rsp[l].job[TRK_TAG_W-1]) begin
+          if (i_aes_rsp[l].job[TRK_TAG_W-1] && i_aes_rsp[l].job[OLD_BIT]) begin
+            opad_we[j] = 1'b1;
+            opad_widx[j] = WR_IDX_W'(i_aes_rsp[l].job);
+            opad_wdata[j] = block_to_lanes(i_aes_rsp[l].result);
+          end else if (i_aes_rsp[l].job[TRK_TAG_W-1]) begin
             wpad_we[j] = 1'b1;
             wpad_widx[j] = WR_IDX_W'(i_aes_rsp[l].job);
             wpad_wdata[j] = block_to_lanes(i_aes_rsp[l].result);
@@ -583,6 +656,8 @@ module ume_tracker
 
   logic gh_rd_pending_r;
   logic [RD_IDX_W-1:0] gh_rd_idx_r;
+  logic gh_old_pending_r;
+  logic [WR_IDX_W-1:0] gh_old_idx_r;
 
   logic gh_valid_r;
   gh_req_t gh_req_r;
@@ -626,7 +701,8 @@ module ume_tracker
 
   // Hash a protected line once both beats, the tag and the mask are in
   assign rd_gh_pick = rd_pick(rd_gh_want, rd_head);
-  assign gh_rd_issue = rd_gh_pick[RD_IDX_W] && !gh_rd_pending_r && (!gh_valid_r || i_gh_req_ready);
+  assign gh_rd_issue = rd_gh_pick[RD_IDX_W] && !gh_rd_pending_r && !gh_old_pending_r &&
+      (!gh_valid_r || i_gh_req_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -642,6 +718,25 @@ module ume_tracker
     end
   end
 
+  // Hash the old line of a partial write when no read needs the unit
+  assign old_gh_pick = wr_pick(wr_old_gh_want, wr_head);
+  assign gh_old_issue = old_gh_pick[WR_IDX_W] && !gh_rd_issue && !gh_rd_pending_r &&
+      !gh_old_pending_r && (!gh_valid_r || i_gh_req_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gh_old_pending_r <= 1'b0;
+    end else begin
+      gh_old_pending_r <= gh_old_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (gh_old_issue) begin
+      gh_old_idx_r <= old_gh_pick[WR_IDX_W-1:0];
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Write encryption stage
   // -------------------------------------------------------------------------
@@ -650,6 +745,7 @@ module ume_tracker
   logic [WR_IDX_W-1:0] st_rd_idx_r;
   logic st_rd_first_r;
   logic st_rd_prot_r;
+  logic st_rd_part_r;
   logic [LINE_BYTES-1:0] st_rd_strb_r;
   logic st_valid_r;
   line_t st_data_r;
@@ -659,10 +755,27 @@ module ume_tracker
   logic st_free;
   line_t wbuf_rdata;
   line_t wpad_rdata;
+  line_t obuf_rdata;
+  line_t opad_rdata;
+  line_t st_plain;
 
+  // The old line buffer has one read port, and its hash goes first
   assign wr_stage_pick = wr_pick(wr_stage_want, wr_head);
   assign st_free = !st_valid_r || ((!st_need_gh_r || st_gh_take) && (!st_need_dn_r || st_dn_take));
-  assign st_issue = wr_stage_pick[WR_IDX_W] && !st_rd_pending_r && st_free;
+  assign st_issue = wr_stage_pick[WR_IDX_W] && !st_rd_pending_r && st_free &&
+      !(gh_old_issue && wr_partial[wr_stage_pick[WR_IDX_W-1:0]]);
+
+  // Merge the strobed bytes onto the decrypted old line
+  always_comb begin
+    st_plain = wbuf_rdata;
+    if (st_rd_part_r) begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (!st_rd_strb_r[b]) begin
+          st_plain[8*b+:8] = obuf_rdata[8*b+:8] ^ opad_rdata[8*b+:8];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -695,11 +808,12 @@ module ume_tracker
       st_rd_idx_r   <= wr_stage_pick[WR_IDX_W-1:0];
       st_rd_first_r <= !wr_staged[wr_stage_pick[WR_IDX_W-1:0]];
       st_rd_prot_r  <= (wr_cls[wr_stage_pick[WR_IDX_W-1:0]] == TRK_PROT);
+      st_rd_part_r  <= wr_partial[wr_stage_pick[WR_IDX_W-1:0]];
       st_rd_strb_r  <= wr_strb[wr_stage_pick[WR_IDX_W-1:0]];
     end
     if (st_rd_pending_r) begin
       st_idx_r  <= st_rd_idx_r;
-      st_data_r <= wbuf_rdata ^ (st_rd_prot_r ? wpad_rdata : '0);
+      st_data_r <= st_plain ^ (st_rd_prot_r ? wpad_rdata : '0);
       st_strb_r <= st_rd_prot_r ? '1 : st_rd_strb_r;
     end
   end
@@ -713,12 +827,12 @@ module ume_tracker
 
   assign gh_load_rd = gh_rd_pending_r;
   assign st_gh_take = st_valid_r && st_need_gh_r && !gh_rd_pending_r && !gh_rd_issue &&
-      (!gh_valid_r || i_gh_req_ready);
+      !gh_old_pending_r && !gh_old_issue && (!gh_valid_r || i_gh_req_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gh_valid_r <= 1'b0;
-    end else if (gh_load_rd || st_gh_take) begin
+    end else if (gh_load_rd || gh_old_pending_r || st_gh_take) begin
       gh_valid_r <= 1'b1;
     end else if (i_gh_req_ready) begin
       gh_valid_r <= 1'b0;
@@ -730,6 +844,10 @@ module ume_tracker
       gh_req_r.job  <= JOB_W'(make_tag(1'b0, IDX_FIELD_W'(gh_rd_idx_r)));
       gh_req_r.key  <= '{tree: 1'b0, slot: rd_key[gh_rd_idx_r]};
       gh_req_r.data <= rbuf_rdata;
+    end else if (gh_old_pending_r) begin
+      gh_req_r.job  <= JOB_W'(make_wr_tag(1'b1, gh_old_idx_r));
+      gh_req_r.key  <= '{tree: 1'b0, slot: wr_key[gh_old_idx_r]};
+      gh_req_r.data <= obuf_rdata;
     end else if (st_gh_take) begin
       gh_req_r.job  <= JOB_W'(make_tag(1'b1, IDX_FIELD_W'(st_idx_r)));
       gh_req_r.key  <= '{tree: 1'b0, slot: wr_key[st_idx_r]};
@@ -752,17 +870,21 @@ module ume_tracker
   logic dn_free;
   logic dn_turn_wr_r;
 
+  // Old line reads of partial writes share the write turn
   assign rd_dn_pick = rd_pick(rd_dn_want, rd_head);
+  assign old_dn_pick = wr_pick(wr_old_dn_want, wr_head);
   assign dn_free = !dn_valid_r || i_dn_req_ready;
   assign st_dn_take = dn_free && st_valid_r && st_need_dn_r && (dn_turn_wr_r || !rd_dn_pick[RD_IDX_W]);
-  assign dn_take_rd = dn_free && rd_dn_pick[RD_IDX_W] && !st_dn_take;
+  assign dn_take_old = dn_free && old_dn_pick[WR_IDX_W] && !(st_valid_r && st_need_dn_r) &&
+      (dn_turn_wr_r || !rd_dn_pick[RD_IDX_W]);
+  assign dn_take_rd = dn_free && rd_dn_pick[RD_IDX_W] && !st_dn_take && !dn_take_old;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dn_valid_r   <= 1'b0;
       dn_turn_wr_r <= 1'b0;
     end else begin
-      if (st_dn_take || dn_take_rd) begin
+      if (st_dn_take || dn_take_old || dn_take_rd) begin
         dn_valid_r   <= 1'b1;
         dn_turn_wr_r <= dn_take_rd;
       end else if (i_dn_req_ready) begin
@@ -778,6 +900,12 @@ module ume_tracker
       dn_req_r.line_addr <= wr_line_addr[st_idx_r];
       dn_req_r.data <= st_data_r;
       dn_req_r.strb <= st_strb_r;
+    end else if (dn_take_old) begin
+      dn_req_r.cls <= DN_DATA_RD;
+      dn_req_r.tag <= JOB_W'(make_wr_tag(1'b1, old_dn_pick[WR_IDX_W-1:0]));
+      dn_req_r.line_addr <= wr_line_addr[old_dn_pick[WR_IDX_W-1:0]];
+      dn_req_r.data <= '0;
+      dn_req_r.strb <= '0;
     end else if (dn_take_rd) begin
       dn_req_r.cls <= DN_DATA_RD;
       dn_req_r.tag <= JOB_W'(make_tag(1'b0, IDX_FIELD_W'(rd_dn_pick[RD_IDX_W-1:0])));
@@ -799,6 +927,7 @@ module ume_tracker
   logic mac_turn_wr_r;
   logic mac_pick_valid_r;
   logic mac_pick_write_r;
+  logic mac_pick_old_r;
   logic [IDX_FIELD_W-1:0] mac_pick_idx_r;
   logic mac_load;
   logic mac_pick_free;
@@ -807,13 +936,14 @@ module ume_tracker
   // ring search and the entry mux do not fit in one cycle together.
   // The entry is marked sent when picked, so it is not picked twice.
   assign rd_mac_pick = rd_pick(rd_mac_want, rd_head);
-  assign wr_mac_pick = wr_pick(wr_mac_want, wr_head);
+  assign wr_mac_pick = wr_pick(wr_mac_want | wr_old_mac_want, wr_head);
   assign mac_free = !mac_valid_r || i_mac_req_ready;
   assign mac_load = mac_pick_valid_r && mac_free;
   assign mac_pick_free = !mac_pick_valid_r || mac_load;
   assign mac_take_wr = mac_pick_free && wr_mac_pick[WR_IDX_W] &&
       (mac_turn_wr_r || !rd_mac_pick[RD_IDX_W]);
   assign mac_take_rd = mac_pick_free && rd_mac_pick[RD_IDX_W] && !mac_take_wr;
+  assign mac_take_old = mac_take_wr && wr_old_mac_want[wr_mac_pick[WR_IDX_W-1:0]];
   assign mac_fire = mac_valid_r && i_mac_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -839,9 +969,11 @@ module ume_tracker
   always_ff @(posedge i_clk) begin
     if (mac_take_wr) begin
       mac_pick_write_r <= 1'b1;
+      mac_pick_old_r <= mac_take_old;
       mac_pick_idx_r <= IDX_FIELD_W'(wr_mac_pick[WR_IDX_W-1:0]);
     end else if (mac_take_rd) begin
       mac_pick_write_r <= 1'b0;
+      mac_pick_old_r <= 1'b0;
       mac_pick_idx_r <= IDX_FIELD_W'(rd_mac_pick[RD_IDX_W-1:0]);
     end
   end
@@ -849,8 +981,12 @@ module ume_tracker
   always_ff @(posedge i_clk) begin
     if (mac_load) begin
       mac_req_r.tag <= make_tag(mac_pick_write_r, mac_pick_idx_r);
-      mac_req_r.write <= mac_pick_write_r;
-      if (mac_pick_write_r) begin
+      mac_req_r.write <= mac_pick_write_r && !mac_pick_old_r;
+      if (mac_pick_write_r && mac_pick_old_r) begin
+        mac_req_r.tag  <= make_wr_tag(1'b1, WR_IDX_W'(mac_pick_idx_r));
+        mac_req_r.line <= {wr_page[WR_IDX_W'(mac_pick_idx_r)], wr_line[WR_IDX_W'(mac_pick_idx_r)]};
+        mac_req_r.mac  <= '0;
+      end else if (mac_pick_write_r) begin
         mac_req_r.line <= {wr_page[WR_IDX_W'(mac_pick_idx_r)], wr_line[WR_IDX_W'(mac_pick_idx_r)]};
         mac_req_r.mac  <= wr_tag[WR_IDX_W'(mac_pick_idx_r)];
       end else begin
@@ -880,7 +1016,7 @@ module ume_tracker
       .WRITE_ENTRIES(WRITE_ENTRIES)
   ) u_buffers (
       .i_clk       (i_clk),
-      .i_rbuf_we   (i_dn_rsp_valid && !i_dn_rsp.write),
+      .i_rbuf_we   (i_dn_rsp_valid && !i_dn_rsp.write && !i_dn_rsp.tag[TRK_TAG_W-1]),
       .i_rbuf_beat (i_dn_rsp.beat),
       .i_rbuf_widx (RD_IDX_W'(i_dn_rsp.tag)),
       .i_rbuf_wdata(i_dn_rsp.data),
@@ -901,7 +1037,19 @@ module ume_tracker
       .i_wbuf_re   (st_issue),
       .i_wbuf_ridx (wr_stage_pick[WR_IDX_W-1:0]),
       .o_wbuf_rdata(wbuf_rdata),
-      .o_wpad_rdata(wpad_rdata)
+      .o_wpad_rdata(wpad_rdata),
+      .i_obuf_we   (i_dn_rsp_valid && !i_dn_rsp.write && i_dn_rsp.tag[TRK_TAG_W-1]),
+      .i_obuf_beat (i_dn_rsp.beat),
+      .i_obuf_widx (WR_IDX_W'(i_dn_rsp.tag)),
+      .i_obuf_wdata(i_dn_rsp.data),
+      .i_obuf_re   (gh_old_issue || (st_issue && wr_partial[wr_stage_pick[WR_IDX_W-1:0]])),
+      .i_obuf_ridx (gh_old_issue ? old_gh_pick[WR_IDX_W-1:0] : wr_stage_pick[WR_IDX_W-1:0]),
+      .o_obuf_rdata(obuf_rdata),
+      .i_opad_we   (opad_we),
+      .i_opad_widx (opad_widx),
+      .i_opad_wdata(opad_wdata),
+      .i_opad_re   (st_issue && wr_partial[wr_stage_pick[WR_IDX_W-1:0]]),
+      .o_opad_rdata(opad_rdata)
   );
 
   // -------------------------------------------------------------------------
@@ -910,37 +1058,55 @@ module ume_tracker
 
   logic err_valid_r;
   err_evt_t err_r;
-  logic fatal_wait_r;
-  line_addr_t fatal_addr_r;
+  logic tag_fail;
+  line_addr_t tag_fail_addr;
+  logic dn_wait_r;
+  line_addr_t dn_addr_r;
+  logic mac_wait_r;
+  line_addr_t mac_addr_r;
+  logic dn_report;
+  logic mac_report;
 
-  // A tag failure and a downstream fatal error can meet in one cycle, so the
-  // second one waits a cycle.
+  // A read and an old line check never get a hash in the same cycle
+  assign tag_fail = gh_tag_fail || wr_tag_fail;
+  assign tag_fail_addr = gh_tag_fail ? rd_line_addr[gh_rsp_idx] : wr_line_addr[WR_IDX_W'(gh_rsp_idx)];
+
+  // Report one event a cycle: tag failures first, then downstream fatal
+  // errors, then failed MAC fills. A fatal error that loses waits its turn.
+  assign dn_report = !tag_fail && (dn_wait_r || dn_wr_fatal);
+  assign mac_report = !tag_fail && !dn_report && (mac_wait_r || mac_wr_fatal);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_valid_r  <= 1'b0;
-      fatal_wait_r <= 1'b0;
+      err_valid_r <= 1'b0;
+      dn_wait_r   <= 1'b0;
+      mac_wait_r  <= 1'b0;
     end else begin
-      err_valid_r  <= gh_tag_fail || dn_wr_fatal || fatal_wait_r;
-      fatal_wait_r <= gh_tag_fail && (dn_wr_fatal || fatal_wait_r);
+      err_valid_r <= tag_fail || dn_report || mac_report;
+      dn_wait_r   <= dn_report ? (dn_wait_r && dn_wr_fatal) : (dn_wait_r || dn_wr_fatal);
+      mac_wait_r  <= mac_report ? (mac_wait_r && mac_wr_fatal) : (mac_wait_r || mac_wr_fatal);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (gh_tag_fail) begin
+    if (tag_fail) begin
       err_r.cause <= CAUSE_DATA_TAG;
       err_r.level <= '0;
-      err_r.addr  <= {rd_line_addr[gh_rsp_idx], {LINE_OFS_W{1'b0}}};
-    end else if (fatal_wait_r) begin
+      err_r.addr  <= {tag_fail_addr, {LINE_OFS_W{1'b0}}};
+    end else if (dn_report) begin
       err_r.cause <= CAUSE_DN_FATAL;
       err_r.level <= '0;
-      err_r.addr  <= {fatal_addr_r, {LINE_OFS_W{1'b0}}};
-    end else if (dn_wr_fatal) begin
+      err_r.addr  <= {dn_wait_r ? dn_addr_r : dn_wr_fatal_addr, {LINE_OFS_W{1'b0}}};
+    end else if (mac_report) begin
       err_r.cause <= CAUSE_DN_FATAL;
       err_r.level <= '0;
-      err_r.addr  <= {dn_wr_fatal_addr, {LINE_OFS_W{1'b0}}};
+      err_r.addr  <= {mac_wait_r ? mac_addr_r : mac_wr_fatal_addr, {LINE_OFS_W{1'b0}}};
     end
-    if (dn_wr_fatal) begin
-      fatal_addr_r <= dn_wr_fatal_addr;
+    if (dn_wr_fatal && (!dn_wait_r || dn_report)) begin
+      dn_addr_r <= dn_wr_fatal_addr;
+    end
+    if (mac_wr_fatal && (!mac_wait_r || mac_report)) begin
+      mac_addr_r <= mac_wr_fatal_addr;
     end
   end
 

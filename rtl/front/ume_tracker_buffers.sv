@@ -36,7 +36,21 @@ module ume_tracker_buffers
     input  logic                                      i_wbuf_re,
     input  logic  [       WR_IDX_W-1:0]               i_wbuf_ridx,
     output line_t                                     o_wbuf_rdata,
-    output line_t                                     o_wpad_rdata
+    output line_t                                     o_wpad_rdata,
+
+    // Old line and old pads of partial writes
+    input  logic                                      i_obuf_we,
+    input  logic                                      i_obuf_beat,
+    input  logic  [       WR_IDX_W-1:0]               i_obuf_widx,
+    input  logic  [         DATA_W-1:0]               i_obuf_wdata,
+    input  logic                                      i_obuf_re,
+    input  logic  [       WR_IDX_W-1:0]               i_obuf_ridx,
+    output line_t                                     o_obuf_rdata,
+    input  logic  [BLOCKS_PER_LINE-1:0]               i_opad_we,
+    input  logic  [BLOCKS_PER_LINE-1:0][WR_IDX_W-1:0] i_opad_widx,
+    input  logic  [BLOCKS_PER_LINE-1:0][ BLOCK_W-1:0] i_opad_wdata,
+    input  logic                                      i_opad_re,
+    output line_t                                     o_opad_rdata
 );
 
   logic [RD_IDX_W-1:0] rpad_ridx;
@@ -101,6 +115,38 @@ module ume_tracker_buffers
         .i_re   (i_wbuf_re),
         .i_raddr(i_wbuf_ridx),
         .o_rdata(o_wbuf_rdata[beat*DATA_W+:DATA_W])
+    );
+  end
+
+  // Old line buffer
+  for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : g_obuf
+    ume_ram_1r1w #(
+        .DEPTH(WRITE_ENTRIES),
+        .WIDTH(DATA_W)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_we   (i_obuf_we && (i_obuf_beat == 1'(beat))),
+        .i_waddr(i_obuf_widx),
+        .i_wdata(i_obuf_wdata),
+        .i_re   (i_obuf_re),
+        .i_raddr(i_obuf_ridx),
+        .o_rdata(o_obuf_rdata[beat*DATA_W+:DATA_W])
+    );
+  end
+
+  // Old pad buffer, read with the write line buffer
+  for (genvar block = 0; block < BLOCKS_PER_LINE; block++) begin : g_opad
+    ume_ram_1r1w #(
+        .DEPTH(WRITE_ENTRIES),
+        .WIDTH(BLOCK_W)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_we   (i_opad_we[block]),
+        .i_waddr(i_opad_widx[block]),
+        .i_wdata(i_opad_wdata[block]),
+        .i_re   (i_opad_re),
+        .i_raddr(i_wbuf_ridx),
+        .o_rdata(o_opad_rdata[block*BLOCK_W+:BLOCK_W])
     );
   end
 

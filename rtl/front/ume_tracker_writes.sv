@@ -7,7 +7,8 @@ module ume_tracker_writes
     parameter int unsigned WRITE_ENTRIES = WR_ENTRIES,
     localparam int unsigned IDX_W = $clog2(WRITE_ENTRIES),
     localparam int unsigned AES_BITS = BLOCKS_PER_LINE + 1,
-    localparam int unsigned TRIES_W = $clog2(DN_RETRIES + 1)
+    localparam int unsigned TRIES_W = $clog2(DN_RETRIES + 1),
+    localparam int unsigned OLD_BIT = TRK_TAG_W - 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,6 +30,7 @@ module ume_tracker_writes
     input logic             i_ctr_retry,
     input logic [IDX_W-1:0] i_ctr_idx,
     input logic             i_aes_sent,
+    input logic             i_aes_old,
     input logic [IDX_W-1:0] i_aes_idx,
     input logic             i_staged,
     input logic [IDX_W-1:0] i_staged_idx,
@@ -39,6 +41,12 @@ module ume_tracker_writes
     input logic [IDX_W-1:0] i_mac_idx,
     input logic             i_mac_taken,
     input logic [IDX_W-1:0] i_mac_taken_idx,
+    input logic             i_old_dn_sent,
+    input logic [IDX_W-1:0] i_old_dn_idx,
+    input logic             i_old_mac_sent,
+    input logic [IDX_W-1:0] i_old_mac_idx,
+    input logic             i_old_gh_sent,
+    input logic [IDX_W-1:0] i_old_gh_idx,
 
     // Answers, already filtered to write entries
     input  logic                       i_ctr_rsp_valid,
@@ -49,8 +57,13 @@ module ume_tracker_writes
     input  dn_rsp_t                    i_dn_rsp,
     input  logic                       i_gh_rsp_valid,
     input  gh_rsp_t                    i_gh_rsp,
+    input  logic                       i_mac_rsp_valid,
+    input  mac_rsp_t                   i_mac_rsp,
+    output logic                       o_tag_fail,
     output logic                       o_fatal,
     output line_addr_t                 o_fatal_addr,
+    output logic                       o_mac_fatal,
+    output line_addr_t                 o_mac_fatal_addr,
 
     // Entry fields
     output logic           [WRITE_ENTRIES-1:0]                     o_valid,
@@ -64,6 +77,9 @@ module ume_tracker_writes
     output logic           [WRITE_ENTRIES-1:0]                     o_overflow,
     output major_t         [WRITE_ENTRIES-1:0]                     o_major,
     output minor_t         [WRITE_ENTRIES-1:0]                     o_minor,
+    output logic           [WRITE_ENTRIES-1:0]                     o_partial,
+    output major_t         [WRITE_ENTRIES-1:0]                     o_old_major,
+    output minor_t         [WRITE_ENTRIES-1:0]                     o_old_minor,
     output mac_t           [WRITE_ENTRIES-1:0]                     o_tag,
     output logic           [WRITE_ENTRIES-1:0]                     o_staged,
     output axi_resp_e      [WRITE_ENTRIES-1:0]                     o_resp,
@@ -72,6 +88,10 @@ module ume_tracker_writes
     output logic [WRITE_ENTRIES-1:0] o_aes_want,
     output logic [WRITE_ENTRIES-1:0] o_stage_want,
     output logic [WRITE_ENTRIES-1:0] o_mac_want,
+    output logic [WRITE_ENTRIES-1:0] o_old_aes_want,
+    output logic [WRITE_ENTRIES-1:0] o_old_dn_want,
+    output logic [WRITE_ENTRIES-1:0] o_old_mac_want,
+    output logic [WRITE_ENTRIES-1:0] o_old_gh_want,
     output logic [WRITE_ENTRIES-1:0] o_prot,
     output logic [WRITE_ENTRIES-1:0] o_written,
     output logic [WRITE_ENTRIES-1:0] o_done,
@@ -79,6 +99,7 @@ module ume_tracker_writes
 );
 
   localparam logic [AES_BITS-1:0] AES_ALL = '1;
+  localparam logic [BEATS_PER_LINE-1:0] BEATS_ALL = '1;
 
   logic [WRITE_ENTRIES-1:0] valid_r;
   logic [IDX_W-1:0] head_r;
@@ -111,10 +132,34 @@ module ume_tracker_writes
   logic [WRITE_ENTRIES-1:0] fatal_r;
   logic [WRITE_ENTRIES-1:0] dropped_r;
 
+  // Old line of a partial write
+  logic [WRITE_ENTRIES-1:0] part_r;
+  major_t [WRITE_ENTRIES-1:0] old_major_r;
+  minor_t [WRITE_ENTRIES-1:0] old_minor_r;
+  logic [WRITE_ENTRIES-1:0] old_aes_sent_r;
+  logic [WRITE_ENTRIES-1:0][AES_BITS-1:0] old_aes_got_r;
+  logic [WRITE_ENTRIES-1:0] old_dn_sent_r;
+  logic [WRITE_ENTRIES-1:0][BEATS_PER_LINE-1:0] old_beats_r;
+  logic [WRITE_ENTRIES-1:0] old_dn_bad_r;
+  logic [WRITE_ENTRIES-1:0][TRIES_W-1:0] old_dn_tries_r;
+  logic [WRITE_ENTRIES-1:0] old_mac_sent_r;
+  logic [WRITE_ENTRIES-1:0] old_mac_got_r;
+  logic [WRITE_ENTRIES-1:0][TRIES_W-1:0] old_mac_tries_r;
+  mac_t [WRITE_ENTRIES-1:0] old_tagx_r;
+  logic [WRITE_ENTRIES-1:0] old_gh_sent_r;
+  logic [WRITE_ENTRIES-1:0] old_gh_got_r;
+  logic [WRITE_ENTRIES-1:0] old_fail_r;
+
   logic [WRITE_ENTRIES-1:0] have_ctr;
   logic [IDX_W-1:0] ctr_rsp_idx;
   logic [IDX_W-1:0] dn_rsp_idx;
   logic [IDX_W-1:0] gh_rsp_idx;
+  logic [IDX_W-1:0] mac_rsp_idx;
+  logic gh_rsp_old;
+  logic dn_rsp_old;
+  logic dn_old_last;
+  logic dn_old_bad;
+  logic mac_rsp_bad;
 
   function automatic logic [IDX_W-1:0] next_idx(input logic [IDX_W-1:0] index);
     return (index == IDX_W'(WRITE_ENTRIES - 1)) ? '0 : index + 1'b1;
@@ -131,6 +176,9 @@ module ume_tracker_writes
   assign ctr_rsp_idx = IDX_W'(i_ctr_rsp.tag);
   assign dn_rsp_idx  = IDX_W'(i_dn_rsp.tag);
   assign gh_rsp_idx  = IDX_W'(i_gh_rsp.job);
+  assign mac_rsp_idx = IDX_W'(i_mac_rsp.tag);
+  assign gh_rsp_old  = i_gh_rsp.job[OLD_BIT];
+  assign dn_rsp_old  = !i_dn_rsp.write;
 
   // Milestones and wanted work
   always_comb begin
@@ -138,20 +186,33 @@ module ume_tracker_writes
       o_prot[e] = valid_r[e] && (cls_r[e] == TRK_PROT);
       have_ctr[e] = o_prot[e] && (cs_r[e] == TRK_CS_OK);
       o_written[e] = valid_r[e] && ((cls_r[e] == TRK_REFUSED) || (cs_r[e] == TRK_CS_FAIL) ||
-          fatal_r[e] || dropped_r[e] ||
+          fatal_r[e] || dropped_r[e] || old_fail_r[e] ||
           (dn_acked_r[e] && ((cls_r[e] == TRK_PASS) || mac_done_r[e])));
       o_done[e] = o_written[e] && (!aes_sent_r[e] || (aes_got_r[e] == AES_ALL)) &&
-          (!gh_sent_r[e] || gh_got_r[e]) && !resend_r[e];
+          (!gh_sent_r[e] || gh_got_r[e]) && !resend_r[e] &&
+          (!old_aes_sent_r[e] || (old_aes_got_r[e] == AES_ALL)) && !old_dn_sent_r[e] &&
+          !old_mac_sent_r[e] && (!old_gh_sent_r[e] || old_gh_got_r[e]);
       o_clear[e] = !valid_r[e] || o_written[e];
 
       o_aes_want[e] = have_ctr[e] && !aes_sent_r[e];
       o_stage_want[e] = valid_r[e] && (dep_rd_r[e] == '0) && (dep_wr_r[e] == '0) && !fatal_r[e] &&
           !dropped_r[e] &&
           (!staged_r[e] || resend_r[e]) &&
-          ((cls_r[e] == TRK_PASS) || (have_ctr[e] && (aes_got_r[e] == AES_ALL)));
+          ((cls_r[e] == TRK_PASS) || (have_ctr[e] && (aes_got_r[e] == AES_ALL))) &&
+          (!part_r[e] || (old_gh_got_r[e] && !old_fail_r[e] && (old_aes_got_r[e] == AES_ALL)));
       o_mac_want[e] = have_ctr[e] && gh_got_r[e] && !mac_sent_r[e] && !fatal_r[e] && !dropped_r[e];
 
-      if ((cls_r[e] == TRK_REFUSED) || (cs_r[e] == TRK_CS_FAIL) || fatal_r[e] || dropped_r[e]) begin
+      // Fetch and check the old line once older writes to it are done
+      o_old_aes_want[e] = have_ctr[e] && part_r[e] && !old_aes_sent_r[e];
+      o_old_dn_want[e] = have_ctr[e] && part_r[e] && (dep_wr_r[e] == '0) && !old_dn_sent_r[e] &&
+          (old_beats_r[e] != BEATS_ALL) && !fatal_r[e] && !dropped_r[e];
+      o_old_mac_want[e] = have_ctr[e] && part_r[e] && (dep_wr_r[e] == '0) && !old_mac_sent_r[e] &&
+          !old_mac_got_r[e] && !fatal_r[e] && !dropped_r[e];
+      o_old_gh_want[e] = have_ctr[e] && part_r[e] && (old_beats_r[e] == BEATS_ALL) &&
+          old_mac_got_r[e] && old_aes_got_r[e][0] && !old_gh_sent_r[e];
+
+      if ((cls_r[e] == TRK_REFUSED) || (cs_r[e] == TRK_CS_FAIL) || fatal_r[e] || dropped_r[e] ||
+          old_fail_r[e]) begin
         o_resp[e] = RESP_SLVERR;
       end else begin
         o_resp[e] = dn_resp_r[e];
@@ -159,10 +220,24 @@ module ume_tracker_writes
     end
   end
 
-  // Retry a failed protected write, and lock after the last try
-  assign o_fatal = i_dn_rsp_valid && (i_dn_rsp.resp != RESP_OKAY) &&
-      (cls_r[dn_rsp_idx] == TRK_PROT) && (tries_r[dn_rsp_idx] == TRIES_W'(DN_RETRIES));
+  // Check the old line against its tag and the old mask
+  assign o_tag_fail = i_gh_rsp_valid && gh_rsp_old &&
+      (i_gh_rsp.hash[BLOCK_W-1-:MAC_W] != old_tagx_r[gh_rsp_idx]);
+
+  // Retry a failed protected write or old line read, and lock after the last
+  // try. The worse beat of a read decides, so a read is judged on its last beat.
+  assign dn_old_last = ((old_beats_r[dn_rsp_idx] | (BEATS_PER_LINE'(1) << i_dn_rsp.beat)) == BEATS_ALL);
+  assign dn_old_bad = old_dn_bad_r[dn_rsp_idx] || (i_dn_rsp.resp != RESP_OKAY);
+  assign o_fatal = i_dn_rsp_valid && (cls_r[dn_rsp_idx] == TRK_PROT) &&
+      (dn_rsp_old ? (dn_old_last && dn_old_bad &&
+                     (old_dn_tries_r[dn_rsp_idx] == TRIES_W'(DN_RETRIES))) :
+                    ((i_dn_rsp.resp != RESP_OKAY) && (tries_r[dn_rsp_idx] == TRIES_W'(DN_RETRIES))));
   assign o_fatal_addr = line_addr_r[dn_rsp_idx];
+
+  // Retry a failed MAC fill of an old tag in the same way
+  assign mac_rsp_bad = i_mac_rsp_valid && i_mac_rsp.error;
+  assign o_mac_fatal = mac_rsp_bad && (old_mac_tries_r[mac_rsp_idx] == TRIES_W'(DN_RETRIES));
+  assign o_mac_fatal_addr = line_addr_r[mac_rsp_idx];
 
   // Ring pointers
   always_ff @(posedge i_clk) begin
@@ -186,23 +261,38 @@ module ume_tracker_writes
     logic alloc;
     logic ctr_rsp;
     logic dn_rsp;
+    logic old_rsp;
+    logic mac_rsp;
     logic [AES_BITS-1:0] aes_got;
+    logic [AES_BITS-1:0] old_aes_got;
     mac_t aes_mask;
+    mac_t old_aes_mask;
 
     assign alloc   = i_alloc && (tail_r == IDX_W'(e));
     assign ctr_rsp = i_ctr_rsp_valid && (ctr_rsp_idx == IDX_W'(e));
-    assign dn_rsp  = i_dn_rsp_valid && (dn_rsp_idx == IDX_W'(e));
+    assign dn_rsp  = i_dn_rsp_valid && i_dn_rsp.write && (dn_rsp_idx == IDX_W'(e));
+    assign old_rsp = i_dn_rsp_valid && dn_rsp_old && (dn_rsp_idx == IDX_W'(e));
+    assign mac_rsp = i_mac_rsp_valid && (mac_rsp_idx == IDX_W'(e));
 
-    // Collect the AES results of this entry
+    // Collect the AES results of this entry, new and old counter apart
     always_comb begin
-      aes_got  = '0;
+      aes_got = '0;
       aes_mask = '0;
+      old_aes_got = '0;
+      old_aes_mask = '0;
       for (int l = 0; l < AES_LANES; l++) begin
         if (i_aes_fire[l] && (IDX_W'(i_aes_rsp[l].job) == IDX_W'(e)) &&
             (i_aes_rsp[l].counter != '0)) begin
-          aes_got[i_aes_rsp[l].counter-1'b1] = 1'b1;
-          if (i_aes_rsp[l].counter == 3'd1) begin
-            aes_mask = i_aes_rsp[l].result[BLOCK_W-1-:MAC_W];
+          if (i_aes_rsp[l].job[OLD_BIT]) begin
+            old_aes_got[i_aes_rsp[l].counter-1'b1] = 1'b1;
+            if (i_aes_rsp[l].counter == 3'd1) begin
+              old_aes_mask = i_aes_rsp[l].result[BLOCK_W-1-:MAC_W];
+            end
+          end else begin
+            aes_got[i_aes_rsp[l].counter-1'b1] = 1'b1;
+            if (i_aes_rsp[l].counter == 3'd1) begin
+              aes_mask = i_aes_rsp[l].result[BLOCK_W-1-:MAC_W];
+            end
           end
         end
       end
@@ -223,6 +313,10 @@ module ume_tracker_writes
         fatal_r[e] <= 1'b0;
         dropped_r[e] <= 1'b0;
         tries_r[e] <= '0;
+        old_aes_sent_r[e] <= 1'b0;
+        old_dn_sent_r[e] <= 1'b0;
+        old_mac_sent_r[e] <= 1'b0;
+        old_gh_sent_r[e] <= 1'b0;
       end else if (alloc) begin
         cs_r[e] <= (i_alloc_op.cls == TRK_PROT) ? TRK_CS_QUEUED : TRK_CS_NONE;
         aes_sent_r[e] <= 1'b0;
@@ -236,6 +330,10 @@ module ume_tracker_writes
         fatal_r[e] <= 1'b0;
         dropped_r[e] <= 1'b0;
         tries_r[e] <= '0;
+        old_aes_sent_r[e] <= 1'b0;
+        old_dn_sent_r[e] <= 1'b0;
+        old_mac_sent_r[e] <= 1'b0;
+        old_gh_sent_r[e] <= 1'b0;
       end else begin
         // Once locked, protected writes that have not left are dropped
         if (i_locked && (cls_r[e] == TRK_PROT) && !staged_r[e] &&
@@ -248,8 +346,36 @@ module ume_tracker_writes
           cs_r[e] <= ctr_answer(i_ctr_rsp.status);
         end
         if (i_aes_sent && (i_aes_idx == IDX_W'(e))) begin
-          aes_sent_r[e] <= 1'b1;
+          if (i_aes_old) begin
+            old_aes_sent_r[e] <= 1'b1;
+          end else begin
+            aes_sent_r[e] <= 1'b1;
+          end
         end
+        if (i_old_gh_sent && (i_old_gh_idx == IDX_W'(e))) begin
+          old_gh_sent_r[e] <= 1'b1;
+        end
+
+        // Send the old line read again after a failed beat
+        if (i_old_dn_sent && (i_old_dn_idx == IDX_W'(e))) begin
+          old_dn_sent_r[e] <= 1'b1;
+        end else if (old_rsp && dn_old_last) begin
+          old_dn_sent_r[e] <= 1'b0;
+          if (dn_old_bad && (old_dn_tries_r[e] == TRIES_W'(DN_RETRIES))) begin
+            fatal_r[e] <= 1'b1;
+          end
+        end
+
+        // Ask for the old tag again after a failed fill
+        if (i_old_mac_sent && (i_old_mac_idx == IDX_W'(e))) begin
+          old_mac_sent_r[e] <= 1'b1;
+        end else if (mac_rsp) begin
+          old_mac_sent_r[e] <= 1'b0;
+          if (i_mac_rsp.error && (old_mac_tries_r[e] == TRIES_W'(DN_RETRIES))) begin
+            fatal_r[e] <= 1'b1;
+          end
+        end
+
         if (i_staged && (i_staged_idx == IDX_W'(e))) begin
           staged_r[e] <= 1'b1;
           resend_r[e] <= 1'b0;
@@ -296,6 +422,16 @@ module ume_tracker_writes
         gh_got_r[e] <= 1'b0;
         tagx_r[e] <= '0;
         dn_resp_r[e] <= RESP_OKAY;
+        part_r[e] <= (i_alloc_op.cls == TRK_PROT) && (i_alloc_strb != '1);
+        old_aes_got_r[e] <= '0;
+        old_beats_r[e] <= '0;
+        old_dn_bad_r[e] <= 1'b0;
+        old_dn_tries_r[e] <= '0;
+        old_mac_got_r[e] <= 1'b0;
+        old_mac_tries_r[e] <= '0;
+        old_tagx_r[e] <= '0;
+        old_gh_got_r[e] <= 1'b0;
+        old_fail_r[e] <= 1'b0;
       end else begin
         dep_rd_r[e] <= dep_rd_r[e] & ~i_rd_clear;
         dep_wr_r[e] <= dep_wr_r[e] & ~o_clear;
@@ -303,9 +439,43 @@ module ume_tracker_writes
           major_r[e] <= i_ctr_rsp.major;
           minor_r[e] <= i_ctr_rsp.minor_new;
           ovf_r[e]   <= i_ctr_rsp.overflow;
+          // An overflow moved the major on by one
+          old_major_r[e] <= i_ctr_rsp.major - MAJOR_W'(i_ctr_rsp.overflow);
+          old_minor_r[e] <= i_ctr_rsp.minor_old;
         end
         aes_got_r[e] <= aes_got_r[e] | aes_got;
-        if (i_gh_rsp_valid && (gh_rsp_idx == IDX_W'(e))) begin
+        old_aes_got_r[e] <= old_aes_got_r[e] | old_aes_got;
+
+        // Old line beats, judged on the last one
+        if (old_rsp) begin
+          if (dn_old_last && dn_old_bad) begin
+            old_beats_r[e] <= '0;
+            old_dn_bad_r[e] <= 1'b0;
+            if (old_dn_tries_r[e] != TRIES_W'(DN_RETRIES)) begin
+              old_dn_tries_r[e] <= old_dn_tries_r[e] + 1'b1;
+            end
+          end else begin
+            old_beats_r[e][i_dn_rsp.beat] <= 1'b1;
+            old_dn_bad_r[e] <= dn_old_bad;
+          end
+        end
+
+        // Old tag under the old mask
+        if (mac_rsp && !i_mac_rsp.error) begin
+          old_mac_got_r[e] <= 1'b1;
+          old_tagx_r[e] <= old_tagx_r[e] ^ old_aes_mask ^ i_mac_rsp.mac;
+        end else begin
+          old_tagx_r[e] <= old_tagx_r[e] ^ old_aes_mask;
+        end
+        if (mac_rsp && i_mac_rsp.error && (old_mac_tries_r[e] != TRIES_W'(DN_RETRIES))) begin
+          old_mac_tries_r[e] <= old_mac_tries_r[e] + 1'b1;
+        end
+        if (i_gh_rsp_valid && gh_rsp_old && (gh_rsp_idx == IDX_W'(e))) begin
+          old_gh_got_r[e] <= 1'b1;
+          old_fail_r[e]   <= o_tag_fail;
+        end
+
+        if (i_gh_rsp_valid && !gh_rsp_old && (gh_rsp_idx == IDX_W'(e))) begin
           gh_got_r[e] <= 1'b1;
           tagx_r[e]   <= tagx_r[e] ^ aes_mask ^ i_gh_rsp.hash[BLOCK_W-1-:MAC_W];
         end else begin
@@ -333,10 +503,12 @@ module ume_tracker_writes
   assign o_minor = minor_r;
   assign o_tag = tagx_r;
   assign o_staged = staged_r;
+  assign o_partial = part_r;
+  assign o_old_major = old_major_r;
+  assign o_old_minor = old_minor_r;
 
-  // Writes keep the minor after the increment
   logic unused_inputs;
-  assign unused_inputs = ^{i_ctr_rsp.minor_old, i_dn_rsp.beat, i_dn_rsp.data, i_dn_rsp.write};
+  assign unused_inputs = ^{i_dn_rsp.data, i_mac_rsp.src};
 
 `ifndef SYNTHESIS
   // Answers only reach entries that wait for them
@@ -345,10 +517,26 @@ module ume_tracker_writes
       i_ctr_rsp_valid |-> (cs_r[ctr_rsp_idx] == TRK_CS_SENT) || (cs_r[ctr_rsp_idx] == TRK_CS_RESENT));
   a_dn_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dn_rsp_valid |-> valid_r[dn_rsp_idx] && dn_sent_r[dn_rsp_idx] && !dn_acked_r[dn_rsp_idx]);
+      i_dn_rsp_valid && i_dn_rsp.write |->
+          valid_r[dn_rsp_idx] && dn_sent_r[dn_rsp_idx] && !dn_acked_r[dn_rsp_idx]);
+  a_old_dn_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dn_rsp_valid && !i_dn_rsp.write |->
+          old_dn_sent_r[dn_rsp_idx] && !old_beats_r[dn_rsp_idx][i_dn_rsp.beat]);
+  a_old_mac_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mac_rsp_valid |-> old_mac_sent_r[mac_rsp_idx] && !old_mac_got_r[mac_rsp_idx]);
   a_gh_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_gh_rsp_valid |-> gh_sent_r[gh_rsp_idx] && !gh_got_r[gh_rsp_idx]);
+      i_gh_rsp_valid && !gh_rsp_old |-> gh_sent_r[gh_rsp_idx] && !gh_got_r[gh_rsp_idx]);
+  a_old_gh_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gh_rsp_valid && gh_rsp_old |-> old_gh_sent_r[gh_rsp_idx] && !old_gh_got_r[gh_rsp_idx]);
+
+  // A partial write merges only onto a checked old line
+  a_merge_after_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_staged && part_r[i_staged_idx] |-> old_gh_got_r[i_staged_idx] && !old_fail_r[i_staged_idx]);
 
   // Entries leave in ring order, complete, with nothing outstanding
   a_free_head :

@@ -242,8 +242,7 @@ module tb_front_end;
     return page >= WIN_BASE && page < WIN_BASE + WIN_PAGES;
   endfunction
 
-  function automatic refuse_e reason_of(input burst_t b, input logic [ADDR_W-1:0] addr,
-                                        input bit partial);
+  function automatic refuse_e reason_of(input burst_t b, input logic [ADDR_W-1:0] addr);
     logic [PAGE_ADDR_W-1:0] page = addr[ADDR_W-1:PAGE_OFS_W];
     if (in_window(addr)) begin
       automatic int unsigned index = page - WIN_BASE;
@@ -251,7 +250,7 @@ module tb_front_end;
       if (!tree_valid) return REFUSE_NO_TREE;
       if (!slot_valid[b.key_id]) return REFUSE_NO_KEY;
       if (init_active && index >= init_page && index < init_page + init_pages) return REFUSE_INIT;
-      if (is_bad(b) || partial) return REFUSE_UNSUPPORTED;
+      if (is_bad(b)) return REFUSE_UNSUPPORTED;
     end else begin
       if (page >= META_BASE && page < META_BASE + (META_SPAN >> PAGE_OFS_W)) return REFUSE_META;
       if (is_bad(b)) return REFUSE_UNSUPPORTED;
@@ -287,7 +286,7 @@ module tb_front_end;
         if (n != 0) op++;
         line_op.line_addr = addrs[n][ADDR_W-1:LINE_OFS_W];
         line_op.key_id = b.key_id;
-        line_op.reason = reason_of(b, addrs[n], 1'b0);
+        line_op.reason = reason_of(b, addrs[n]);
         line_op.cls = (line_op.reason != REFUSE_NONE) ? TRK_REFUSED :
             in_window(addrs[n]) ? TRK_PROT : TRK_PASS;
         line_op.seq = seq;
@@ -322,7 +321,7 @@ module tb_front_end;
         end
       end
       if (n == b.len || addrs[n+1][ADDR_W-1:LINE_OFS_W] != addrs[n][ADDR_W-1:LINE_OFS_W]) begin
-        wr_ops[$].reason = reason_of(b, addrs[n], !(&wr_ops[$].strb));
+        wr_ops[$].reason = reason_of(b, addrs[n]);
         wr_ops[$].cls = (wr_ops[$].reason != REFUSE_NONE) ? TRK_REFUSED :
             in_window(addrs[n]) ? TRK_PROT : TRK_PASS;
       end
@@ -696,7 +695,7 @@ module tb_front_end;
     queue_burst(1'b1, 6'd7, prot_addr(2, 192), 8'd5, 3'd5, INCR);
     queue_burst(1'b0, 6'd7, prot_addr(2, 192), 8'd5, 3'd5, INCR);
 
-    // Refused shapes: fixed bursts, a bus-wide size, a bad wrap, a partial protected write
+    // Refused shapes, and a partial protected write that is served
     queue_burst(1'b0, 6'd8, prot_addr(3, 0), 8'd3, 3'd5, FIXED);
     queue_burst(1'b1, 6'd8, pass_addr(3, 0), 8'd2, 3'd5, FIXED);
     queue_burst(1'b0, 6'd9, pass_addr(3, 0), 8'd1, 3'd6, INCR);

@@ -371,6 +371,13 @@ module ume_top
   logic m_rready;
   logic pready;
   logic key_ready;
+  logic [NUM_KEYS-1:0] slot_start;
+
+  // Data key handshakes, which start a reload of their slot
+  always_comb begin
+    slot_start = '0;
+    slot_start[i_key_id] = i_key_valid && o_key_ready && !i_key_tree;
+  end
 
   // Upstream front end
   ume_front_end u_front_end (
@@ -420,6 +427,7 @@ module ume_top
       .i_tree_valid      (tree_valid),
       .i_slot_valid      (slot_valid),
       .i_slot_hold       (slot_hold),
+      .i_slot_start      (slot_start),
       .i_init_active     (init_region_valid),
       .i_init_page       (init_region_page),
       .i_init_pages      (init_region_pages),

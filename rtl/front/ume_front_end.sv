@@ -64,6 +64,7 @@ module ume_front_end
     input logic                        i_tree_valid,
     input logic      [   NUM_KEYS-1:0] i_slot_valid,
     input logic      [   NUM_KEYS-1:0] i_slot_hold,
+    input logic      [   NUM_KEYS-1:0] i_slot_start,
     input logic                        i_init_active,
     input page_idx_t                   i_init_page,
     input logic      [WIN_PAGES_W-1:0] i_init_pages,
@@ -115,6 +116,7 @@ module ume_front_end
     logic [1:0] burst;
     key_id_t key_id;
     logic late;
+    logic gen;
     line_ofs_t first_line;
     line_ofs_t last_line;
   } burst_t;
@@ -139,6 +141,7 @@ module ume_front_end
     logic [ID_W-1:0] id;
     key_id_t key_id;
     logic late;
+    logic gen;
     logic [PAGE_ADDR_W-1:0] page_addr;
     page_idx_t page_idx;
     logic [OFS_W-1:0] offset;
@@ -163,6 +166,7 @@ module ume_front_end
     line_ofs_t line;
     key_id_t key_id;
     logic late;
+    logic gen;
     logic prot;
     logic meta;
     logic bad;
@@ -219,6 +223,7 @@ module ume_front_end
     split.id = burst.id;
     split.key_id = burst.key_id;
     split.late = burst.late;
+    split.gen = burst.gen;
     split.page_addr = page_addr;
     split.page_idx = page_idx_t'(win_ofs);
     split.offset = burst.addr[OFS_W-1:0] & ~((OFS_W'(1) << burst.size) - 1'b1);
@@ -287,6 +292,12 @@ module ume_front_end
     return reason;
   endfunction
 
+  // A request waits for the reload it arrived in, and a later reload waits
+  // for the request
+  function automatic logic reload_waits(input logic late, input logic gen, input logic gen_now);
+    return late && (gen == gen_now);
+  endfunction
+
   function automatic logic init_hit(input page_idx_t page, input logic active,
                                     input page_idx_t first, input logic [WIN_PAGES_W-1:0] pages);
     logic [PAGE_IDX_W:0] diff;
@@ -313,6 +324,13 @@ module ume_front_end
 
   burst_t ar_in;
   burst_t aw_in;
+  burst_t ar_slice_r;
+  burst_t aw_slice_r;
+  logic ar_slice_valid_r;
+  logic aw_slice_valid_r;
+  logic ar_slice_older_r;
+  logic ar_load;
+  logic aw_load;
   burst_t ar_q_r[2];
   burst_t aw_q_r[2];
   logic [1:0] ar_count_r;
@@ -323,6 +341,7 @@ module ume_front_end
   logic aw_pop;
   logic ar_conflict;
   logic aw_conflict;
+  logic [NUM_KEYS-1:0] slot_gen_r;
 
   split_t ar_sp_r;
   split_t aw_sp_r;
@@ -339,6 +358,15 @@ module ume_front_end
   logic [LINE_BYTES-1:0] wl_strb_r;
   wr_desc_t wl_desc_r;
 
+  // Count reloads of each slot, so a request knows which reload it came in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_gen_r <= '0;
+    end else begin
+      slot_gen_r <= slot_gen_r ^ i_slot_start;
+    end
+  end
+
   assign ar_in = '{
           id: i_s_arid,
           addr: i_s_araddr,
@@ -346,7 +374,8 @@ module ume_front_end
           size: i_s_arsize,
           burst: i_s_arburst,
           key_id: i_s_aruser,
-          late: i_slot_hold[i_s_aruser],
+          late: i_slot_hold[i_s_aruser] || i_slot_start[i_s_aruser],
+          gen: slot_gen_r[i_s_aruser] ^ i_slot_start[i_s_aruser],
           first_line:
           burst_lines
           (
@@ -365,7 +394,8 @@ module ume_front_end
           size: i_s_awsize,
           burst: i_s_awburst,
           key_id: i_s_awuser,
-          late: i_slot_hold[i_s_awuser],
+          late: i_slot_hold[i_s_awuser] || i_slot_start[i_s_awuser],
+          gen: slot_gen_r[i_s_awuser] ^ i_slot_start[i_s_awuser],
           first_line:
           burst_lines
           (
@@ -378,15 +408,53 @@ module ume_front_end
           last_line: burst_lines(i_s_awaddr[OFS_W-1:0], i_s_awlen, i_s_awsize, i_s_awburst) [5:0]
       };
 
-  // Hold a new AR that meets a write not yet allocated, and likewise for AW.
-  // An AW arriving in the same cycle counts as older, so the AR waits for it.
+  // Register every request before the overlap compare, so that no ready
+  // depends on the address presented with it. The slices are one deep and
+  // empty into the queues in the cycle they fill, so each channel still
+  // takes one address a cycle.
+  assign o_s_arready = i_rst_n && (!ar_slice_valid_r || ar_push);
+  assign o_s_awready = i_rst_n && (!aw_slice_valid_r || aw_push);
+  assign ar_load = i_s_arvalid && o_s_arready;
+  assign aw_load = i_s_awvalid && o_s_awready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_slice_valid_r <= 1'b0;
+      aw_slice_valid_r <= 1'b0;
+      ar_slice_older_r <= 1'b0;
+    end else begin
+      ar_slice_valid_r <= ar_load || (ar_slice_valid_r && !ar_push);
+      aw_slice_valid_r <= aw_load || (aw_slice_valid_r && !aw_push);
+
+      // Order of the two slices, an AR beside an AW in one cycle being younger
+      if (aw_load) begin
+        ar_slice_older_r <= !ar_load;
+      end else if (ar_load) begin
+        ar_slice_older_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_slice_r <= ar_in;
+    end
+    if (aw_load) begin
+      aw_slice_r <= aw_in;
+    end
+  end
+
+  // Hold an AR that meets an older write not yet allocated, and likewise for
+  // AW. Bursts already queued on the other channel are older or do not meet
+  // this one, because the younger of two meeting bursts never leaves its slice
+  // before the older one is allocated.
   always_comb begin
     ar_conflict = 1'b0;
     for (int q = 0; q < 2; q++) begin
       if (aw_count_r > 2'(q) && ranges_meet(
-              i_s_araddr[ADDR_W-1:PAGE_OFS_W],
-              ar_in.first_line,
-              ar_in.last_line,
+              ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+              ar_slice_r.first_line,
+              ar_slice_r.last_line,
               aw_q_r[q].addr[ADDR_W-1:PAGE_OFS_W],
               aw_q_r[q].first_line,
               aw_q_r[q].last_line
@@ -395,9 +463,9 @@ module ume_front_end
       end
     end
     if (aw_sp_valid_r && ranges_meet(
-            i_s_araddr[ADDR_W-1:PAGE_OFS_W],
-            ar_in.first_line,
-            ar_in.last_line,
+            ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            ar_slice_r.first_line,
+            ar_slice_r.last_line,
             aw_sp_r.page_addr,
             aw_sp_r.first_line,
             aw_sp_r.last_line
@@ -405,22 +473,22 @@ module ume_front_end
       ar_conflict = 1'b1;
     end
     if (wl_valid_r && ranges_meet(
-            i_s_araddr[ADDR_W-1:PAGE_OFS_W],
-            ar_in.first_line,
-            ar_in.last_line,
+            ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            ar_slice_r.first_line,
+            ar_slice_r.last_line,
             wl_sp_r.page_addr,
             wl_sp_r.line,
             wl_sp_r.line
         )) begin
       ar_conflict = 1'b1;
     end
-    if (i_s_awvalid && ranges_meet(
-            i_s_araddr[ADDR_W-1:PAGE_OFS_W],
-            ar_in.first_line,
-            ar_in.last_line,
-            i_s_awaddr[ADDR_W-1:PAGE_OFS_W],
-            aw_in.first_line,
-            aw_in.last_line
+    if (aw_slice_valid_r && !ar_slice_older_r && ranges_meet(
+            ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            ar_slice_r.first_line,
+            ar_slice_r.last_line,
+            aw_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            aw_slice_r.first_line,
+            aw_slice_r.last_line
         )) begin
       ar_conflict = 1'b1;
     end
@@ -430,9 +498,9 @@ module ume_front_end
     aw_conflict = 1'b0;
     for (int q = 0; q < 2; q++) begin
       if (ar_count_r > 2'(q) && ranges_meet(
-              i_s_awaddr[ADDR_W-1:PAGE_OFS_W],
-              aw_in.first_line,
-              aw_in.last_line,
+              aw_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+              aw_slice_r.first_line,
+              aw_slice_r.last_line,
               ar_q_r[q].addr[ADDR_W-1:PAGE_OFS_W],
               ar_q_r[q].first_line,
               ar_q_r[q].last_line
@@ -441,22 +509,30 @@ module ume_front_end
       end
     end
     if (ar_sp_valid_r && ranges_meet(
-            i_s_awaddr[ADDR_W-1:PAGE_OFS_W],
-            aw_in.first_line,
-            aw_in.last_line,
+            aw_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            aw_slice_r.first_line,
+            aw_slice_r.last_line,
             ar_sp_r.page_addr,
             ar_sp_r.first_line,
             ar_sp_r.last_line
         )) begin
       aw_conflict = 1'b1;
     end
+    if (ar_slice_valid_r && ar_slice_older_r && ranges_meet(
+            aw_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            aw_slice_r.first_line,
+            aw_slice_r.last_line,
+            ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            ar_slice_r.first_line,
+            ar_slice_r.last_line
+        )) begin
+      aw_conflict = 1'b1;
+    end
   end
 
-  // Take nothing while in reset
-  assign o_s_arready = i_rst_n && (ar_count_r != 2'd2) && !ar_conflict;
-  assign o_s_awready = i_rst_n && (aw_count_r != 2'd2) && !aw_conflict;
-  assign ar_push = i_s_arvalid && o_s_arready;
-  assign aw_push = i_s_awvalid && o_s_awready;
+  // Move a slice into its queue
+  assign ar_push = ar_slice_valid_r && (ar_count_r != 2'd2) && !ar_conflict;
+  assign aw_push = aw_slice_valid_r && (aw_count_r != 2'd2) && !aw_conflict;
 
   // Move the queue head into the split register when it empties
   assign ar_pop = (ar_count_r != 2'd0) && (!ar_sp_valid_r || (ar_advance && ar_run.last));
@@ -477,13 +553,13 @@ module ume_front_end
       ar_q_r[0] <= ar_q_r[1];
     end
     if (ar_push) begin
-      ar_q_r[1'(ar_count_r-2'(ar_pop))] <= ar_in;
+      ar_q_r[1'(ar_count_r-2'(ar_pop))] <= ar_slice_r;
     end
     if (aw_pop) begin
       aw_q_r[0] <= aw_q_r[1];
     end
     if (aw_push) begin
-      aw_q_r[1'(aw_count_r-2'(aw_pop))] <= aw_in;
+      aw_q_r[1'(aw_count_r-2'(aw_pop))] <= aw_slice_r;
     end
   end
 
@@ -567,8 +643,8 @@ module ume_front_end
   );
   // Hold a request that arrived while its slot reloads. One that arrived
   // before goes on with the old slot state, and the slot waits for it.
-  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && ar_sp_r.late &&
-      i_slot_hold[ar_sp_r.key_id];
+  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[ar_sp_r.key_id] &&
+      reload_waits(ar_sp_r.late, ar_sp_r.gen, slot_gen_r[ar_sp_r.key_id]);
 
   assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold;
   assign o_rd_alloc.cls = (ar_refuse != REFUSE_NONE) ? TRK_REFUSED : (ar_sp_r.prot ? TRK_PROT : TRK_PASS);
@@ -678,6 +754,7 @@ module ume_front_end
           line: aw_sp_r.offset[OFS_W-1:LINE_OFS_W],
           key_id: aw_sp_r.key_id,
           late: aw_sp_r.late,
+          gen: aw_sp_r.gen,
           prot: aw_sp_r.prot,
           meta: aw_sp_r.meta,
           bad: aw_sp_r.bad
@@ -708,8 +785,8 @@ module ume_front_end
       init_hit(
           wl_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
   );
-  assign aw_hold = wl_sp_r.prot && !i_locked && i_tree_valid && wl_sp_r.late &&
-      i_slot_hold[wl_sp_r.key_id];
+  assign aw_hold = wl_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[wl_sp_r.key_id] &&
+      reload_waits(wl_sp_r.late, wl_sp_r.gen, slot_gen_r[wl_sp_r.key_id]);
 
   assign o_wr_alloc_valid = wl_valid_r && !aw_hold;
   assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (wl_sp_r.prot ? TRK_PROT : TRK_PASS);
@@ -823,19 +900,44 @@ module ume_front_end
   assign o_s_bresp = b_error_r ? RESP_SLVERR : RESP_OKAY;
 
   // Slots that requests taken before a reload still wait to use
+  logic [1:0] ar_q_waits;
+  logic [1:0] aw_q_waits;
+
   always_comb begin
-    o_slot_busy = '0;
     for (int q = 0; q < 2; q++) begin
-      if (ar_count_r > 2'(q) && !ar_q_r[q].late) o_slot_busy[ar_q_r[q].key_id] = 1'b1;
-      if (aw_count_r > 2'(q) && !aw_q_r[q].late) o_slot_busy[aw_q_r[q].key_id] = 1'b1;
+      ar_q_waits[q] = reload_waits(ar_q_r[q].late, ar_q_r[q].gen, slot_gen_r[ar_q_r[q].key_id]);
+      aw_q_waits[q] = reload_waits(aw_q_r[q].late, aw_q_r[q].gen, slot_gen_r[aw_q_r[q].key_id]);
     end
-    if (ar_sp_valid_r && !ar_sp_r.late) o_slot_busy[ar_sp_r.key_id] = 1'b1;
-    if (aw_sp_valid_r && !aw_sp_r.late) o_slot_busy[aw_sp_r.key_id] = 1'b1;
-    if (wl_valid_r && !wl_sp_r.late) o_slot_busy[wl_sp_r.key_id] = 1'b1;
   end
 
-  assign o_busy = (ar_count_r != '0) || (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r ||
-      wl_valid_r || !rd_desc_empty || !wr_desc_empty || rl_valid_r || b_valid_r;
+  always_comb begin
+    o_slot_busy = '0;
+    if (ar_slice_valid_r &&
+        !reload_waits(ar_slice_r.late, ar_slice_r.gen, slot_gen_r[ar_slice_r.key_id])) begin
+      o_slot_busy[ar_slice_r.key_id] = 1'b1;
+    end
+    if (aw_slice_valid_r &&
+        !reload_waits(aw_slice_r.late, aw_slice_r.gen, slot_gen_r[aw_slice_r.key_id])) begin
+      o_slot_busy[aw_slice_r.key_id] = 1'b1;
+    end
+    for (int q = 0; q < 2; q++) begin
+      if (ar_count_r > 2'(q) && !ar_q_waits[q]) o_slot_busy[ar_q_r[q].key_id] = 1'b1;
+      if (aw_count_r > 2'(q) && !aw_q_waits[q]) o_slot_busy[aw_q_r[q].key_id] = 1'b1;
+    end
+    if (ar_sp_valid_r && !reload_waits(ar_sp_r.late, ar_sp_r.gen, slot_gen_r[ar_sp_r.key_id])) begin
+      o_slot_busy[ar_sp_r.key_id] = 1'b1;
+    end
+    if (aw_sp_valid_r && !reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id])) begin
+      o_slot_busy[aw_sp_r.key_id] = 1'b1;
+    end
+    if (wl_valid_r && !reload_waits(wl_sp_r.late, wl_sp_r.gen, slot_gen_r[wl_sp_r.key_id])) begin
+      o_slot_busy[wl_sp_r.key_id] = 1'b1;
+    end
+  end
+
+  assign o_busy = ar_slice_valid_r || aw_slice_valid_r || (ar_count_r != '0) ||
+      (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || wl_valid_r || !rd_desc_empty ||
+      !wr_desc_empty || rl_valid_r || b_valid_r;
 
   // Exclusive, cache, protection and QoS attributes do not change the service
   logic unused_inputs;

@@ -63,6 +63,8 @@ module tb_front_end;
   logic tree_valid = 1'b1;
   logic [NUM_KEYS-1:0] slot_valid = '1;
   logic [NUM_KEYS-1:0] slot_hold = '0;
+  logic [NUM_KEYS-1:0] slot_start = '0;
+  int unsigned reloads[NUM_KEYS];
   logic init_active = 1'b0;
   page_idx_t init_page = '0;
   logic [WIN_PAGES_W-1:0] init_pages = '0;
@@ -148,6 +150,7 @@ module tb_front_end;
       .i_tree_valid      (tree_valid),
       .i_slot_valid      (slot_valid),
       .i_slot_hold       (slot_hold),
+      .i_slot_start      (slot_start),
       .i_init_active     (init_active),
       .i_init_page       (init_page),
       .i_init_pages      (init_pages),
@@ -197,6 +200,7 @@ module tb_front_end;
     line_t data;
     logic [LINE_BYTES-1:0] strb;
     bit late;
+    int unsigned reload;
   } line_op_t;
 
   // One expected response beat
@@ -290,7 +294,8 @@ module tb_front_end;
         line_op.cls = (line_op.reason != REFUSE_NONE) ? TRK_REFUSED :
             in_window(addrs[n]) ? TRK_PROT : TRK_PASS;
         line_op.seq = seq;
-        line_op.late = slot_hold[b.key_id];
+        line_op.late = slot_hold[b.key_id] || slot_start[b.key_id];
+        line_op.reload = reloads[b.key_id] + slot_start[b.key_id];
         rd_ops.push_back(line_op);
       end
       r_expect[b.id].push_back('{op, addrs[n][LINE_OFS_W-1], n == b.len});
@@ -311,7 +316,8 @@ module tb_front_end;
         line_op.seq = seq;
         line_op.data = '0;
         line_op.strb = '0;
-        line_op.late = slot_hold[b.key_id];
+        line_op.late = slot_hold[b.key_id] || slot_start[b.key_id];
+        line_op.reload = reloads[b.key_id] + slot_start[b.key_id];
         wr_ops.push_back(line_op);
       end
       for (int k = 0; k < STRB_W; k++) begin
@@ -601,9 +607,28 @@ module tb_front_end;
     end
   end
 
-  // Busy slots are exactly the keys of accepted bursts that were taken
-  // outside a reload of their slot and still have lines for the tracker.
-  // Compare between edges, once the handshakes of this edge are recorded.
+  // Count the reloads of each slot from their key handshakes
+  always @(posedge clk) begin
+    foreach (slot_start[k]) begin
+      if (slot_start[k]) reloads[k] <= reloads[k] + 1;
+    end
+  end
+
+  // Start a reload: the key handshake, then the hold from the next cycle
+  task automatic start_reload(input int slot);
+    slot_start[slot] <= 1'b1;
+    @(posedge clk);
+    slot_start[slot] <= 1'b0;
+    slot_hold[slot]  <= 1'b1;
+  endtask
+
+  // A request waits for the reload it was taken in, and every other accepted
+  // request with lines still for the tracker keeps its slot busy. Compare
+  // between edges, once the handshakes of this edge are recorded.
+  function automatic bit waits_for_reload(input line_op_t op);
+    return op.late && (op.reload == reloads[op.key_id]);
+  endfunction
+
   int unsigned busy_checks = 0;
   int unsigned busy_cycles = 0;
   int unsigned late_cycles = 0;
@@ -614,11 +639,11 @@ module tb_front_end;
       automatic logic [NUM_KEYS-1:0] expected = '0;
       automatic bit late_waiting = 1'b0;
       foreach (rd_ops[i]) begin
-        if (rd_ops[i].late) late_waiting = 1'b1;
+        if (waits_for_reload(rd_ops[i])) late_waiting = 1'b1;
         else expected[rd_ops[i].key_id] = 1'b1;
       end
       foreach (wr_ops[i]) begin
-        if (wr_ops[i].late) late_waiting = 1'b1;
+        if (waits_for_reload(wr_ops[i])) late_waiting = 1'b1;
         else expected[wr_ops[i].key_id] = 1'b1;
       end
       busy_checks++;
@@ -744,7 +769,7 @@ module tb_front_end;
   task automatic phase_hold();
     int unsigned allocs_before = rd_allocs;
     int unsigned wr_allocs_before = wr_allocs;
-    slot_hold[7] <= 1'b1;
+    start_reload(7);
     queue_burst(1'b0, 6'd17, prot_addr(6, 0), 8'd1, 3'd5, INCR, 6'd7);
     queue_burst(1'b1, 6'd17, prot_addr(6, 128), 8'd1, 3'd5, INCR, 6'd7);
     repeat (60) @(posedge clk);
@@ -767,7 +792,7 @@ module tb_front_end;
     queue_burst(1'b0, 6'd18, prot_addr(6, 64), 8'd1, 3'd5, INCR, 6'd7);
     queue_burst(1'b1, 6'd19, prot_addr(6, 192), 8'd1, 3'd5, INCR, 6'd7);
     while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
-    slot_hold[7] <= 1'b1;
+    start_reload(7);
     repeat (10) @(posedge clk);
     if (!slot_busy[7]) begin
       errors++;
@@ -787,6 +812,44 @@ module tb_front_end;
     end
     slot_hold[7] <= 1'b0;
     drain("requests taken before a reload");
+  endtask
+
+  // A request held through one reload of its slot and still waiting when a
+  // second reload starts is served with the first reload's key, so the second
+  // reload waits for it and does not hold it
+  task automatic phase_reload_nesting();
+    int unsigned rd_before;
+    int unsigned wr_before;
+    rd_alloc_block = 1'b1;
+    wr_alloc_block = 1'b1;
+    start_reload(9);
+    queue_burst(1'b0, 6'd23, prot_addr(9, 0), 8'd3, 3'd5, INCR, 6'd9);
+    queue_burst(1'b1, 6'd24, prot_addr(9, 256), 8'd1, 3'd5, INCR, 6'd9);
+    while (ar_todo.size() != 0 || aw_todo.size() != 0 || w_todo.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    slot_hold[9] <= 1'b0;
+    repeat (5) @(posedge clk);
+    start_reload(9);
+    repeat (5) @(posedge clk);
+    if (!slot_busy[9]) begin
+      errors++;
+      $error("requests held through an earlier reload do not keep the slot busy");
+    end
+    rd_before = rd_allocs;
+    wr_before = wr_allocs;
+    rd_alloc_block = 1'b0;
+    wr_alloc_block = 1'b0;
+    repeat (40) @(posedge clk);
+    if (rd_allocs - rd_before != 2 || wr_allocs - wr_before != 1) begin
+      errors++;
+      $error("requests held through an earlier reload were held again by the next one");
+    end
+    if (slot_busy[9]) begin
+      errors++;
+      $error("the slot stays busy after its earlier requests are allocated");
+    end
+    slot_hold[9] <= 1'b0;
+    drain("a second reload of a slot with held requests");
   endtask
 
   // Reads and writes to one line keep the order they were accepted in
@@ -852,8 +915,11 @@ module tb_front_end;
       @(posedge clk);
       if (pulse_holds) begin
         automatic int slot = $urandom_range(1, 3);
-        slot_hold[slot] <= 1'b1;
+        start_reload(slot);
         repeat ($urandom_range(4, 40)) @(posedge clk);
+
+        // The new key is written only once the slot has drained
+        while (slot_busy[slot]) @(posedge clk);
         slot_hold[slot] <= 1'b0;
         repeat ($urandom_range(4, 40)) @(posedge clk);
       end
@@ -932,6 +998,7 @@ module tb_front_end;
     phase_directed();
     phase_refusals();
     phase_hold();
+    phase_reload_nesting();
     phase_order();
     stall_pct = 40;
     phase_random(400);

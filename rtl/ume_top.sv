@@ -171,6 +171,13 @@ module ume_top
   logic rd_alloc_valid;
   logic rd_alloc_ready;
   trk_alloc_t rd_alloc;
+  logic [ID_W-1:0] rd_alloc_id;
+  logic rd_alloc_last;
+  logic [$clog2(RD_ENTRIES)-1:0] rd_alloc_idx;
+  logic [$clog2(RD_ENTRIES)-1:0] rd_rsp_idx;
+  logic [ID_W-1:0] wr_alloc_id;
+  logic [$clog2(WR_ENTRIES)-1:0] wr_alloc_idx;
+  logic [$clog2(WR_ENTRIES)-1:0] wr_rsp_idx;
   logic wr_alloc_valid;
   logic wr_alloc_ready;
   trk_alloc_t wr_alloc;
@@ -434,17 +441,24 @@ module ume_top
       .o_rd_alloc_valid  (rd_alloc_valid),
       .i_rd_alloc_ready  (rd_alloc_ready),
       .o_rd_alloc        (rd_alloc),
+      .o_rd_alloc_id     (rd_alloc_id),
+      .o_rd_alloc_last   (rd_alloc_last),
+      .i_rd_alloc_idx    (rd_alloc_idx),
       .o_wr_alloc_valid  (wr_alloc_valid),
       .i_wr_alloc_ready  (wr_alloc_ready),
       .o_wr_alloc        (wr_alloc),
+      .o_wr_alloc_id     (wr_alloc_id),
+      .i_wr_alloc_idx    (wr_alloc_idx),
       .o_wr_data         (wr_data),
       .o_wr_strb         (wr_strb),
       .i_rd_rsp_valid    (rd_rsp_valid),
       .o_rd_rsp_ready    (rd_rsp_ready),
+      .i_rd_rsp_idx      (rd_rsp_idx),
       .i_rd_rsp_data     (rd_rsp_data),
       .i_rd_rsp_resp     (rd_rsp_resp),
       .i_wr_rsp_valid    (wr_rsp_valid),
       .o_wr_rsp_ready    (wr_rsp_ready),
+      .i_wr_rsp_idx      (wr_rsp_idx),
       .i_wr_rsp_resp     (wr_rsp_resp),
       .o_rd_refuse_valid (rd_refuse_valid),
       .o_rd_refuse_reason(rd_refuse_reason),
@@ -462,17 +476,24 @@ module ume_top
       .i_rd_alloc_valid(rd_alloc_valid),
       .o_rd_alloc_ready(rd_alloc_ready),
       .i_rd_alloc      (rd_alloc),
+      .i_rd_alloc_id   (rd_alloc_id),
+      .i_rd_alloc_last (rd_alloc_last),
+      .o_rd_alloc_idx  (rd_alloc_idx),
       .i_wr_alloc_valid(wr_alloc_valid),
       .o_wr_alloc_ready(wr_alloc_ready),
       .i_wr_alloc      (wr_alloc),
+      .i_wr_alloc_id   (wr_alloc_id),
+      .o_wr_alloc_idx  (wr_alloc_idx),
       .i_wr_data       (wr_data),
       .i_wr_strb       (wr_strb),
       .o_rd_rsp_valid  (rd_rsp_valid),
       .i_rd_rsp_ready  (rd_rsp_ready),
+      .o_rd_rsp_idx    (rd_rsp_idx),
       .o_rd_rsp_data   (rd_rsp_data),
       .o_rd_rsp_resp   (rd_rsp_resp),
       .o_wr_rsp_valid  (wr_rsp_valid),
       .i_wr_rsp_ready  (wr_rsp_ready),
+      .o_wr_rsp_idx    (wr_rsp_idx),
       .o_wr_rsp_resp   (wr_rsp_resp),
       .o_ctr_req_valid (ctr_req_valid),
       .i_ctr_req_ready (ctr_req_ready),

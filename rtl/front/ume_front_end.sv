@@ -3,8 +3,10 @@
 module ume_front_end
   import ume_pkg::*;
 #(
-    parameter int unsigned READ_ENTRIES  = RD_ENTRIES,
-    parameter int unsigned WRITE_ENTRIES = WR_ENTRIES
+    parameter int unsigned READ_ENTRIES = RD_ENTRIES,
+    parameter int unsigned WRITE_ENTRIES = WR_ENTRIES,
+    localparam int unsigned RD_IDX_W = $clog2(READ_ENTRIES),
+    localparam int unsigned WR_IDX_W = $clog2(WRITE_ENTRIES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -73,20 +75,27 @@ module ume_front_end
     output logic                        o_rd_alloc_valid,
     input  logic                        i_rd_alloc_ready,
     output trk_alloc_t                  o_rd_alloc,
+    output logic       [      ID_W-1:0] o_rd_alloc_id,
+    output logic                        o_rd_alloc_last,
+    input  logic       [  RD_IDX_W-1:0] i_rd_alloc_idx,
     output logic                        o_wr_alloc_valid,
     input  logic                        i_wr_alloc_ready,
     output trk_alloc_t                  o_wr_alloc,
+    output logic       [      ID_W-1:0] o_wr_alloc_id,
+    input  logic       [  WR_IDX_W-1:0] i_wr_alloc_idx,
     output line_t                       o_wr_data,
     output logic       [LINE_BYTES-1:0] o_wr_strb,
 
     // Line completions from the tracker
-    input  logic      i_rd_rsp_valid,
-    output logic      o_rd_rsp_ready,
-    input  line_t     i_rd_rsp_data,
-    input  axi_resp_e i_rd_rsp_resp,
-    input  logic      i_wr_rsp_valid,
-    output logic      o_wr_rsp_ready,
-    input  axi_resp_e i_wr_rsp_resp,
+    input  logic                i_rd_rsp_valid,
+    output logic                o_rd_rsp_ready,
+    input  logic [RD_IDX_W-1:0] i_rd_rsp_idx,
+    input  line_t               i_rd_rsp_data,
+    input  axi_resp_e           i_rd_rsp_resp,
+    input  logic                i_wr_rsp_valid,
+    output logic                o_wr_rsp_ready,
+    input  logic [WR_IDX_W-1:0] i_wr_rsp_idx,
+    input  axi_resp_e           i_wr_rsp_resp,
 
     // Refused lines, for the statistics
     output logic    o_rd_refuse_valid,
@@ -99,6 +108,7 @@ module ume_front_end
 );
 
   localparam int unsigned BEATS_W = 9;
+  localparam int unsigned IDS = 1 << ID_W;
   localparam int unsigned OFS_W = 12;
   localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_WRAP = 2'b10;
@@ -627,8 +637,8 @@ module ume_front_end
   logic ar_hold;
   logic rd_alloc_fire;
   rd_desc_t rd_desc_in;
-  rd_desc_t rd_desc_head;
-  logic rd_desc_empty;
+  rd_desc_t rd_desc_r[READ_ENTRIES];
+  logic [READ_ENTRIES-1:0] rd_desc_valid_r;
   logic rd_desc_pop;
 
   assign ar_refuse = line_refusal(
@@ -667,18 +677,28 @@ module ume_front_end
           last: ar_run.last
       };
 
-  ume_front_fifo #(
-      .DEPTH(READ_ENTRIES),
-      .WIDTH($bits(rd_desc_t))
-  ) u_rd_desc (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (rd_alloc_fire),
-      .i_data (rd_desc_in),
-      .i_pop  (rd_desc_pop),
-      .o_data (rd_desc_head),
-      .o_empty(rd_desc_empty)
-  );
+  assign o_rd_alloc_id = ar_sp_r.id;
+  assign o_rd_alloc_last = ar_run.last;
+
+  // Beat layout of each line in the tracker, by entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_desc_valid_r <= '0;
+    end else begin
+      if (rd_alloc_fire) begin
+        rd_desc_valid_r[i_rd_alloc_idx] <= 1'b1;
+      end
+      if (rd_desc_pop) begin
+        rd_desc_valid_r[i_rd_rsp_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_alloc_fire) begin
+      rd_desc_r[i_rd_alloc_idx] <= rd_desc_in;
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Write data into lines
@@ -771,8 +791,9 @@ module ume_front_end
 
   refuse_e aw_refuse;
   logic aw_hold;
+  wr_desc_t wr_desc_r[WRITE_ENTRIES];
   wr_desc_t wr_desc_head;
-  logic wr_desc_empty;
+  logic [WRITE_ENTRIES-1:0] wr_desc_valid_r;
   logic wr_desc_pop;
 
   assign aw_refuse = line_refusal(
@@ -801,18 +822,29 @@ module ume_front_end
   assign o_wr_refuse_valid = wr_alloc_fire && (aw_refuse != REFUSE_NONE);
   assign o_wr_refuse_reason = aw_refuse;
 
-  ume_front_fifo #(
-      .DEPTH(WRITE_ENTRIES),
-      .WIDTH($bits(wr_desc_t))
-  ) u_wr_desc (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (wr_alloc_fire),
-      .i_data (wl_desc_r),
-      .i_pop  (wr_desc_pop),
-      .o_data (wr_desc_head),
-      .o_empty(wr_desc_empty)
-  );
+  assign o_wr_alloc_id = wl_desc_r.id;
+
+  // Burst of each line in the tracker, by entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_desc_valid_r <= '0;
+    end else begin
+      if (wr_alloc_fire) begin
+        wr_desc_valid_r[i_wr_alloc_idx] <= 1'b1;
+      end
+      if (wr_desc_pop) begin
+        wr_desc_valid_r[i_wr_rsp_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_alloc_fire) begin
+      wr_desc_r[i_wr_alloc_idx] <= wl_desc_r;
+    end
+  end
+
+  assign wr_desc_head = wr_desc_r[i_wr_rsp_idx];
 
   // -------------------------------------------------------------------------
   // Read data beats
@@ -844,7 +876,7 @@ module ume_front_end
     if (rd_desc_pop) begin
       rl_data_r <= i_rd_rsp_data;
       rl_resp_r <= i_rd_rsp_resp;
-      rl_desc_r <= rd_desc_head;
+      rl_desc_r <= rd_desc_r[i_rd_rsp_idx];
     end else if (r_fire) begin
       rl_desc_r.beats  <= rl_desc_r.beats - 1'b1;
       rl_desc_r.offset <= step_offset(rl_desc_r.offset, rl_desc_r.size, rl_desc_r.wrap_mask);
@@ -865,9 +897,11 @@ module ume_front_end
   logic b_valid_r;
   logic [ID_W-1:0] b_id_r;
   logic b_error_r;
-  logic burst_error_r;
+  logic [IDS-1:0] burst_error_r;
   logic line_error;
 
+  // Lines of one burst answer in order, but lines of other IDs may come
+  // between them, so failures are gathered per ID
   assign line_error = (i_wr_rsp_resp != RESP_OKAY);
   assign o_wr_rsp_ready = !wr_desc_head.last || !b_valid_r || i_s_bready;
   assign wr_desc_pop = i_wr_rsp_valid && o_wr_rsp_ready;
@@ -875,7 +909,7 @@ module ume_front_end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
-      burst_error_r <= 1'b0;
+      burst_error_r <= '0;
     end else begin
       if (wr_desc_pop && wr_desc_head.last) begin
         b_valid_r <= 1'b1;
@@ -883,7 +917,8 @@ module ume_front_end
         b_valid_r <= 1'b0;
       end
       if (wr_desc_pop) begin
-        burst_error_r <= wr_desc_head.last ? 1'b0 : (burst_error_r || line_error);
+        burst_error_r[wr_desc_head.id] <= !wr_desc_head.last &&
+            (burst_error_r[wr_desc_head.id] || line_error);
       end
     end
   end
@@ -891,7 +926,7 @@ module ume_front_end
   always_ff @(posedge i_clk) begin
     if (wr_desc_pop && wr_desc_head.last) begin
       b_id_r <= wr_desc_head.id;
-      b_error_r <= burst_error_r || line_error;
+      b_error_r <= burst_error_r[wr_desc_head.id] || line_error;
     end
   end
 
@@ -936,8 +971,8 @@ module ume_front_end
   end
 
   assign o_busy = ar_slice_valid_r || aw_slice_valid_r || (ar_count_r != '0) ||
-      (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || wl_valid_r || !rd_desc_empty ||
-      !wr_desc_empty || rl_valid_r || b_valid_r;
+      (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || wl_valid_r ||
+      (rd_desc_valid_r != '0) || (wr_desc_valid_r != '0) || rl_valid_r || b_valid_r;
 
   // Exclusive, cache, protection and QoS attributes do not change the service
   logic unused_inputs;
@@ -985,9 +1020,11 @@ module ume_front_end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_fire |-> (i_s_wlast == (asm_last_beat && aw_run.last)));
   a_rd_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> !rd_desc_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_rsp_valid |-> rd_desc_valid_r[i_rd_rsp_idx]);
   a_wr_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_rsp_valid |-> !wr_desc_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_rsp_valid |-> wr_desc_valid_r[i_wr_rsp_idx]);
   a_run_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_sp_valid_r |-> ar_run.beats != '0);
 `endif

@@ -18,20 +18,27 @@ module ume_tracker
     input  logic                        i_rd_alloc_valid,
     output logic                        o_rd_alloc_ready,
     input  trk_alloc_t                  i_rd_alloc,
+    input  logic       [      ID_W-1:0] i_rd_alloc_id,
+    input  logic                        i_rd_alloc_last,
+    output logic       [  RD_IDX_W-1:0] o_rd_alloc_idx,
     input  logic                        i_wr_alloc_valid,
     output logic                        o_wr_alloc_ready,
     input  trk_alloc_t                  i_wr_alloc,
+    input  logic       [      ID_W-1:0] i_wr_alloc_id,
+    output logic       [  WR_IDX_W-1:0] o_wr_alloc_idx,
     input  line_t                       i_wr_data,
     input  logic       [LINE_BYTES-1:0] i_wr_strb,
 
-    // Completions in allocation order
-    output logic      o_rd_rsp_valid,
-    input  logic      i_rd_rsp_ready,
-    output line_t     o_rd_rsp_data,
-    output axi_resp_e o_rd_rsp_resp,
-    output logic      o_wr_rsp_valid,
-    input  logic      i_wr_rsp_ready,
-    output axi_resp_e o_wr_rsp_resp,
+    // Completions, in allocation order per ID
+    output logic                  o_rd_rsp_valid,
+    input  logic                  i_rd_rsp_ready,
+    output logic [  RD_IDX_W-1:0] o_rd_rsp_idx,
+    output line_t                 o_rd_rsp_data,
+    output axi_resp_e             o_rd_rsp_resp,
+    output logic                  o_wr_rsp_valid,
+    input  logic                  i_wr_rsp_ready,
+    output logic [  WR_IDX_W-1:0] o_wr_rsp_idx,
+    output axi_resp_e             o_wr_rsp_resp,
 
     // Counter cache
     output logic     o_ctr_req_valid,
@@ -112,45 +119,46 @@ module ume_tracker
     return lanes;
   endfunction
 
-  // First set bit at or after the ring head. Every bit is tested against
-  // all bits below it at once, because a search that walks the ring one
-  // entry at a time is too slow for 32 entries.
-  function automatic logic [RD_IDX_W:0] rd_pick(input logic [READ_ENTRIES-1:0] vec,
-                                                input logic [RD_IDX_W-1:0] head);
-    logic [READ_ENTRIES-1:0] search;
-    logic [READ_ENTRIES-1:0] first;
+  // Oldest entry of a set. Every entry is tested against the age matrix at
+  // once, so the pick has no search along the entries.
+  function automatic logic [RD_IDX_W:0] rd_pick(
+      input logic [READ_ENTRIES-1:0] vec, input logic [READ_ENTRIES-1:0][READ_ENTRIES-1:0] older);
     logic [RD_IDX_W-1:0] index;
-    search = vec & ~((READ_ENTRIES'(1) << head) - 1'b1);
-    if (search == '0) search = vec;
-    for (int unsigned k = 0; k < READ_ENTRIES; k++) begin
-      first[k] = search[k] && ((search & ((READ_ENTRIES'(1) << k) - 1'b1)) == '0);
-    end
     index = '0;
     for (int unsigned k = 0; k < READ_ENTRIES; k++) begin
-      index |= first[k] ? RD_IDX_W'(k) : '0;
+      index |= (vec[k] && ((vec & older[k]) == '0)) ? RD_IDX_W'(k) : '0;
     end
     return {vec != '0, index};
   endfunction
 
-  function automatic logic [WR_IDX_W:0] wr_pick(input logic [WRITE_ENTRIES-1:0] vec,
-                                                input logic [WR_IDX_W-1:0] head);
-    logic [WRITE_ENTRIES-1:0] search;
-    logic [WRITE_ENTRIES-1:0] first;
+  function automatic logic [WR_IDX_W:0] wr_pick(
+      input logic [WRITE_ENTRIES-1:0] vec,
+      input logic [WRITE_ENTRIES-1:0][WRITE_ENTRIES-1:0] older);
     logic [WR_IDX_W-1:0] index;
-    search = vec & ~((WRITE_ENTRIES'(1) << head) - 1'b1);
-    if (search == '0) search = vec;
-    for (int unsigned k = 0; k < WRITE_ENTRIES; k++) begin
-      first[k] = search[k] && ((search & ((WRITE_ENTRIES'(1) << k) - 1'b1)) == '0);
-    end
     index = '0;
     for (int unsigned k = 0; k < WRITE_ENTRIES; k++) begin
-      index |= first[k] ? WR_IDX_W'(k) : '0;
+      index |= (vec[k] && ((vec & older[k]) == '0)) ? WR_IDX_W'(k) : '0;
     end
     return {vec != '0, index};
   endfunction
 
-  function automatic logic [RD_IDX_W-1:0] rd_next(input logic [RD_IDX_W-1:0] index);
-    return (index == RD_IDX_W'(READ_ENTRIES - 1)) ? '0 : index + 1'b1;
+  // Lowest free entry
+  function automatic logic [RD_IDX_W-1:0] rd_free(input logic [READ_ENTRIES-1:0] valid);
+    logic [RD_IDX_W-1:0] index;
+    index = '0;
+    for (int k = READ_ENTRIES - 1; k >= 0; k--) begin
+      if (!valid[k]) index = RD_IDX_W'(k);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [WR_IDX_W-1:0] wr_free(input logic [WRITE_ENTRIES-1:0] valid);
+    logic [WR_IDX_W-1:0] index;
+    index = '0;
+    for (int k = WRITE_ENTRIES - 1; k >= 0; k--) begin
+      if (!valid[k]) index = WR_IDX_W'(k);
+    end
+    return index;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -166,8 +174,12 @@ module ume_tracker
   logic [WRITE_ENTRIES-1:0] wr_alloc_dep_wr;
   logic cq_space;
 
-  logic [RD_IDX_W-1:0] rd_head;
   logic [RD_IDX_W-1:0] rd_tail;
+  logic [RD_IDX_W-1:0] rd_free_idx;
+  logic [READ_ENTRIES-1:0][READ_ENTRIES-1:0] rd_older;
+  logic [READ_ENTRIES-1:0][ID_W-1:0] rd_id;
+  logic [READ_ENTRIES-1:0] rd_last;
+  logic [READ_ENTRIES-1:0][READ_ENTRIES-1:0] rd_same_id;
   logic [READ_ENTRIES-1:0] rd_valid;
   trk_cls_e [READ_ENTRIES-1:0] rd_cls;
   line_addr_t [READ_ENTRIES-1:0] rd_line_addr;
@@ -188,8 +200,10 @@ module ume_tracker
   logic [READ_ENTRIES-1:0] rd_clear;
   logic gh_tag_fail;
 
-  logic [WR_IDX_W-1:0] wr_head;
   logic [WR_IDX_W-1:0] wr_tail;
+  logic [WR_IDX_W-1:0] wr_free_idx;
+  logic [WRITE_ENTRIES-1:0][WRITE_ENTRIES-1:0] wr_older;
+  logic [WRITE_ENTRIES-1:0][WRITE_ENTRIES-1:0] wr_same_id;
   logic [WRITE_ENTRIES-1:0] wr_valid;
   trk_cls_e [WRITE_ENTRIES-1:0] wr_cls;
   line_addr_t [WRITE_ENTRIES-1:0] wr_line_addr;
@@ -264,12 +278,14 @@ module ume_tracker
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_alloc(rd_alloc_fire),
+      .i_alloc_idx(rd_tail),
       .i_alloc_op(i_rd_alloc),
+      .i_alloc_id(i_rd_alloc_id),
+      .i_alloc_last(i_rd_alloc_last),
       .i_alloc_dep(rd_alloc_dep),
       .i_wr_clear(wr_clear),
       .i_free(rd_rsp_fire),
-      .o_head(rd_head),
-      .o_tail(rd_tail),
+      .i_free_idx(rd_free_idx),
       .i_ctr_sent(ctr_load && !ctr_load_tag[TRK_TAG_W-1]),
       .i_ctr_retry(ctr_load_retry),
       .i_ctr_idx(RD_IDX_W'(ctr_load_tag)),
@@ -303,6 +319,9 @@ module ume_tracker
       .o_major(rd_major),
       .o_minor(rd_minor),
       .o_resp(rd_resp),
+      .o_id(rd_id),
+      .o_last(rd_last),
+      .o_same_id(rd_same_id),
       .o_aes_want(rd_aes_want),
       .o_dn_want(rd_dn_want),
       .o_mac_want(rd_mac_want),
@@ -321,14 +340,15 @@ module ume_tracker
       .i_rst_n        (i_rst_n),
       .i_locked       (i_locked),
       .i_alloc        (wr_alloc_fire),
+      .i_alloc_idx    (wr_tail),
       .i_alloc_op     (i_wr_alloc),
+      .i_alloc_id     (i_wr_alloc_id),
       .i_alloc_strb   (i_wr_strb),
       .i_alloc_dep_rd (wr_alloc_dep_rd),
       .i_alloc_dep_wr (wr_alloc_dep_wr),
       .i_rd_clear     (rd_clear),
       .i_free         (wr_rsp_fire),
-      .o_head         (wr_head),
-      .o_tail         (wr_tail),
+      .i_free_idx     (wr_free_idx),
       .i_ctr_sent     (ctr_load && ctr_load_tag[TRK_TAG_W-1]),
       .i_ctr_retry    (ctr_load_retry),
       .i_ctr_idx      (WR_IDX_W'(ctr_load_tag)),
@@ -383,6 +403,7 @@ module ume_tracker
       .o_tag          (wr_tag),
       .o_staged       (wr_staged),
       .o_resp         (wr_resp),
+      .o_same_id      (wr_same_id),
       .o_aes_want     (wr_aes_want),
       .o_stage_want   (wr_stage_want),
       .o_mac_want     (wr_mac_want),
@@ -443,8 +464,35 @@ module ume_tracker
   // Allocation and same-line hazards
   // -------------------------------------------------------------------------
 
-  assign o_rd_alloc_ready = !rd_valid[rd_tail] && cq_space;
-  assign o_wr_alloc_ready = !wr_valid[wr_tail] && cq_space;
+  // Take the lowest free entry, and keep the age of every entry
+  assign rd_tail = rd_free(rd_valid);
+  assign wr_tail = wr_free(wr_valid);
+  assign o_rd_alloc_idx = rd_tail;
+  assign o_wr_alloc_idx = wr_tail;
+  assign o_rd_alloc_ready = !(&rd_valid) && cq_space;
+  assign o_wr_alloc_ready = !(&wr_valid) && cq_space;
+
+  ume_tracker_age #(
+      .ENTRIES(READ_ENTRIES)
+  ) u_rd_age (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_alloc    (rd_alloc_fire),
+      .i_alloc_idx(rd_tail),
+      .i_valid    (rd_valid),
+      .o_older    (rd_older)
+  );
+
+  ume_tracker_age #(
+      .ENTRIES(WRITE_ENTRIES)
+  ) u_wr_age (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_alloc    (wr_alloc_fire),
+      .i_alloc_idx(wr_tail),
+      .i_valid    (wr_valid),
+      .o_older    (wr_older)
+  );
   assign rd_alloc_fire = i_rd_alloc_valid && o_rd_alloc_ready;
   assign wr_alloc_fire = i_wr_alloc_valid && o_wr_alloc_ready;
 
@@ -496,8 +544,8 @@ module ume_tracker
   logic aes_pick_free;
 
   // Pick in one cycle and build the request in the next, as for MAC requests
-  assign rd_aes_pick = rd_pick(rd_aes_want, rd_head);
-  assign wr_aes_pick = wr_pick(wr_aes_want | wr_old_aes_want, wr_head);
+  assign rd_aes_pick = rd_pick(rd_aes_want, rd_older);
+  assign wr_aes_pick = wr_pick(wr_aes_want | wr_old_aes_want, wr_older);
   assign aes_free = !aes_valid_r || i_aes_req_ready;
   assign aes_load = aes_pick_valid_r && aes_free;
   assign aes_pick_free = !aes_pick_valid_r || aes_load;
@@ -644,6 +692,12 @@ module ume_tracker
 
   logic rsp_issue;
   logic [RD_IDX_W-1:0] rsp_idx;
+  logic [READ_ENTRIES-1:0] rsp_out;
+  logic [READ_ENTRIES-1:0] rsp_want;
+  logic [RD_IDX_W:0] rsp_pick;
+  logic [RD_IDX_W-1:0] rsp_out_idx_r;
+  logic rsp_lock_r;
+  logic [ID_W-1:0] rsp_lock_id_r;
   logic rsp_pending_r;
   logic rsp_hold_r;
   line_t rsp_hold_data_r;
@@ -662,19 +716,38 @@ module ume_tracker
   logic gh_valid_r;
   gh_req_t gh_req_r;
 
-  // Read the next entry while the head waits to be taken. Hashing goes
-  // first on the shared read port, because every later step waits for it.
-  assign rsp_idx = rsp_pending_r ? rd_next(rd_head) : rd_head;
-  assign rsp_issue = rd_done[rsp_idx] && (!rsp_pending_r || i_rd_rsp_ready) && !rsp_hold_r &&
+  // Answer an entry once the older entries of its ID have answered, and
+  // once a burst has started, only its next line. The entry being taken
+  // counts as gone, so the next one is read while it leaves.
+  assign rsp_out = (rsp_pending_r || rsp_hold_r) ? (READ_ENTRIES'(1) << rsp_out_idx_r) : '0;
+
+  always_comb begin
+    for (int e = 0; e < READ_ENTRIES; e++) begin
+      rsp_want[e] = rd_done[e] && !rsp_out[e] && ((rd_same_id[e] & ~rsp_out) == '0) &&
+          (!rsp_lock_r || (rd_id[e] == rsp_lock_id_r));
+    end
+  end
+
+  // Hashing goes first on the shared read port, because every later step
+  // waits for it
+  assign rsp_pick = rd_pick(rsp_want, rd_older);
+  assign rsp_idx = rsp_pick[RD_IDX_W-1:0];
+  assign rsp_issue = rsp_pick[RD_IDX_W] && (!rsp_pending_r || i_rd_rsp_ready) && !rsp_hold_r &&
       !gh_rd_issue;
   assign rd_rsp_fire = o_rd_rsp_valid && i_rd_rsp_ready;
+  assign rd_free_idx = rsp_out_idx_r;
+  assign o_rd_rsp_idx = rsp_out_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_pending_r <= 1'b0;
       rsp_hold_r <= 1'b0;
+      rsp_lock_r <= 1'b0;
     end else begin
       rsp_pending_r <= rsp_issue;
+      if (rsp_issue) begin
+        rsp_lock_r <= !rd_last[rsp_idx];
+      end
       if (rsp_pending_r && !i_rd_rsp_ready) begin
         rsp_hold_r <= 1'b1;
       end else if (i_rd_rsp_ready) begin
@@ -685,6 +758,8 @@ module ume_tracker
 
   always_ff @(posedge i_clk) begin
     if (rsp_issue) begin
+      rsp_out_idx_r <= rsp_idx;
+      rsp_lock_id_r <= rd_id[rsp_idx];
       rsp_resp_r  <= rd_resp[rsp_idx];
       rsp_plain_r <= (rd_cls[rsp_idx] == TRK_PROT);
       rsp_zero_r  <= (rd_resp[rsp_idx] != RESP_OKAY);
@@ -700,7 +775,7 @@ module ume_tracker
   assign o_rd_rsp_resp = rsp_resp_r;
 
   // Hash a protected line once both beats, the tag and the mask are in
-  assign rd_gh_pick = rd_pick(rd_gh_want, rd_head);
+  assign rd_gh_pick = rd_pick(rd_gh_want, rd_older);
   assign gh_rd_issue = rd_gh_pick[RD_IDX_W] && !gh_rd_pending_r && !gh_old_pending_r &&
       (!gh_valid_r || i_gh_req_ready);
 
@@ -719,7 +794,7 @@ module ume_tracker
   end
 
   // Hash the old line of a partial write when no read needs the unit
-  assign old_gh_pick = wr_pick(wr_old_gh_want, wr_head);
+  assign old_gh_pick = wr_pick(wr_old_gh_want, wr_older);
   assign gh_old_issue = old_gh_pick[WR_IDX_W] && !gh_rd_issue && !gh_rd_pending_r &&
       !gh_old_pending_r && (!gh_valid_r || i_gh_req_ready);
 
@@ -760,7 +835,7 @@ module ume_tracker
   line_t st_plain;
 
   // The old line buffer has one read port, and its hash goes first
-  assign wr_stage_pick = wr_pick(wr_stage_want, wr_head);
+  assign wr_stage_pick = wr_pick(wr_stage_want, wr_older);
   assign st_free = !st_valid_r || ((!st_need_gh_r || st_gh_take) && (!st_need_dn_r || st_dn_take));
   assign st_issue = wr_stage_pick[WR_IDX_W] && !st_rd_pending_r && st_free &&
       !(gh_old_issue && wr_partial[wr_stage_pick[WR_IDX_W-1:0]]);
@@ -871,8 +946,8 @@ module ume_tracker
   logic dn_turn_wr_r;
 
   // Old line reads of partial writes share the write turn
-  assign rd_dn_pick = rd_pick(rd_dn_want, rd_head);
-  assign old_dn_pick = wr_pick(wr_old_dn_want, wr_head);
+  assign rd_dn_pick = rd_pick(rd_dn_want, rd_older);
+  assign old_dn_pick = wr_pick(wr_old_dn_want, wr_older);
   assign dn_free = !dn_valid_r || i_dn_req_ready;
   assign st_dn_take = dn_free && st_valid_r && st_need_dn_r && (dn_turn_wr_r || !rd_dn_pick[RD_IDX_W]);
   assign dn_take_old = dn_free && old_dn_pick[WR_IDX_W] && !(st_valid_r && st_need_dn_r) &&
@@ -935,8 +1010,8 @@ module ume_tracker
   // Pick an entry one cycle and read its fields the next, because the
   // ring search and the entry mux do not fit in one cycle together.
   // The entry is marked sent when picked, so it is not picked twice.
-  assign rd_mac_pick = rd_pick(rd_mac_want, rd_head);
-  assign wr_mac_pick = wr_pick(wr_mac_want | wr_old_mac_want, wr_head);
+  assign rd_mac_pick = rd_pick(rd_mac_want, rd_older);
+  assign wr_mac_pick = wr_pick(wr_mac_want | wr_old_mac_want, wr_older);
   assign mac_free = !mac_valid_r || i_mac_req_ready;
   assign mac_load = mac_pick_valid_r && mac_free;
   assign mac_pick_free = !mac_pick_valid_r || mac_load;
@@ -1003,9 +1078,22 @@ module ume_tracker
 
   // Writes get no answer, their request being taken is enough
 
+  // Answer a write line once the older lines of its ID have answered
+  logic [WRITE_ENTRIES-1:0] wr_rsp_want;
+  logic [WR_IDX_W:0] wr_rsp_pick;
+
+  always_comb begin
+    for (int e = 0; e < WRITE_ENTRIES; e++) begin
+      wr_rsp_want[e] = wr_done[e] && (wr_same_id[e] == '0);
+    end
+  end
+
+  assign wr_rsp_pick = wr_pick(wr_rsp_want, wr_older);
+  assign wr_free_idx = wr_rsp_pick[WR_IDX_W-1:0];
   assign wr_rsp_fire = o_wr_rsp_valid && i_wr_rsp_ready;
-  assign o_wr_rsp_valid = wr_done[wr_head];
-  assign o_wr_rsp_resp = wr_resp[wr_head];
+  assign o_wr_rsp_valid = wr_rsp_pick[WR_IDX_W];
+  assign o_wr_rsp_idx = wr_rsp_pick[WR_IDX_W-1:0];
+  assign o_wr_rsp_resp = wr_resp[wr_rsp_pick[WR_IDX_W-1:0]];
 
   // -------------------------------------------------------------------------
   // Data buffers
@@ -1176,14 +1264,15 @@ module ume_tracker
       {o_rd_rsp_data, o_rd_rsp_resp}
   ));
 
-  // Nothing is lost or duplicated: every completion is the oldest entry, and
-  // it is complete with nothing outstanding
-  a_rd_rsp_head :
+  // Nothing is lost or duplicated: every completion is a complete entry with
+  // nothing outstanding, and no older entry of its ID is still waiting
+  a_rd_rsp_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_rsp_valid |-> rd_valid[rd_head] && rd_done[rd_head]);
-  a_wr_rsp_head :
+      o_rd_rsp_valid |-> rd_valid[rsp_out_idx_r] && rd_done[rsp_out_idx_r] &&
+          (rd_same_id[rsp_out_idx_r] == '0));
+  a_wr_rsp_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_rsp_valid |-> wr_valid[wr_head] && wr_done[wr_head]);
+      o_wr_rsp_valid |-> wr_valid[o_wr_rsp_idx] && wr_done[o_wr_rsp_idx]);
 `endif
 
 endmodule

@@ -11,14 +11,16 @@ module ume_tracker_reads
     input logic i_clk,
     input logic i_rst_n,
 
-    // Allocation and release, in ring order
+    // Allocation and release, in any order
     input  logic                           i_alloc,
+    input  logic       [        IDX_W-1:0] i_alloc_idx,
     input  trk_alloc_t                     i_alloc_op,
+    input  logic       [         ID_W-1:0] i_alloc_id,
+    input  logic                           i_alloc_last,
     input  logic       [WRITE_ENTRIES-1:0] i_alloc_dep,
     input  logic       [WRITE_ENTRIES-1:0] i_wr_clear,
     input  logic                           i_free,
-    output logic       [        IDX_W-1:0] o_head,
-    output logic       [        IDX_W-1:0] o_tail,
+    input  logic       [        IDX_W-1:0] i_free_idx,
 
     // Requests sent on behalf of an entry
     input logic             i_ctr_sent,
@@ -57,6 +59,9 @@ module ume_tracker_reads
     output major_t         [READ_ENTRIES-1:0]                     o_major,
     output minor_t         [READ_ENTRIES-1:0]                     o_minor,
     output axi_resp_e      [READ_ENTRIES-1:0]                     o_resp,
+    output logic           [READ_ENTRIES-1:0][          ID_W-1:0] o_id,
+    output logic           [READ_ENTRIES-1:0]                     o_last,
+    output logic           [READ_ENTRIES-1:0][  READ_ENTRIES-1:0] o_same_id,
 
     // Work each entry waits for, and its milestones
     output logic [READ_ENTRIES-1:0] o_aes_want,
@@ -73,8 +78,11 @@ module ume_tracker_reads
   localparam logic [BEATS_PER_LINE-1:0] BEATS_ALL = '1;
 
   logic [READ_ENTRIES-1:0] valid_r;
-  logic [IDX_W-1:0] head_r;
-  logic [IDX_W-1:0] tail_r;
+  logic [READ_ENTRIES-1:0][ID_W-1:0] id_r;
+  logic [READ_ENTRIES-1:0] last_r;
+  logic [READ_ENTRIES-1:0][READ_ENTRIES-1:0] same_id_r;
+  logic [READ_ENTRIES-1:0] alloc_same_id;
+  logic [READ_ENTRIES-1:0] free_vec;
   trk_cls_e [READ_ENTRIES-1:0] cls_r;
   line_addr_t [READ_ENTRIES-1:0] line_addr_r;
   page_idx_t [READ_ENTRIES-1:0] page_r;
@@ -103,10 +111,6 @@ module ume_tracker_reads
   logic [IDX_W-1:0] dn_rsp_idx;
   logic [IDX_W-1:0] mac_rsp_idx;
   logic [IDX_W-1:0] gh_rsp_idx;
-
-  function automatic logic [IDX_W-1:0] next_idx(input logic [IDX_W-1:0] index);
-    return (index == IDX_W'(READ_ENTRIES - 1)) ? '0 : index + 1'b1;
-  endfunction
 
   function automatic trk_ctr_state_e ctr_answer(input ctr_status_e status);
     case (status)
@@ -151,21 +155,26 @@ module ume_tracker_reads
   // Compare the hash with the tag and mask of its entry
   assign o_tag_fail = i_gh_rsp_valid && (i_gh_rsp.hash[BLOCK_W-1-:MAC_W] != tagx_r[gh_rsp_idx]);
 
-  // Ring pointers
+  // Entries in use
+  assign free_vec = i_free ? (READ_ENTRIES'(1) << i_free_idx) : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-      head_r  <= '0;
-      tail_r  <= '0;
     end else begin
       if (i_alloc) begin
-        valid_r[tail_r] <= 1'b1;
-        tail_r <= next_idx(tail_r);
+        valid_r[i_alloc_idx] <= 1'b1;
       end
       if (i_free) begin
-        valid_r[head_r] <= 1'b0;
-        head_r <= next_idx(head_r);
+        valid_r[i_free_idx] <= 1'b0;
       end
+    end
+  end
+
+  // Older entries of the same ID, each dropped when it leaves
+  always_comb begin
+    for (int e = 0; e < READ_ENTRIES; e++) begin
+      alloc_same_id[e] = valid_r[e] && !free_vec[e] && (id_r[e] == i_alloc_id);
     end
   end
 
@@ -175,7 +184,7 @@ module ume_tracker_reads
     logic [AES_BITS-1:0] aes_got;
     mac_t aes_mask;
 
-    assign alloc   = i_alloc && (tail_r == IDX_W'(e));
+    assign alloc   = i_alloc && (i_alloc_idx == IDX_W'(e));
     assign ctr_rsp = i_ctr_rsp_valid && (ctr_rsp_idx == IDX_W'(e));
 
     // Collect the AES results of this entry
@@ -236,6 +245,9 @@ module ume_tracker_reads
         page_r[e] <= i_alloc_op.page;
         line_r[e] <= i_alloc_op.line;
         key_r[e] <= i_alloc_op.key_id;
+        id_r[e] <= i_alloc_id;
+        last_r[e] <= i_alloc_last;
+        same_id_r[e] <= alloc_same_id;
         dep_r[e] <= i_alloc_dep;
         aes_got_r[e] <= '0;
         beats_r[e] <= '0;
@@ -246,6 +258,7 @@ module ume_tracker_reads
         gh_got_r[e] <= 1'b0;
         fail_r[e] <= 1'b0;
       end else begin
+        same_id_r[e] <= same_id_r[e] & ~free_vec;
         dep_r[e] <= dep_r[e] & ~i_wr_clear;
         if (ctr_rsp && (i_ctr_rsp.status == CTR_ST_OK)) begin
           major_r[e] <= i_ctr_rsp.major;
@@ -274,8 +287,9 @@ module ume_tracker_reads
   end
 
   assign o_valid = valid_r;
-  assign o_head = head_r;
-  assign o_tail = tail_r;
+  assign o_id = id_r;
+  assign o_last = last_r;
+  assign o_same_id = same_id_r;
   assign o_cls = cls_r;
   assign o_line_addr = line_addr_r;
   assign o_page = page_r;
@@ -306,13 +320,13 @@ module ume_tracker_reads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_gh_rsp_valid |-> gh_sent_r[gh_rsp_idx] && !gh_got_r[gh_rsp_idx]);
 
-  // Entries leave in ring order, complete, with nothing outstanding
-  a_free_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> o_done[head_r]);
-  a_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[tail_r] |-> head_r == tail_r);
+  // Entries leave complete, with nothing outstanding, after the older
+  // entries of their ID
+  a_free_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_free |-> o_done[i_free_idx] && (same_id_r[i_free_idx] == '0));
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[tail_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[i_alloc_idx]);
 
   // A protected line fetches nothing before it holds its counter copy
   a_dn_after_counter :

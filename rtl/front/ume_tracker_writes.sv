@@ -14,16 +14,17 @@ module ume_tracker_writes
     input logic i_rst_n,
     input logic i_locked,
 
-    // Allocation and release, in ring order
+    // Allocation and release, in any order
     input  logic                           i_alloc,
+    input  logic       [        IDX_W-1:0] i_alloc_idx,
     input  trk_alloc_t                     i_alloc_op,
+    input  logic       [         ID_W-1:0] i_alloc_id,
     input  logic       [   LINE_BYTES-1:0] i_alloc_strb,
     input  logic       [ READ_ENTRIES-1:0] i_alloc_dep_rd,
     input  logic       [WRITE_ENTRIES-1:0] i_alloc_dep_wr,
     input  logic       [ READ_ENTRIES-1:0] i_rd_clear,
     input  logic                           i_free,
-    output logic       [        IDX_W-1:0] o_head,
-    output logic       [        IDX_W-1:0] o_tail,
+    input  logic       [        IDX_W-1:0] i_free_idx,
 
     // Requests sent on behalf of an entry
     input logic             i_ctr_sent,
@@ -83,6 +84,7 @@ module ume_tracker_writes
     output mac_t           [WRITE_ENTRIES-1:0]                     o_tag,
     output logic           [WRITE_ENTRIES-1:0]                     o_staged,
     output axi_resp_e      [WRITE_ENTRIES-1:0]                     o_resp,
+    output logic           [WRITE_ENTRIES-1:0][ WRITE_ENTRIES-1:0] o_same_id,
 
     // Work each entry waits for, and its milestones
     output logic [WRITE_ENTRIES-1:0] o_aes_want,
@@ -102,8 +104,10 @@ module ume_tracker_writes
   localparam logic [BEATS_PER_LINE-1:0] BEATS_ALL = '1;
 
   logic [WRITE_ENTRIES-1:0] valid_r;
-  logic [IDX_W-1:0] head_r;
-  logic [IDX_W-1:0] tail_r;
+  logic [WRITE_ENTRIES-1:0][ID_W-1:0] id_r;
+  logic [WRITE_ENTRIES-1:0][WRITE_ENTRIES-1:0] same_id_r;
+  logic [WRITE_ENTRIES-1:0] alloc_same_id;
+  logic [WRITE_ENTRIES-1:0] free_vec;
   trk_cls_e [WRITE_ENTRIES-1:0] cls_r;
   line_addr_t [WRITE_ENTRIES-1:0] line_addr_r;
   page_idx_t [WRITE_ENTRIES-1:0] page_r;
@@ -160,10 +164,6 @@ module ume_tracker_writes
   logic dn_old_last;
   logic dn_old_bad;
   logic mac_rsp_bad;
-
-  function automatic logic [IDX_W-1:0] next_idx(input logic [IDX_W-1:0] index);
-    return (index == IDX_W'(WRITE_ENTRIES - 1)) ? '0 : index + 1'b1;
-  endfunction
 
   function automatic trk_ctr_state_e ctr_answer(input ctr_status_e status);
     case (status)
@@ -239,21 +239,26 @@ module ume_tracker_writes
   assign o_mac_fatal = mac_rsp_bad && (old_mac_tries_r[mac_rsp_idx] == TRIES_W'(DN_RETRIES));
   assign o_mac_fatal_addr = line_addr_r[mac_rsp_idx];
 
-  // Ring pointers
+  // Entries in use
+  assign free_vec = i_free ? (WRITE_ENTRIES'(1) << i_free_idx) : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-      head_r  <= '0;
-      tail_r  <= '0;
     end else begin
       if (i_alloc) begin
-        valid_r[tail_r] <= 1'b1;
-        tail_r <= next_idx(tail_r);
+        valid_r[i_alloc_idx] <= 1'b1;
       end
       if (i_free) begin
-        valid_r[head_r] <= 1'b0;
-        head_r <= next_idx(head_r);
+        valid_r[i_free_idx] <= 1'b0;
       end
+    end
+  end
+
+  // Older entries of the same ID, each dropped when it leaves
+  always_comb begin
+    for (int e = 0; e < WRITE_ENTRIES; e++) begin
+      alloc_same_id[e] = valid_r[e] && !free_vec[e] && (id_r[e] == i_alloc_id);
     end
   end
 
@@ -268,7 +273,7 @@ module ume_tracker_writes
     mac_t aes_mask;
     mac_t old_aes_mask;
 
-    assign alloc   = i_alloc && (tail_r == IDX_W'(e));
+    assign alloc   = i_alloc && (i_alloc_idx == IDX_W'(e));
     assign ctr_rsp = i_ctr_rsp_valid && (ctr_rsp_idx == IDX_W'(e));
     assign dn_rsp  = i_dn_rsp_valid && i_dn_rsp.write && (dn_rsp_idx == IDX_W'(e));
     assign old_rsp = i_dn_rsp_valid && dn_rsp_old && (dn_rsp_idx == IDX_W'(e));
@@ -414,6 +419,8 @@ module ume_tracker_writes
         page_r[e] <= i_alloc_op.page;
         line_r[e] <= i_alloc_op.line;
         key_r[e] <= i_alloc_op.key_id;
+        id_r[e] <= i_alloc_id;
+        same_id_r[e] <= alloc_same_id;
         strb_r[e] <= i_alloc_strb;
         ovf_r[e] <= 1'b0;
         dep_rd_r[e] <= i_alloc_dep_rd;
@@ -433,6 +440,7 @@ module ume_tracker_writes
         old_gh_got_r[e] <= 1'b0;
         old_fail_r[e] <= 1'b0;
       end else begin
+        same_id_r[e] <= same_id_r[e] & ~free_vec;
         dep_rd_r[e] <= dep_rd_r[e] & ~i_rd_clear;
         dep_wr_r[e] <= dep_wr_r[e] & ~o_clear;
         if (ctr_rsp && (i_ctr_rsp.status == CTR_ST_OK)) begin
@@ -489,8 +497,7 @@ module ume_tracker_writes
   end
 
   assign o_valid = valid_r;
-  assign o_head = head_r;
-  assign o_tail = tail_r;
+  assign o_same_id = same_id_r;
   assign o_cls = cls_r;
   assign o_line_addr = line_addr_r;
   assign o_page = page_r;
@@ -538,13 +545,13 @@ module ume_tracker_writes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_staged && part_r[i_staged_idx] |-> old_gh_got_r[i_staged_idx] && !old_fail_r[i_staged_idx]);
 
-  // Entries leave in ring order, complete, with nothing outstanding
-  a_free_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> o_done[head_r]);
-  a_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[tail_r] |-> head_r == tail_r);
+  // Entries leave complete, with nothing outstanding, after the older
+  // entries of their ID
+  a_free_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_free |-> o_done[i_free_idx] && (same_id_r[i_free_idx] == '0));
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[tail_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[i_alloc_idx]);
 
   // A write reaches memory only after older operations on its line
   a_write_after_older :

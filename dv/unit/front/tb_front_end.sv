@@ -78,6 +78,13 @@ module tb_front_end;
   line_t wr_data;
   logic [LINE_BYTES-1:0] wr_strb;
   logic rd_rsp_valid = 1'b0;
+  logic [ID_W-1:0] rd_alloc_id;
+  logic rd_alloc_last;
+  logic [$clog2(READS)-1:0] rd_alloc_idx;
+  logic [$clog2(READS)-1:0] rd_rsp_idx = '0;
+  logic [ID_W-1:0] wr_alloc_id;
+  logic [$clog2(WRITES)-1:0] wr_alloc_idx;
+  logic [$clog2(WRITES)-1:0] wr_rsp_idx = '0;
   logic rd_rsp_ready;
   line_t rd_rsp_data;
   axi_resp_e rd_rsp_resp;
@@ -157,17 +164,24 @@ module tb_front_end;
       .o_rd_alloc_valid  (rd_alloc_valid),
       .i_rd_alloc_ready  (rd_alloc_ready),
       .o_rd_alloc        (rd_alloc),
+      .o_rd_alloc_id     (rd_alloc_id),
+      .o_rd_alloc_last   (rd_alloc_last),
+      .i_rd_alloc_idx    (rd_alloc_idx),
       .o_wr_alloc_valid  (wr_alloc_valid),
       .i_wr_alloc_ready  (wr_alloc_ready),
       .o_wr_alloc        (wr_alloc),
+      .o_wr_alloc_id     (wr_alloc_id),
+      .i_wr_alloc_idx    (wr_alloc_idx),
       .o_wr_data         (wr_data),
       .o_wr_strb         (wr_strb),
       .i_rd_rsp_valid    (rd_rsp_valid),
       .o_rd_rsp_ready    (rd_rsp_ready),
+      .i_rd_rsp_idx      (rd_rsp_idx),
       .i_rd_rsp_data     (rd_rsp_data),
       .i_rd_rsp_resp     (rd_rsp_resp),
       .i_wr_rsp_valid    (wr_rsp_valid),
       .o_wr_rsp_ready    (wr_rsp_ready),
+      .i_wr_rsp_idx      (wr_rsp_idx),
       .i_wr_rsp_resp     (wr_rsp_resp),
       .o_rd_refuse_valid (rd_refuse_valid),
       .o_rd_refuse_reason(rd_refuse_reason),
@@ -497,13 +511,35 @@ module tb_front_end;
   // Tracker stand-in
   // -------------------------------------------------------------------------
 
+  // Lines held by the stand-in, by entry, each answered once due, in order
+  // per ID, with the lines of a read burst back to back
   typedef struct {
     line_t data;
     axi_resp_e resp;
     int unsigned due;
+    int unsigned op;
+    logic [ID_W-1:0] id;
+    bit last;
   } done_t;
-  done_t rd_done[$];
-  done_t wr_done[$];
+  done_t rd_done[int];
+  done_t wr_done[int];
+  int rd_id_queue[int][$];
+  int wr_id_queue[int][$];
+  bit rd_in_burst = 1'b0;
+  logic [ID_W-1:0] rd_burst_id;
+  int unsigned rd_overtakes = 0;
+
+  // New lines take the lowest free entry, found between edges
+  always @(negedge clk) begin
+    rd_alloc_idx = '0;
+    for (int i = READS - 1; i >= 0; i--) begin
+      if (!rd_done.exists(i)) rd_alloc_idx = i;
+    end
+    wr_alloc_idx = '0;
+    for (int i = WRITES - 1; i >= 0; i--) begin
+      if (!wr_done.exists(i)) wr_alloc_idx = i;
+    end
+  end
   int unsigned rd_allocs = 0;
   int unsigned wr_allocs = 0;
   int unsigned rd_answered = 0;
@@ -562,7 +598,9 @@ module tb_front_end;
         if (exp.cls == TRK_REFUSED) refusals_expected++;
         check_order(1'b1, exp.line_addr, exp.seq);
         if (fail_pass_writes && exp.cls == TRK_PASS) resp = RESP_SLVERR;
-        wr_done.push_back('{'0, resp, cycle + $urandom_range(rsp_lat_max)});
+        wr_done[wr_alloc_idx] = '{'0, resp, cycle + $urandom_range(rsp_lat_max), wr_ops_base,
+                                  wr_alloc_id, 1'b1};
+        wr_id_queue[wr_alloc_id].push_back(wr_alloc_idx);
         wr_ops_base++;
         wr_allocs++;
       end
@@ -573,34 +611,71 @@ module tb_front_end;
         if (exp.cls == TRK_REFUSED) refusals_expected++;
         check_order(1'b0, exp.line_addr, exp.seq);
         for (int w = 0; w < LINE_BITS / 32; w++) value[32*w+:32] = $urandom();
-        rd_done.push_back('{value, (exp.cls == TRK_REFUSED) ? RESP_SLVERR : RESP_OKAY,
-                          cycle + $urandom_range(rsp_lat_max)});
+        rd_done[rd_alloc_idx] = '{value, (exp.cls == TRK_REFUSED) ? RESP_SLVERR : RESP_OKAY,
+                                  cycle + $urandom_range(rsp_lat_max), rd_ops_base, rd_alloc_id,
+                                  rd_alloc_last};
+        rd_id_queue[rd_alloc_id].push_back(rd_alloc_idx);
         rd_ops_base++;
         rd_allocs++;
       end
       if (rd_refuse_valid) refusals_seen++;
       if (wr_refuse_valid) refusals_seen++;
 
-      // Answer in allocation order
+      // Answers leave their entries
       if (rd_rsp_valid && rd_rsp_ready) begin
-        rd_data_given[rd_answered] = rd_rsp_data;
-        rd_resp_given[rd_answered] = rd_rsp_resp;
+        rd_data_given[rd_done[rd_rsp_idx].op] = rd_rsp_data;
+        rd_resp_given[rd_done[rd_rsp_idx].op] = rd_rsp_resp;
+        foreach (rd_done[i]) begin
+          if (rd_done[i].op < rd_done[rd_rsp_idx].op && i != rd_rsp_idx) begin
+            rd_overtakes++;
+            break;
+          end
+        end
+        rd_done.delete(rd_rsp_idx);
         rd_answered++;
       end
       if (wr_rsp_valid && wr_rsp_ready) begin
-        wr_resp_given[wr_answered] = wr_rsp_resp;
+        wr_resp_given[wr_done[wr_rsp_idx].op] = wr_rsp_resp;
+        wr_done.delete(wr_rsp_idx);
         wr_answered++;
       end
-      if ((!rd_rsp_valid || rd_rsp_ready) && rd_done.size() > 0 && rd_done[0].due <= cycle) begin
-        automatic done_t done = rd_done.pop_front();
-        rd_rsp_valid <= 1'b1;
-        rd_rsp_data  <= done.data;
-        rd_rsp_resp  <= done.resp;
+
+      // Answer the first due line of a random ID
+      if (!rd_rsp_valid || rd_rsp_ready) begin
+        automatic int ids[$];
+        rd_rsp_valid <= 1'b0;
+        foreach (rd_id_queue[id]) begin
+          if (rd_id_queue[id].size() > 0 && rd_done[rd_id_queue[id][0]].due <= cycle &&
+              (!rd_in_burst || id == rd_burst_id)) begin
+            ids.push_back(id);
+          end
+        end
+        if (ids.size() > 0) begin
+          automatic int id = ids[$urandom_range(ids.size() - 1)];
+          automatic int entry = rd_id_queue[id].pop_front();
+          rd_rsp_valid <= 1'b1;
+          rd_rsp_idx   <= entry;
+          rd_rsp_data  <= rd_done[entry].data;
+          rd_rsp_resp  <= rd_done[entry].resp;
+          rd_in_burst = !rd_done[entry].last;
+          rd_burst_id = id;
+        end
       end
-      if ((!wr_rsp_valid || wr_rsp_ready) && wr_done.size() > 0 && wr_done[0].due <= cycle) begin
-        automatic done_t done = wr_done.pop_front();
-        wr_rsp_valid <= 1'b1;
-        wr_rsp_resp  <= done.resp;
+      if (!wr_rsp_valid || wr_rsp_ready) begin
+        automatic int ids[$];
+        wr_rsp_valid <= 1'b0;
+        foreach (wr_id_queue[id]) begin
+          if (wr_id_queue[id].size() > 0 && wr_done[wr_id_queue[id][0]].due <= cycle) begin
+            ids.push_back(id);
+          end
+        end
+        if (ids.size() > 0) begin
+          automatic int id = ids[$urandom_range(ids.size() - 1)];
+          automatic int entry = wr_id_queue[id].pop_front();
+          wr_rsp_valid <= 1'b1;
+          wr_rsp_idx   <= entry;
+          wr_rsp_resp  <= wr_done[entry].resp;
+        end
       end
       rd_alloc_ready <= !stall() && !rd_alloc_block && (rd_allocs - rd_answered < READS);
       wr_alloc_ready <= !stall() && !wr_alloc_block && (wr_allocs - wr_answered < WRITES);
@@ -953,6 +1028,9 @@ module tb_front_end;
     wr_ops.delete();
     rd_done.delete();
     wr_done.delete();
+    rd_id_queue.delete();
+    wr_id_queue.delete();
+    rd_in_burst = 1'b0;
     history.delete();
     foreach (r_expect[id]) r_expect[id].delete();
     foreach (b_expect[id]) b_expect[id].delete();
@@ -1011,6 +1089,11 @@ module tb_front_end;
     phase_reset();
     $display("[%0d] slot busy: %0d cycles checked, %0d with a slot busy, %0d with a held request, %0d wrong",
              cycle, busy_checks, busy_cycles, late_cycles, busy_mismatches);
+    $display("[%0d] %0d read lines answered ahead of an older line", cycle, rd_overtakes);
+    if (rd_overtakes == 0) begin
+      errors++;
+      $error("no read line was answered ahead of an older one");
+    end
     if (busy_cycles == 0 || late_cycles == 0) begin
       errors++;
       $error("slot busy: no cycle had a busy slot or a held request");

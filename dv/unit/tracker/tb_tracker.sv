@@ -28,9 +28,16 @@ module tb_tracker;
   logic rd_alloc_valid = 1'b0;
   logic rd_alloc_ready;
   trk_alloc_t rd_alloc;
+  logic [ID_W-1:0] rd_alloc_id;
+  logic rd_alloc_last;
+  logic [$clog2(READS)-1:0] rd_alloc_idx;
+  logic [$clog2(READS)-1:0] rd_rsp_idx;
   logic wr_alloc_valid = 1'b0;
   logic wr_alloc_ready;
   trk_alloc_t wr_alloc;
+  logic [ID_W-1:0] wr_alloc_id;
+  logic [$clog2(WRITES)-1:0] wr_alloc_idx;
+  logic [$clog2(WRITES)-1:0] wr_rsp_idx;
   line_t wr_data;
   logic [LINE_BYTES-1:0] wr_strb;
   logic rd_rsp_valid;
@@ -90,17 +97,24 @@ module tb_tracker;
       .i_rd_alloc_valid(rd_alloc_valid),
       .o_rd_alloc_ready(rd_alloc_ready),
       .i_rd_alloc      (rd_alloc),
+      .i_rd_alloc_id   (rd_alloc_id),
+      .i_rd_alloc_last (rd_alloc_last),
+      .o_rd_alloc_idx  (rd_alloc_idx),
       .i_wr_alloc_valid(wr_alloc_valid),
       .o_wr_alloc_ready(wr_alloc_ready),
       .i_wr_alloc      (wr_alloc),
+      .i_wr_alloc_id   (wr_alloc_id),
+      .o_wr_alloc_idx  (wr_alloc_idx),
       .i_wr_data       (wr_data),
       .i_wr_strb       (wr_strb),
       .o_rd_rsp_valid  (rd_rsp_valid),
       .i_rd_rsp_ready  (rd_rsp_ready),
+      .o_rd_rsp_idx    (rd_rsp_idx),
       .o_rd_rsp_data   (rd_rsp_data),
       .o_rd_rsp_resp   (rd_rsp_resp),
       .o_wr_rsp_valid  (wr_rsp_valid),
       .i_wr_rsp_ready  (wr_rsp_ready),
+      .o_wr_rsp_idx    (wr_rsp_idx),
       .o_wr_rsp_resp   (wr_rsp_resp),
       .o_ctr_req_valid (ctr_req_valid),
       .i_ctr_req_ready (ctr_req_ready),
@@ -240,6 +254,8 @@ module tb_tracker;
     axi_resp_e resp;
     bit check_data;
     int unsigned seq;
+    logic [ID_W-1:0] id;
+    bit last;
   } op_t;
 
   typedef struct {
@@ -249,12 +265,21 @@ module tb_tracker;
     bit check_data;
     trk_cls_e cls;
     key_id_t key_id;
+    int unsigned seq;
+    logic [ID_W-1:0] id;
+    bit last;
   } expect_t;
 
+  // Expected completions by entry, and the order each ID must keep
   op_t rd_todo[$];
   op_t wr_todo[$];
-  expect_t rd_expect[$];
-  expect_t wr_expect[$];
+  expect_t rd_expect[int];
+  expect_t wr_expect[int];
+  int unsigned rd_id_order[int][$];
+  int unsigned wr_id_order[int][$];
+  bit rd_in_burst = 1'b0;
+  logic [ID_W-1:0] rd_burst_id;
+  int unsigned rd_overtakes = 0;
   int unsigned op_seq = 0;
   int unsigned rd_done_count = 0;
   int unsigned last_done = 0;
@@ -262,6 +287,22 @@ module tb_tracker;
   int unsigned err_count = 0;
   err_evt_t err_seen[$];
   int unsigned refuse_count = 0;
+
+  // Each ID answers in the order its lines were allocated
+  function automatic void check_order(input bit write, input expect_t exp);
+    automatic int unsigned front;
+    if (write ? (wr_id_order[exp.id].size() == 0) : (rd_id_order[exp.id].size() == 0)) begin
+      errors++;
+      $error("line %h: answer for ID %0d that has none outstanding", exp.line_addr, exp.id);
+      return;
+    end
+    front = write ? wr_id_order[exp.id].pop_front() : rd_id_order[exp.id].pop_front();
+    if (front != exp.seq) begin
+      errors++;
+      $error("%s of line %h: ID %0d answered out of order", write ? "write" : "read",
+             exp.line_addr, exp.id);
+    end
+  endfunction
 
   function automatic line_t merge(input line_t old, input line_t data,
                                   input logic [LINE_BYTES-1:0] strb);
@@ -286,8 +327,9 @@ module tb_tracker;
             op.strb
           );
         end
-        wr_expect.push_back('{op.alloc.line_addr, '0, op.resp, 1'b0, op.alloc.cls,
-                              op.alloc.key_id});
+        wr_expect[wr_alloc_idx] = '{op.alloc.line_addr, '0, op.resp, 1'b0, op.alloc.cls,
+                                    op.alloc.key_id, op.seq, op.id, op.last};
+        wr_id_order[op.id].push_back(op.seq);
       end
       if (rd_alloc_valid && rd_alloc_ready) begin
         automatic op_t op = rd_todo.pop_front();
@@ -296,13 +338,29 @@ module tb_tracker;
         value = plain_ref.exists(
             op.alloc.line_addr
         ) ? plain_ref[op.alloc.line_addr] : '0;
-        rd_expect.push_back('{op.alloc.line_addr, value, op.resp, op.check_data, op.alloc.cls,
-                              op.alloc.key_id});
+        rd_expect[rd_alloc_idx] = '{op.alloc.line_addr, value, op.resp, op.check_data,
+                                    op.alloc.cls, op.alloc.key_id, op.seq, op.id, op.last};
+        rd_id_order[op.id].push_back(op.seq);
       end
 
       // Completions
       if (rd_rsp_valid && rd_rsp_ready) begin
-        automatic expect_t exp = rd_expect.pop_front();
+        automatic expect_t exp = rd_expect[rd_rsp_idx];
+        rd_expect.delete(rd_rsp_idx);
+        check_order(1'b0, exp);
+        if (rd_in_burst && exp.id != rd_burst_id) begin
+          errors++;
+          $error("read of line %h: ID %0d between the lines of a burst of ID %0d", exp.line_addr,
+                 exp.id, rd_burst_id);
+        end
+        rd_in_burst = !exp.last;
+        rd_burst_id = exp.id;
+        foreach (rd_expect[i]) begin
+          if (rd_expect[i].seq < exp.seq) begin
+            rd_overtakes++;
+            break;
+          end
+        end
         if (rd_rsp_resp != exp.resp) begin
           errors++;
           $error("read of line %h: resp %0d, expected %0d", exp.line_addr, rd_rsp_resp, exp.resp);
@@ -314,7 +372,9 @@ module tb_tracker;
         last_done = cycle;
       end
       if (wr_rsp_valid && wr_rsp_ready) begin
-        automatic expect_t exp = wr_expect.pop_front();
+        automatic expect_t exp = wr_expect[wr_rsp_idx];
+        wr_expect.delete(wr_rsp_idx);
+        check_order(1'b1, exp);
         if (wr_rsp_resp != exp.resp) begin
           errors++;
           $error("write of line %h: resp %0d, expected %0d", exp.line_addr, wr_rsp_resp, exp.resp);
@@ -336,6 +396,8 @@ module tb_tracker;
             (wr_todo.size() == 0 || wr_todo[0].seq > rd_todo[0].seq)) begin
           rd_alloc_valid <= 1'b1;
           rd_alloc <= rd_todo[0].alloc;
+          rd_alloc_id <= rd_todo[0].id;
+          rd_alloc_last <= rd_todo[0].last;
         end
       end
       if (!wr_alloc_valid || wr_alloc_ready) begin
@@ -344,6 +406,7 @@ module tb_tracker;
             (rd_todo.size() == 0 || rd_todo[0].seq > wr_todo[0].seq)) begin
           wr_alloc_valid <= 1'b1;
           wr_alloc <= wr_todo[0].alloc;
+          wr_alloc_id <= wr_todo[0].id;
           wr_data <= wr_todo[0].data;
           wr_strb <= wr_todo[0].strb;
         end
@@ -405,7 +468,8 @@ module tb_tracker;
 
   task automatic queue_read(input line_addr_t line_addr, input axi_resp_e resp = RESP_OKAY,
                             input bit check_data = 1'b1, input trk_cls_e cls_force = TRK_PROT,
-                            input bit force_cls = 1'b0, input int key_force = -1);
+                            input bit force_cls = 1'b0, input int key_force = -1,
+                            input int id = -1, input bit last = 1'b1);
     op_t op;
     trk_cls_e cls = in_window(line_addr) ? TRK_PROT : TRK_PASS;
     if (force_cls) cls = cls_force;
@@ -416,6 +480,8 @@ module tb_tracker;
     op.resp = (cls == TRK_REFUSED) ? RESP_SLVERR : resp;
     op.check_data = check_data;
     op.seq = op_seq++;
+    op.id = (id >= 0) ? ID_W'(id) : ID_W'(op.seq % 8);
+    op.last = last;
     rd_todo.push_back(op);
   endtask
 
@@ -432,6 +498,8 @@ module tb_tracker;
     op.resp = refused ? RESP_SLVERR : resp;
     op.check_data = 1'b0;
     op.seq = op_seq++;
+    op.id = ID_W'(op.seq % 8);
+    op.last = 1'b1;
     wr_todo.push_back(op);
   endtask
 
@@ -789,21 +857,26 @@ module tb_tracker;
   // Latency from the last DRAM beat to the completion
   // -------------------------------------------------------------------------
 
-  int unsigned rd_head = 0;
   int unsigned worst_latency = 0;
+  int unsigned worst_write_latency = 0;
   bit measure = 1'b0;
   logic rd_rsp_valid_q = 1'b0;
+  int unsigned wr_data_cycle[WRITES];
+
+  // Write latency from the line's data reaching the tracker to its answer
+  always @(posedge clk) begin
+    if (rst_n && wr_alloc_valid && wr_alloc_ready) wr_data_cycle[wr_alloc_idx] = cycle;
+    if (rst_n && wr_rsp_valid && wr_rsp_ready && measure) begin
+      automatic int unsigned latency = cycle - wr_data_cycle[wr_rsp_idx];
+      if (latency > worst_write_latency) worst_write_latency = latency;
+    end
+  end
 
   always @(posedge clk) begin
     rd_rsp_valid_q <= rd_rsp_valid && !(rd_rsp_valid && rd_rsp_ready);
     if (rst_n && rd_rsp_valid && !rd_rsp_valid_q && measure) begin
-      automatic int unsigned latency = cycle - last_beat_cycle[rd_head];
+      automatic int unsigned latency = cycle - last_beat_cycle[rd_rsp_idx];
       if (latency > worst_latency) worst_latency = latency;
-    end
-    if (!rst_n) begin
-      rd_head = 0;
-    end else if (rd_rsp_valid && rd_rsp_ready) begin
-      rd_head = (rd_head + 1) % READS;
     end
   end
 
@@ -944,9 +1017,22 @@ module tb_tracker;
     for (int i = 0; i < ops; i++) begin
       automatic line_addr_t line_addr = pool[$urandom_range(pool.size()-1)];
       automatic int kind = $urandom_range(99);
-      if (kind < 45) queue_read(line_addr);
-      else if (kind < 90)
-        queue_write(line_addr, random_line(), in_window(line_addr) ? '1 : {$urandom(), $urandom()});
+      automatic int burst_id = $urandom_range(7);
+      if (kind < 35) begin
+        queue_read(line_addr);
+      end else if (kind < 45) begin
+        // Lines of one burst, answered back to back
+        queue_read(line_addr, RESP_OKAY, 1'b1, TRK_PROT, 1'b0, -1, burst_id, 1'b0);
+        queue_read(pool[$urandom_range(pool.size()-1)], RESP_OKAY, 1'b1, TRK_PROT, 1'b0, -1,
+                   burst_id, 1'b0);
+        queue_read(pool[$urandom_range(pool.size()-1)], RESP_OKAY, 1'b1, TRK_PROT, 1'b0, -1,
+                   burst_id, 1'b1);
+      end else if (kind < 90) begin
+        // Protected writes are partial a quarter of the time
+        queue_write(line_addr, random_line(),
+                    (!in_window(line_addr) || ($urandom_range(3) == 0)) ?
+                    {$urandom(), $urandom()} : '1);
+      end
       else if (kind < 95) queue_read(line_addr, RESP_SLVERR, 1'b0, TRK_REFUSED, 1'b1);
       else queue_write(line_addr, random_line(), '1, RESP_SLVERR, 1'b1);
     end
@@ -1141,6 +1227,9 @@ module tb_tracker;
     wr_todo.delete();
     rd_expect.delete();
     wr_expect.delete();
+    rd_id_order.delete();
+    wr_id_order.delete();
+    rd_in_burst = 1'b0;
     ctr_jobs.delete();
     mac_jobs.delete();
     aes_jobs.delete();
@@ -1157,6 +1246,8 @@ module tb_tracker;
     queue_read(image[40].line_addr);
     rd_alloc_valid <= 1'b1;
     rd_alloc <= rd_todo[0].alloc;
+    rd_alloc_id <= rd_todo[0].id;
+    rd_alloc_last <= rd_todo[0].last;
     rst_n <= 1'b1;
     @(posedge clk);
     if (!rd_alloc_ready) begin
@@ -1192,6 +1283,21 @@ module tb_tracker;
       errors++;
       $error("read latency %0d cycles exceeds 10", worst_latency + 1);
     end
+
+    // Single protected writes with every answer at once and a four-cycle
+    // downstream write, for the record only
+    dn_lat_min = 4;
+    dn_lat_max = 4;
+    measure = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      queue_write(image[i].line_addr, random_line());
+      drain("single write");
+    end
+    measure = 1'b0;
+    dn_lat_min = 40;
+    dn_lat_max = 40;
+    $display("[%0d] write latency: %0d cycles from the line's data reaching the tracker to its answer",
+             cycle, worst_write_latency);
     first_done = 0;
     start = rd_done_count;
     for (int i = 0; i < lines; i++) queue_read(image[i%IMAGE_LINES].line_addr);
@@ -1251,6 +1357,12 @@ module tb_tracker;
     if (busy_write_only == 0) begin
       errors++;
       $error("slot busy: no cycle had a slot used by writes alone");
+    end
+    $display("[%0d] %0d reads answered ahead of an older read of another ID", cycle,
+             rd_overtakes);
+    if (rd_overtakes == 0) begin
+      errors++;
+      $error("no read was answered ahead of an older one");
     end
     $display("tb_tracker: %0d downstream reads, %0d writes, %0d errors", dn_reads, dn_writes,
              errors);

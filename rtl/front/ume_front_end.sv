@@ -2,6 +2,7 @@
 
 module ume_front_end
   import ume_pkg::*;
+  import ume_front_pkg::*;
 #(
     parameter int unsigned READ_ENTRIES = RD_ENTRIES,
     parameter int unsigned WRITE_ENTRIES = WR_ENTRIES,
@@ -106,227 +107,6 @@ module ume_front_end
     output logic [NUM_KEYS-1:0] o_slot_busy,
     output logic                o_busy
 );
-
-  localparam int unsigned BEATS_W = 9;
-  localparam int unsigned IDS = 1 << ID_W;
-  localparam int unsigned OFS_W = 12;
-  localparam logic [1:0] BURST_FIXED = 2'b00;
-  localparam logic [1:0] BURST_WRAP = 2'b10;
-  localparam logic [2:0] SIZE_MAX = 3'd5;
-  localparam logic [PAGE_ADDR_W-1:0] META_PAGES = PAGE_ADDR_W'(META_SPAN >> PAGE_OFS_W);
-
-  typedef logic [LINE_IN_PAGE_W-1:0] line_ofs_t;
-
-  // One accepted burst
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic [ADDR_W-1:0] addr;
-    logic [7:0] len;
-    logic [2:0] size;
-    logic [1:0] burst;
-    key_id_t key_id;
-    logic late;
-    logic gen;
-    line_ofs_t first_line;
-    line_ofs_t last_line;
-  } burst_t;
-
-  // How the beats of one line operation map onto the line
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    line_ofs_t offset;
-    logic [2:0] size;
-    logic [BEATS_W-1:0] beats;
-    line_ofs_t wrap_mask;
-    logic last;
-  } rd_desc_t;
-
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic last;
-  } wr_desc_t;
-
-  // Burst being split into line operations
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    key_id_t key_id;
-    logic late;
-    logic gen;
-    logic [PAGE_ADDR_W-1:0] page_addr;
-    page_idx_t page_idx;
-    logic [OFS_W-1:0] offset;
-    logic [BEATS_W-1:0] left;
-    logic [2:0] size;
-    logic wrap_lines;
-    logic [OFS_W-1:0] wrap_low;
-    logic [OFS_W-1:0] wrap_high;
-    logic one_op;
-    line_ofs_t wrap_mask;
-    logic prot;
-    logic meta;
-    logic bad;
-    line_ofs_t first_line;
-    line_ofs_t last_line;
-  } split_t;
-
-  // Write line waiting for its entry
-  typedef struct packed {
-    logic [PAGE_ADDR_W-1:0] page_addr;
-    page_idx_t page_idx;
-    line_ofs_t line;
-    key_id_t key_id;
-    logic late;
-    logic gen;
-    logic prot;
-    logic meta;
-    logic bad;
-  } wr_line_t;
-
-  // Current line operation of a split register
-  typedef struct packed {
-    logic [BEATS_W-1:0] beats;
-    logic last;
-    logic [OFS_W-1:0] next_offset;
-  } run_t;
-
-  // Line range of a burst within its page
-  function automatic logic [2*LINE_IN_PAGE_W-1:0] burst_lines(
-      input logic [OFS_W-1:0] offset, input logic [7:0] len, input logic [2:0] size,
-      input logic [1:0] burst);
-    logic [15:0] bytes;
-    logic [15:0] start;
-    logic [15:0] stop;
-    bytes = 16'((17'(len) + 17'd1) << size);
-    start = 16'(offset) & ~((16'(1) << size) - 16'd1);
-    if (burst == BURST_WRAP) begin
-      start = 16'(offset) & ~(bytes - 16'd1);
-    end
-    stop = start + bytes - 16'd1;
-    if (burst == BURST_FIXED || size > SIZE_MAX) begin
-      start = 16'(offset);
-      stop  = start;
-    end
-    if (stop > 16'd4095) begin
-      stop = 16'd4095;
-    end
-    return {start[OFS_W-1:LINE_OFS_W], stop[OFS_W-1:LINE_OFS_W]};
-  endfunction
-
-  // Load a split register from an accepted burst
-  function automatic split_t split_load(input burst_t burst, input logic [PAGE_ADDR_W-1:0] win_base,
-                                        input logic [WIN_PAGES_W-1:0] win_pages,
-                                        input logic [PAGE_ADDR_W-1:0] meta_base);
-    split_t split;
-    logic [PAGE_ADDR_W-1:0] page_addr;
-    logic [PAGE_ADDR_W:0] win_ofs;
-    logic [PAGE_ADDR_W:0] meta_ofs;
-    logic [OFS_W-1:0] bytes;
-    logic wrap_len_ok;
-
-    page_addr = burst.addr[ADDR_W-1:PAGE_OFS_W];
-    win_ofs = {1'b0, page_addr} - {1'b0, win_base};
-    meta_ofs = {1'b0, page_addr} - {1'b0, meta_base};
-    wrap_len_ok = (burst.len == 8'd1) || (burst.len == 8'd3) || (burst.len == 8'd7) ||
-        (burst.len == 8'd15);
-    bytes = OFS_W'((13'(burst.len) + 13'd1) << burst.size);
-
-    split.id = burst.id;
-    split.key_id = burst.key_id;
-    split.late = burst.late;
-    split.gen = burst.gen;
-    split.page_addr = page_addr;
-    split.page_idx = page_idx_t'(win_ofs);
-    split.offset = burst.addr[OFS_W-1:0] & ~((OFS_W'(1) << burst.size) - 1'b1);
-    split.left = BEATS_W'(burst.len) + 1'b1;
-    split.size = burst.size;
-    split.prot = !win_ofs[PAGE_ADDR_W] && (win_ofs[PAGE_ADDR_W-1:0] < PAGE_ADDR_W'(win_pages));
-    split.meta = !meta_ofs[PAGE_ADDR_W] && (meta_ofs[PAGE_ADDR_W-1:0] < META_PAGES);
-    split.bad = (burst.burst == BURST_FIXED) || (burst.burst == 2'b11) || (burst.size > SIZE_MAX);
-    if (burst.burst == BURST_WRAP && (!wrap_len_ok || (burst.addr[OFS_W-1:0] != split.offset))) begin
-      split.bad = 1'b1;
-    end
-    split.wrap_low = burst.addr[OFS_W-1:0] & ~(bytes - 1'b1);
-    split.wrap_high = split.wrap_low + bytes;
-    split.wrap_lines = (burst.burst == BURST_WRAP) && (bytes > OFS_W'(LINE_BYTES));
-    split.one_op = split.bad || ((burst.burst == BURST_WRAP) && !split.wrap_lines);
-    split.wrap_mask = '1;
-    if (split.bad) begin
-      split.offset = burst.addr[OFS_W-1:0];
-      split.wrap_mask = '0;
-    end else if (burst.burst == BURST_WRAP && !split.wrap_lines) begin
-      split.wrap_mask = line_ofs_t'(bytes - 1'b1);
-    end
-    split.first_line = burst.first_line;
-    split.last_line  = burst.last_line;
-    return split;
-  endfunction
-
-  // Beats of the current line operation and the offset after it
-  function automatic run_t split_run(input logic [OFS_W-1:0] offset, input logic [BEATS_W-1:0] left,
-                                     input logic [2:0] size, input logic one_op,
-                                     input logic wrap_lines, input logic [OFS_W-1:0] wrap_low,
-                                     input logic [OFS_W-1:0] wrap_high);
-    run_t run;
-    logic [LINE_IN_PAGE_W:0] to_line_end;
-    logic [OFS_W-1:0] step;
-    to_line_end = (7'(LINE_BYTES) - {1'b0, offset[LINE_OFS_W-1:0]}) >> size;
-    run.beats   = left;
-    if (!one_op && (BEATS_W'(to_line_end) < left)) begin
-      run.beats = BEATS_W'(to_line_end);
-    end
-    run.last = (run.beats == left);
-    step = OFS_W'(run.beats) << size;
-    run.next_offset = offset + step;
-    if (wrap_lines && (run.next_offset == wrap_high)) begin
-      run.next_offset = wrap_low;
-    end
-    return run;
-  endfunction
-
-  // Refusal of one line, in the order of precedence
-  function automatic refuse_e line_refusal(
-      input logic prot, input logic meta, input logic bad, input logic locked,
-      input logic tree_valid, input logic slot_valid, input logic init_hit);
-    refuse_e reason;
-    reason = REFUSE_NONE;
-    if (prot) begin
-      if (locked) reason = REFUSE_LOCKED;
-      else if (!tree_valid) reason = REFUSE_NO_TREE;
-      else if (!slot_valid) reason = REFUSE_NO_KEY;
-      else if (init_hit) reason = REFUSE_INIT;
-      else if (bad) reason = REFUSE_UNSUPPORTED;
-    end else begin
-      if (meta) reason = REFUSE_META;
-      else if (bad) reason = REFUSE_UNSUPPORTED;
-    end
-    return reason;
-  endfunction
-
-  // A request waits for the reload it arrived in, and a later reload waits
-  // for the request
-  function automatic logic reload_waits(input logic late, input logic gen, input logic gen_now);
-    return late && (gen == gen_now);
-  endfunction
-
-  function automatic logic init_hit(input page_idx_t page, input logic active,
-                                    input page_idx_t first, input logic [WIN_PAGES_W-1:0] pages);
-    logic [PAGE_IDX_W:0] diff;
-    diff = {1'b0, page} - {1'b0, first};
-    return active && !diff[PAGE_IDX_W] && (WIN_PAGES_W'(diff) < pages);
-  endfunction
-
-  function automatic logic ranges_meet(
-      input logic [PAGE_ADDR_W-1:0] page_a, input line_ofs_t first_a, input line_ofs_t last_a,
-      input logic [PAGE_ADDR_W-1:0] page_b, input line_ofs_t first_b, input line_ofs_t last_b);
-    return (page_a == page_b) && (first_a <= last_b) && (first_b <= last_a);
-  endfunction
-
-  function automatic line_ofs_t step_offset(input line_ofs_t offset, input logic [2:0] size,
-                                            input line_ofs_t wrap_mask);
-    line_ofs_t aligned;
-    aligned = offset & ~((line_ofs_t'(1) << size) - 1'b1);
-    return (aligned & ~wrap_mask) | ((aligned + (line_ofs_t'(1) << size)) & wrap_mask);
-  endfunction
 
   // -------------------------------------------------------------------------
   // Address queues
@@ -637,9 +417,6 @@ module ume_front_end
   logic ar_hold;
   logic rd_alloc_fire;
   rd_desc_t rd_desc_in;
-  rd_desc_t rd_desc_r[READ_ENTRIES];
-  logic [READ_ENTRIES-1:0] rd_desc_valid_r;
-  logic rd_desc_pop;
 
   assign ar_refuse = line_refusal(
       ar_sp_r.prot,
@@ -679,26 +456,6 @@ module ume_front_end
 
   assign o_rd_alloc_id = ar_sp_r.id;
   assign o_rd_alloc_last = ar_run.last;
-
-  // Beat layout of each line in the tracker, by entry
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_desc_valid_r <= '0;
-    end else begin
-      if (rd_alloc_fire) begin
-        rd_desc_valid_r[i_rd_alloc_idx] <= 1'b1;
-      end
-      if (rd_desc_pop) begin
-        rd_desc_valid_r[i_rd_rsp_idx] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_alloc_fire) begin
-      rd_desc_r[i_rd_alloc_idx] <= rd_desc_in;
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Write data into lines
@@ -791,10 +548,6 @@ module ume_front_end
 
   refuse_e aw_refuse;
   logic aw_hold;
-  wr_desc_t wr_desc_r[WRITE_ENTRIES];
-  wr_desc_t wr_desc_head;
-  logic [WRITE_ENTRIES-1:0] wr_desc_valid_r;
-  logic wr_desc_pop;
 
   assign aw_refuse = line_refusal(
       wl_sp_r.prot,
@@ -824,115 +577,45 @@ module ume_front_end
 
   assign o_wr_alloc_id = wl_desc_r.id;
 
-  // Burst of each line in the tracker, by entry
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_desc_valid_r <= '0;
-    end else begin
-      if (wr_alloc_fire) begin
-        wr_desc_valid_r[i_wr_alloc_idx] <= 1'b1;
-      end
-      if (wr_desc_pop) begin
-        wr_desc_valid_r[i_wr_rsp_idx] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wr_alloc_fire) begin
-      wr_desc_r[i_wr_alloc_idx] <= wl_desc_r;
-    end
-  end
-
-  assign wr_desc_head = wr_desc_r[i_wr_rsp_idx];
-
   // -------------------------------------------------------------------------
-  // Read data beats
+  // Read beats and write responses
   // -------------------------------------------------------------------------
 
-  logic rl_valid_r;
-  line_t rl_data_r;
-  axi_resp_e rl_resp_r;
-  rd_desc_t rl_desc_r;
-  logic r_fire;
-  logic rl_done;
+  logic rsp_busy;
 
-  assign r_fire = rl_valid_r && i_s_rready;
-  assign rl_done = r_fire && (rl_desc_r.beats == BEATS_W'(1));
-  assign o_rd_rsp_ready = !rl_valid_r || rl_done;
-  assign rd_desc_pop = i_rd_rsp_valid && o_rd_rsp_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rl_valid_r <= 1'b0;
-    end else if (rd_desc_pop) begin
-      rl_valid_r <= 1'b1;
-    end else if (rl_done) begin
-      rl_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_desc_pop) begin
-      rl_data_r <= i_rd_rsp_data;
-      rl_resp_r <= i_rd_rsp_resp;
-      rl_desc_r <= rd_desc_r[i_rd_rsp_idx];
-    end else if (r_fire) begin
-      rl_desc_r.beats  <= rl_desc_r.beats - 1'b1;
-      rl_desc_r.offset <= step_offset(rl_desc_r.offset, rl_desc_r.size, rl_desc_r.wrap_mask);
-    end
-  end
-
-  assign o_s_rvalid = rl_valid_r;
-  assign o_s_rid = rl_desc_r.id;
-  assign o_s_rdata = rl_desc_r.offset[LINE_OFS_W-1] ? rl_data_r[LINE_BITS-1:DATA_W] :
-      rl_data_r[DATA_W-1:0];
-  assign o_s_rresp = rl_resp_r;
-  assign o_s_rlast = rl_desc_r.last && (rl_desc_r.beats == BEATS_W'(1));
-
-  // -------------------------------------------------------------------------
-  // Write responses, one per burst
-  // -------------------------------------------------------------------------
-
-  logic b_valid_r;
-  logic [ID_W-1:0] b_id_r;
-  logic b_error_r;
-  logic [IDS-1:0] burst_error_r;
-  logic line_error;
-
-  // Lines of one burst answer in order, but lines of other IDs may come
-  // between them, so failures are gathered per ID
-  assign line_error = (i_wr_rsp_resp != RESP_OKAY);
-  assign o_wr_rsp_ready = !wr_desc_head.last || !b_valid_r || i_s_bready;
-  assign wr_desc_pop = i_wr_rsp_valid && o_wr_rsp_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b_valid_r <= 1'b0;
-      burst_error_r <= '0;
-    end else begin
-      if (wr_desc_pop && wr_desc_head.last) begin
-        b_valid_r <= 1'b1;
-      end else if (i_s_bready) begin
-        b_valid_r <= 1'b0;
-      end
-      if (wr_desc_pop) begin
-        burst_error_r[wr_desc_head.id] <= !wr_desc_head.last &&
-            (burst_error_r[wr_desc_head.id] || line_error);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wr_desc_pop && wr_desc_head.last) begin
-      b_id_r <= wr_desc_head.id;
-      b_error_r <= burst_error_r[wr_desc_head.id] || line_error;
-    end
-  end
-
-  assign o_s_bvalid = b_valid_r;
-  assign o_s_bid = b_id_r;
-  assign o_s_bresp = b_error_r ? RESP_SLVERR : RESP_OKAY;
+  ume_front_rsp #(
+      .READ_ENTRIES (READ_ENTRIES),
+      .WRITE_ENTRIES(WRITE_ENTRIES)
+  ) u_rsp (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rd_alloc    (rd_alloc_fire),
+      .i_rd_alloc_idx(i_rd_alloc_idx),
+      .i_rd_desc     (rd_desc_in),
+      .i_wr_alloc    (wr_alloc_fire),
+      .i_wr_alloc_idx(i_wr_alloc_idx),
+      .i_wr_desc     (wl_desc_r),
+      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .o_rd_rsp_ready(o_rd_rsp_ready),
+      .i_rd_rsp_idx  (i_rd_rsp_idx),
+      .i_rd_rsp_data (i_rd_rsp_data),
+      .i_rd_rsp_resp (i_rd_rsp_resp),
+      .i_wr_rsp_valid(i_wr_rsp_valid),
+      .o_wr_rsp_ready(o_wr_rsp_ready),
+      .i_wr_rsp_idx  (i_wr_rsp_idx),
+      .i_wr_rsp_resp (i_wr_rsp_resp),
+      .o_s_rvalid    (o_s_rvalid),
+      .i_s_rready    (i_s_rready),
+      .o_s_rid       (o_s_rid),
+      .o_s_rdata     (o_s_rdata),
+      .o_s_rresp     (o_s_rresp),
+      .o_s_rlast     (o_s_rlast),
+      .o_s_bvalid    (o_s_bvalid),
+      .i_s_bready    (i_s_bready),
+      .o_s_bid       (o_s_bid),
+      .o_s_bresp     (o_s_bresp),
+      .o_busy        (rsp_busy)
+  );
 
   // Slots that requests taken before a reload still wait to use
   logic [1:0] ar_q_waits;
@@ -972,7 +655,7 @@ module ume_front_end
 
   assign o_busy = ar_slice_valid_r || aw_slice_valid_r || (ar_count_r != '0) ||
       (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || wl_valid_r ||
-      (rd_desc_valid_r != '0) || (wr_desc_valid_r != '0) || rl_valid_r || b_valid_r;
+      rsp_busy;
 
   // Exclusive, cache, protection and QoS attributes do not change the service
   logic unused_inputs;
@@ -996,16 +679,6 @@ module ume_front_end
   // -------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_s_rvalid && !i_s_rready |=> o_s_rvalid && $stable(
-      {o_s_rid, o_s_rdata, o_s_rresp, o_s_rlast}
-  ));
-  a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable(
-      {o_s_bid, o_s_bresp}
-  ));
   a_rd_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_alloc_valid && !i_rd_alloc_ready |=> $stable(
@@ -1019,12 +692,6 @@ module ume_front_end
   a_wlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_fire |-> (i_s_wlast == (asm_last_beat && aw_run.last)));
-  a_rd_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_rsp_valid |-> rd_desc_valid_r[i_rd_rsp_idx]);
-  a_wr_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_rsp_valid |-> wr_desc_valid_r[i_wr_rsp_idx]);
   a_run_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_sp_valid_r |-> ar_run.beats != '0);
 `endif

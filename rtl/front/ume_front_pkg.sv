@@ -1,0 +1,226 @@
+// Front-end burst types and helpers
+
+package ume_front_pkg;
+  import ume_pkg::*;
+
+  localparam int unsigned BEATS_W = 9;
+  localparam int unsigned OFS_W = 12;
+  localparam logic [1:0] BURST_FIXED = 2'b00;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
+  localparam logic [2:0] SIZE_MAX = 3'd5;
+  localparam logic [PAGE_ADDR_W-1:0] META_PAGES = PAGE_ADDR_W'(META_SPAN >> PAGE_OFS_W);
+
+  typedef logic [LINE_IN_PAGE_W-1:0] line_ofs_t;
+
+  // One accepted burst
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    key_id_t key_id;
+    logic late;
+    logic gen;
+    line_ofs_t first_line;
+    line_ofs_t last_line;
+  } burst_t;
+
+  // How the beats of one line operation map onto the line
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    line_ofs_t offset;
+    logic [2:0] size;
+    logic [BEATS_W-1:0] beats;
+    line_ofs_t wrap_mask;
+    logic last;
+  } rd_desc_t;
+
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic last;
+  } wr_desc_t;
+
+  // Burst being split into line operations
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    key_id_t key_id;
+    logic late;
+    logic gen;
+    logic [PAGE_ADDR_W-1:0] page_addr;
+    page_idx_t page_idx;
+    logic [OFS_W-1:0] offset;
+    logic [BEATS_W-1:0] left;
+    logic [2:0] size;
+    logic wrap_lines;
+    logic [OFS_W-1:0] wrap_low;
+    logic [OFS_W-1:0] wrap_high;
+    logic one_op;
+    line_ofs_t wrap_mask;
+    logic prot;
+    logic meta;
+    logic bad;
+    line_ofs_t first_line;
+    line_ofs_t last_line;
+  } split_t;
+
+  // Write line waiting for its entry
+  typedef struct packed {
+    logic [PAGE_ADDR_W-1:0] page_addr;
+    page_idx_t page_idx;
+    line_ofs_t line;
+    key_id_t key_id;
+    logic late;
+    logic gen;
+    logic prot;
+    logic meta;
+    logic bad;
+  } wr_line_t;
+
+  // Current line operation of a split register
+  typedef struct packed {
+    logic [BEATS_W-1:0] beats;
+    logic last;
+    logic [OFS_W-1:0] next_offset;
+  } run_t;
+
+  // Line range of a burst within its page
+  function automatic logic [2*LINE_IN_PAGE_W-1:0] burst_lines(
+      input logic [OFS_W-1:0] offset, input logic [7:0] len, input logic [2:0] size,
+      input logic [1:0] burst);
+    logic [15:0] bytes;
+    logic [15:0] start;
+    logic [15:0] stop;
+    bytes = 16'((17'(len) + 17'd1) << size);
+    start = 16'(offset) & ~((16'(1) << size) - 16'd1);
+    if (burst == BURST_WRAP) begin
+      start = 16'(offset) & ~(bytes - 16'd1);
+    end
+    stop = start + bytes - 16'd1;
+    if (burst == BURST_FIXED || size > SIZE_MAX) begin
+      start = 16'(offset);
+      stop  = start;
+    end
+    if (stop > 16'd4095) begin
+      stop = 16'd4095;
+    end
+    return {start[OFS_W-1:LINE_OFS_W], stop[OFS_W-1:LINE_OFS_W]};
+  endfunction
+
+  // Load a split register from an accepted burst
+  function automatic split_t split_load(input burst_t burst, input logic [PAGE_ADDR_W-1:0] win_base,
+                                        input logic [WIN_PAGES_W-1:0] win_pages,
+                                        input logic [PAGE_ADDR_W-1:0] meta_base);
+    split_t split;
+    logic [PAGE_ADDR_W-1:0] page_addr;
+    logic [PAGE_ADDR_W:0] win_ofs;
+    logic [PAGE_ADDR_W:0] meta_ofs;
+    logic [OFS_W-1:0] bytes;
+    logic wrap_len_ok;
+
+    page_addr = burst.addr[ADDR_W-1:PAGE_OFS_W];
+    win_ofs = {1'b0, page_addr} - {1'b0, win_base};
+    meta_ofs = {1'b0, page_addr} - {1'b0, meta_base};
+    wrap_len_ok = (burst.len == 8'd1) || (burst.len == 8'd3) || (burst.len == 8'd7) ||
+        (burst.len == 8'd15);
+    bytes = OFS_W'((13'(burst.len) + 13'd1) << burst.size);
+
+    split.id = burst.id;
+    split.key_id = burst.key_id;
+    split.late = burst.late;
+    split.gen = burst.gen;
+    split.page_addr = page_addr;
+    split.page_idx = page_idx_t'(win_ofs);
+    split.offset = burst.addr[OFS_W-1:0] & ~((OFS_W'(1) << burst.size) - 1'b1);
+    split.left = BEATS_W'(burst.len) + 1'b1;
+    split.size = burst.size;
+    split.prot = !win_ofs[PAGE_ADDR_W] && (win_ofs[PAGE_ADDR_W-1:0] < PAGE_ADDR_W'(win_pages));
+    split.meta = !meta_ofs[PAGE_ADDR_W] && (meta_ofs[PAGE_ADDR_W-1:0] < META_PAGES);
+    split.bad = (burst.burst == BURST_FIXED) || (burst.burst == 2'b11) || (burst.size > SIZE_MAX);
+    if (burst.burst == BURST_WRAP && (!wrap_len_ok || (burst.addr[OFS_W-1:0] != split.offset))) begin
+      split.bad = 1'b1;
+    end
+    split.wrap_low = burst.addr[OFS_W-1:0] & ~(bytes - 1'b1);
+    split.wrap_high = split.wrap_low + bytes;
+    split.wrap_lines = (burst.burst == BURST_WRAP) && (bytes > OFS_W'(LINE_BYTES));
+    split.one_op = split.bad || ((burst.burst == BURST_WRAP) && !split.wrap_lines);
+    split.wrap_mask = '1;
+    if (split.bad) begin
+      split.offset = burst.addr[OFS_W-1:0];
+      split.wrap_mask = '0;
+    end else if (burst.burst == BURST_WRAP && !split.wrap_lines) begin
+      split.wrap_mask = line_ofs_t'(bytes - 1'b1);
+    end
+    split.first_line = burst.first_line;
+    split.last_line  = burst.last_line;
+    return split;
+  endfunction
+
+  // Beats of the current line operation and the offset after it
+  function automatic run_t split_run(input logic [OFS_W-1:0] offset, input logic [BEATS_W-1:0] left,
+                                     input logic [2:0] size, input logic one_op,
+                                     input logic wrap_lines, input logic [OFS_W-1:0] wrap_low,
+                                     input logic [OFS_W-1:0] wrap_high);
+    run_t run;
+    logic [LINE_IN_PAGE_W:0] to_line_end;
+    logic [OFS_W-1:0] step;
+    to_line_end = (7'(LINE_BYTES) - {1'b0, offset[LINE_OFS_W-1:0]}) >> size;
+    run.beats   = left;
+    if (!one_op && (BEATS_W'(to_line_end) < left)) begin
+      run.beats = BEATS_W'(to_line_end);
+    end
+    run.last = (run.beats == left);
+    step = OFS_W'(run.beats) << size;
+    run.next_offset = offset + step;
+    if (wrap_lines && (run.next_offset == wrap_high)) begin
+      run.next_offset = wrap_low;
+    end
+    return run;
+  endfunction
+
+  // Refusal of one line, in the order of precedence
+  function automatic refuse_e line_refusal(
+      input logic prot, input logic meta, input logic bad, input logic locked,
+      input logic tree_valid, input logic slot_valid, input logic init_hit);
+    refuse_e reason;
+    reason = REFUSE_NONE;
+    if (prot) begin
+      if (locked) reason = REFUSE_LOCKED;
+      else if (!tree_valid) reason = REFUSE_NO_TREE;
+      else if (!slot_valid) reason = REFUSE_NO_KEY;
+      else if (init_hit) reason = REFUSE_INIT;
+      else if (bad) reason = REFUSE_UNSUPPORTED;
+    end else begin
+      if (meta) reason = REFUSE_META;
+      else if (bad) reason = REFUSE_UNSUPPORTED;
+    end
+    return reason;
+  endfunction
+
+  // A request waits for the reload it arrived in, and a later reload waits
+  // for the request
+  function automatic logic reload_waits(input logic late, input logic gen, input logic gen_now);
+    return late && (gen == gen_now);
+  endfunction
+
+  function automatic logic init_hit(input page_idx_t page, input logic active,
+                                    input page_idx_t first, input logic [WIN_PAGES_W-1:0] pages);
+    logic [PAGE_IDX_W:0] diff;
+    diff = {1'b0, page} - {1'b0, first};
+    return active && !diff[PAGE_IDX_W] && (WIN_PAGES_W'(diff) < pages);
+  endfunction
+
+  function automatic logic ranges_meet(
+      input logic [PAGE_ADDR_W-1:0] page_a, input line_ofs_t first_a, input line_ofs_t last_a,
+      input logic [PAGE_ADDR_W-1:0] page_b, input line_ofs_t first_b, input line_ofs_t last_b);
+    return (page_a == page_b) && (first_a <= last_b) && (first_b <= last_a);
+  endfunction
+
+  function automatic line_ofs_t step_offset(input line_ofs_t offset, input logic [2:0] size,
+                                            input line_ofs_t wrap_mask);
+    line_ofs_t aligned;
+    aligned = offset & ~((line_ofs_t'(1) << size) - 1'b1);
+    return (aligned & ~wrap_mask) | ((aligned + (line_ofs_t'(1) << size)) & wrap_mask);
+  endfunction
+
+endpackage

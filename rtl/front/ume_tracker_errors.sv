@@ -1,0 +1,80 @@
+// Tracker error reports
+
+module ume_tracker_errors
+  import ume_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Failures found this cycle
+    input logic       i_tag_fail,
+    input line_addr_t i_tag_fail_addr,
+    input logic       i_dn_fatal,
+    input line_addr_t i_dn_fatal_addr,
+    input logic       i_mac_fatal,
+    input line_addr_t i_mac_fatal_addr,
+
+    // Report to the error log
+    output logic     o_err_valid,
+    output err_evt_t o_err
+);
+
+  logic err_valid_r;
+  err_evt_t err_r;
+  logic dn_wait_r;
+  line_addr_t dn_addr_r;
+  logic mac_wait_r;
+  line_addr_t mac_addr_r;
+  logic dn_report;
+  logic mac_report;
+
+  // Report one event a cycle: tag failures first, then downstream fatal
+  // errors, then failed MAC fills. A fatal error that loses waits its turn.
+  assign dn_report = !i_tag_fail && (dn_wait_r || i_dn_fatal);
+  assign mac_report = !i_tag_fail && !dn_report && (mac_wait_r || i_mac_fatal);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      dn_wait_r   <= 1'b0;
+      mac_wait_r  <= 1'b0;
+    end else begin
+      err_valid_r <= i_tag_fail || dn_report || mac_report;
+      dn_wait_r   <= dn_report ? (dn_wait_r && i_dn_fatal) : (dn_wait_r || i_dn_fatal);
+      mac_wait_r  <= mac_report ? (mac_wait_r && i_mac_fatal) : (mac_wait_r || i_mac_fatal);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tag_fail) begin
+      err_r.cause <= CAUSE_DATA_TAG;
+      err_r.level <= '0;
+      err_r.addr  <= {i_tag_fail_addr, {LINE_OFS_W{1'b0}}};
+    end else if (dn_report) begin
+      err_r.cause <= CAUSE_DN_FATAL;
+      err_r.level <= '0;
+      err_r.addr  <= {dn_wait_r ? dn_addr_r : i_dn_fatal_addr, {LINE_OFS_W{1'b0}}};
+    end else if (mac_report) begin
+      err_r.cause <= CAUSE_DN_FATAL;
+      err_r.level <= '0;
+      err_r.addr  <= {mac_wait_r ? mac_addr_r : i_mac_fatal_addr, {LINE_OFS_W{1'b0}}};
+    end
+    if (i_dn_fatal && (!dn_wait_r || dn_report)) begin
+      dn_addr_r <= i_dn_fatal_addr;
+    end
+    if (i_mac_fatal && (!mac_wait_r || mac_report)) begin
+      mac_addr_r <= i_mac_fatal_addr;
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+
+`ifndef SYNTHESIS
+  // Every report has a cause in the cycle before
+  a_report_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid |-> $past(i_tag_fail || i_dn_fatal || i_mac_fatal || dn_wait_r || mac_wait_r));
+`endif
+
+endmodule

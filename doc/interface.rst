@@ -718,6 +718,11 @@ A full write increments the line's minor, encrypts the line, writes the
 ciphertext downstream and its tag into the MAC cache, and answers once the
 downstream write has been acknowledged.
 
+Each line of an accepted AW takes its tracker entry as the AW is split into
+lines, before its W beats arrive, and a protected line sends its increment
+then. The pads are therefore usually ready when the line's last W beat
+arrives. A line's response never comes before its last W beat.
+
 A partial write is a read-modify-write of the whole line. It takes a tracker
 entry like a full write, and its increment returns both the old and the new
 counter. The engine then:

@@ -178,6 +178,8 @@ module ume_top
   logic [ID_W-1:0] wr_alloc_id;
   logic [$clog2(WR_ENTRIES)-1:0] wr_alloc_idx;
   logic [$clog2(WR_ENTRIES)-1:0] wr_rsp_idx;
+  logic wr_data_valid;
+  logic [$clog2(WR_ENTRIES)-1:0] wr_data_idx;
   logic wr_alloc_valid;
   logic wr_alloc_ready;
   trk_alloc_t wr_alloc;
@@ -449,6 +451,8 @@ module ume_top
       .o_wr_alloc        (wr_alloc),
       .o_wr_alloc_id     (wr_alloc_id),
       .i_wr_alloc_idx    (wr_alloc_idx),
+      .o_wr_data_valid   (wr_data_valid),
+      .o_wr_data_idx     (wr_data_idx),
       .o_wr_data         (wr_data),
       .o_wr_strb         (wr_strb),
       .i_rd_rsp_valid    (rd_rsp_valid),
@@ -484,6 +488,8 @@ module ume_top
       .i_wr_alloc      (wr_alloc),
       .i_wr_alloc_id   (wr_alloc_id),
       .o_wr_alloc_idx  (wr_alloc_idx),
+      .i_wr_data_valid (wr_data_valid),
+      .i_wr_data_idx   (wr_data_idx),
       .i_wr_data       (wr_data),
       .i_wr_strb       (wr_strb),
       .o_rd_rsp_valid  (rd_rsp_valid),

@@ -84,6 +84,8 @@ module ume_front_end
     output trk_alloc_t                  o_wr_alloc,
     output logic       [      ID_W-1:0] o_wr_alloc_id,
     input  logic       [  WR_IDX_W-1:0] i_wr_alloc_idx,
+    output logic                        o_wr_data_valid,
+    output logic       [  WR_IDX_W-1:0] o_wr_data_idx,
     output line_t                       o_wr_data,
     output logic       [LINE_BYTES-1:0] o_wr_strb,
 
@@ -142,11 +144,6 @@ module ume_front_end
   logic ar_advance;
   logic aw_advance;
 
-  logic wl_valid_r;
-  wr_line_t wl_sp_r;
-  line_t wl_data_r;
-  logic [LINE_BYTES-1:0] wl_strb_r;
-  wr_desc_t wl_desc_r;
 
   // Count reloads of each slot, so a request knows which reload it came in
   always_ff @(posedge i_clk) begin
@@ -259,16 +256,6 @@ module ume_front_end
             aw_sp_r.page_addr,
             aw_sp_r.first_line,
             aw_sp_r.last_line
-        )) begin
-      ar_conflict = 1'b1;
-    end
-    if (wl_valid_r && ranges_meet(
-            ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
-            ar_slice_r.first_line,
-            ar_slice_r.last_line,
-            wl_sp_r.page_addr,
-            wl_sp_r.line,
-            wl_sp_r.line
         )) begin
       ar_conflict = 1'b1;
     end
@@ -458,6 +445,73 @@ module ume_front_end
   assign o_rd_alloc_last = ar_run.last;
 
   // -------------------------------------------------------------------------
+  // Write line operations
+  // -------------------------------------------------------------------------
+
+  refuse_e aw_refuse;
+  logic aw_hold;
+  logic wr_alloc_fire;
+  wr_desc_t wr_desc_in;
+  wr_wait_t wq_in;
+  wr_wait_t wq_head;
+  logic wq_empty;
+  logic wq_pop;
+
+  assign aw_refuse = line_refusal(
+      aw_sp_r.prot,
+      aw_sp_r.meta,
+      aw_sp_r.bad,
+      i_locked,
+      i_tree_valid,
+      i_slot_valid[aw_sp_r.key_id],
+      init_hit(
+          aw_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
+  );
+  assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[aw_sp_r.key_id] &&
+      reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id]);
+
+  // Give each line its entry as the AW is split, so its counter and pads
+  // are ready by the time its data arrives
+  assign o_wr_alloc_valid = aw_sp_valid_r && !aw_hold;
+  assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (aw_sp_r.prot ? TRK_PROT : TRK_PASS);
+  assign o_wr_alloc.line_addr = {aw_sp_r.page_addr, aw_sp_r.offset[OFS_W-1:LINE_OFS_W]};
+  assign o_wr_alloc.page = aw_sp_r.page_idx;
+  assign o_wr_alloc.line = aw_sp_r.offset[OFS_W-1:LINE_OFS_W];
+  assign o_wr_alloc.key_id = aw_sp_r.key_id;
+  assign o_wr_alloc_id = aw_sp_r.id;
+  assign wr_alloc_fire = o_wr_alloc_valid && i_wr_alloc_ready;
+  assign aw_advance = wr_alloc_fire;
+
+  assign o_wr_refuse_valid = wr_alloc_fire && (aw_refuse != REFUSE_NONE);
+  assign o_wr_refuse_reason = aw_refuse;
+
+  assign wr_desc_in = '{id: aw_sp_r.id, last: aw_run.last};
+
+  // Lines waiting for their W beats, in burst order. There are never more
+  // than the tracker has write entries.
+  assign wq_in = '{
+          idx: (TRK_TAG_W - 2)'(i_wr_alloc_idx),
+          offset: aw_sp_r.offset[LINE_OFS_W-1:0],
+          size: aw_sp_r.size,
+          wrap_mask: aw_sp_r.wrap_mask,
+          beats: aw_run.beats,
+          last: aw_run.last
+      };
+
+  ume_front_fifo #(
+      .DEPTH(WRITE_ENTRIES),
+      .WIDTH($bits(wr_wait_t))
+  ) u_wq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (wr_alloc_fire),
+      .i_data (wq_in),
+      .i_pop  (wq_pop),
+      .o_data (wq_head),
+      .o_empty(wq_empty)
+  );
+
+  // -------------------------------------------------------------------------
   // Write data into lines
   // -------------------------------------------------------------------------
 
@@ -470,15 +524,16 @@ module ume_front_end
   logic w_fire;
   line_t asm_data_nxt;
   logic [LINE_BYTES-1:0] asm_strb_nxt;
-  logic wl_load;
-  logic wr_alloc_fire;
+  logic wd_valid_r;
+  logic [WR_IDX_W-1:0] wd_idx_r;
+  line_t wd_data_r;
+  logic [LINE_BYTES-1:0] wd_strb_r;
 
-  assign asm_offset = (asm_count_r == '0) ? aw_sp_r.offset[LINE_OFS_W-1:0] : asm_offset_r;
-  assign asm_last_beat = (asm_count_r + 1'b1) == aw_run.beats;
-  assign o_s_wready = i_rst_n && aw_sp_valid_r && (!asm_last_beat || !wl_valid_r || wr_alloc_fire);
+  assign asm_offset = (asm_count_r == '0) ? wq_head.offset : asm_offset_r;
+  assign asm_last_beat = (asm_count_r + 1'b1) == wq_head.beats;
+  assign o_s_wready = i_rst_n && !wq_empty;
   assign w_fire = i_s_wvalid && o_s_wready;
-  assign wl_load = w_fire && asm_last_beat;
-  assign aw_advance = wl_load;
+  assign wq_pop = w_fire && asm_last_beat;
 
   // Merge the beat into its half of the line, bytes without strobes are zero
   always_comb begin
@@ -508,74 +563,31 @@ module ume_front_end
     if (w_fire) begin
       asm_data_r   <= asm_data_nxt;
       asm_strb_r   <= asm_strb_nxt;
-      asm_offset_r <= step_offset(asm_offset, aw_sp_r.size, aw_sp_r.wrap_mask);
+      asm_offset_r <= step_offset(asm_offset, wq_head.size, wq_head.wrap_mask);
     end
   end
 
-  // Complete line waiting for its entry
+  // Hand a complete line to its entry in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wl_valid_r <= 1'b0;
-    end else if (wl_load) begin
-      wl_valid_r <= 1'b1;
-    end else if (wr_alloc_fire) begin
-      wl_valid_r <= 1'b0;
+      wd_valid_r <= 1'b0;
+    end else begin
+      wd_valid_r <= wq_pop;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (wl_load) begin
-      wl_sp_r <= '{
-          page_addr: aw_sp_r.page_addr,
-          page_idx: aw_sp_r.page_idx,
-          line: aw_sp_r.offset[OFS_W-1:LINE_OFS_W],
-          key_id: aw_sp_r.key_id,
-          late: aw_sp_r.late,
-          gen: aw_sp_r.gen,
-          prot: aw_sp_r.prot,
-          meta: aw_sp_r.meta,
-          bad: aw_sp_r.bad
-      };
-      wl_data_r <= asm_data_nxt;
-      wl_strb_r <= asm_strb_nxt;
-      wl_desc_r <= '{id: aw_sp_r.id, last: aw_run.last};
+    if (wq_pop) begin
+      wd_idx_r  <= WR_IDX_W'(wq_head.idx);
+      wd_data_r <= asm_data_nxt;
+      wd_strb_r <= asm_strb_nxt;
     end
   end
 
-  // -------------------------------------------------------------------------
-  // Write line operations
-  // -------------------------------------------------------------------------
-
-  refuse_e aw_refuse;
-  logic aw_hold;
-
-  assign aw_refuse = line_refusal(
-      wl_sp_r.prot,
-      wl_sp_r.meta,
-      wl_sp_r.bad,
-      i_locked,
-      i_tree_valid,
-      i_slot_valid[wl_sp_r.key_id],
-      init_hit(
-          wl_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
-  );
-  assign aw_hold = wl_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[wl_sp_r.key_id] &&
-      reload_waits(wl_sp_r.late, wl_sp_r.gen, slot_gen_r[wl_sp_r.key_id]);
-
-  assign o_wr_alloc_valid = wl_valid_r && !aw_hold;
-  assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (wl_sp_r.prot ? TRK_PROT : TRK_PASS);
-  assign o_wr_alloc.line_addr = {wl_sp_r.page_addr, wl_sp_r.line};
-  assign o_wr_alloc.page = wl_sp_r.page_idx;
-  assign o_wr_alloc.line = wl_sp_r.line;
-  assign o_wr_alloc.key_id = wl_sp_r.key_id;
-  assign o_wr_data = wl_data_r;
-  assign o_wr_strb = wl_strb_r;
-  assign wr_alloc_fire = o_wr_alloc_valid && i_wr_alloc_ready;
-
-  assign o_wr_refuse_valid = wr_alloc_fire && (aw_refuse != REFUSE_NONE);
-  assign o_wr_refuse_reason = aw_refuse;
-
-  assign o_wr_alloc_id = wl_desc_r.id;
+  assign o_wr_data_valid = wd_valid_r;
+  assign o_wr_data_idx = wd_idx_r;
+  assign o_wr_data = wd_data_r;
+  assign o_wr_strb = wd_strb_r;
 
   // -------------------------------------------------------------------------
   // Read beats and write responses
@@ -594,7 +606,7 @@ module ume_front_end
       .i_rd_desc     (rd_desc_in),
       .i_wr_alloc    (wr_alloc_fire),
       .i_wr_alloc_idx(i_wr_alloc_idx),
-      .i_wr_desc     (wl_desc_r),
+      .i_wr_desc     (wr_desc_in),
       .i_rd_rsp_valid(i_rd_rsp_valid),
       .o_rd_rsp_ready(o_rd_rsp_ready),
       .i_rd_rsp_idx  (i_rd_rsp_idx),
@@ -648,14 +660,11 @@ module ume_front_end
     if (aw_sp_valid_r && !reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id])) begin
       o_slot_busy[aw_sp_r.key_id] = 1'b1;
     end
-    if (wl_valid_r && !reload_waits(wl_sp_r.late, wl_sp_r.gen, slot_gen_r[wl_sp_r.key_id])) begin
-      o_slot_busy[wl_sp_r.key_id] = 1'b1;
-    end
   end
 
   assign o_busy = ar_slice_valid_r || aw_slice_valid_r || (ar_count_r != '0) ||
-      (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || wl_valid_r ||
-      rsp_busy;
+      (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || !wq_empty ||
+      wd_valid_r || rsp_busy;
 
   // Exclusive, cache, protection and QoS attributes do not change the service
   logic unused_inputs;
@@ -687,11 +696,11 @@ module ume_front_end
   a_wr_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_alloc_valid && !i_wr_alloc_ready |=> o_wr_alloc_valid && $stable(
-      {o_wr_alloc.line_addr, o_wr_data}
+      o_wr_alloc.line_addr
   ));
   a_wlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_fire |-> (i_s_wlast == (asm_last_beat && aw_run.last)));
+      w_fire |-> (i_s_wlast == (asm_last_beat && wq_head.last)));
   a_run_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_sp_valid_r |-> ar_run.beats != '0);
 `endif

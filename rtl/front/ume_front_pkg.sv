@@ -41,6 +41,17 @@ package ume_front_pkg;
     logic last;
   } wr_desc_t;
 
+  // Write line given its entry and waiting for its beats. The index field
+  // is as wide as the largest tracker's write index.
+  typedef struct packed {
+    logic [TRK_TAG_W-3:0] idx;
+    line_ofs_t offset;
+    logic [2:0] size;
+    line_ofs_t wrap_mask;
+    logic [BEATS_W-1:0] beats;
+    logic last;
+  } wr_wait_t;
+
   // Burst being split into line operations
   typedef struct packed {
     logic [ID_W-1:0] id;
@@ -64,18 +75,6 @@ package ume_front_pkg;
     line_ofs_t last_line;
   } split_t;
 
-  // Write line waiting for its entry
-  typedef struct packed {
-    logic [PAGE_ADDR_W-1:0] page_addr;
-    page_idx_t page_idx;
-    line_ofs_t line;
-    key_id_t key_id;
-    logic late;
-    logic gen;
-    logic prot;
-    logic meta;
-    logic bad;
-  } wr_line_t;
 
   // Current line operation of a split register
   typedef struct packed {

@@ -19,12 +19,16 @@ module ume_tracker_writes
     input  logic       [        IDX_W-1:0] i_alloc_idx,
     input  trk_alloc_t                     i_alloc_op,
     input  logic       [         ID_W-1:0] i_alloc_id,
-    input  logic       [   LINE_BYTES-1:0] i_alloc_strb,
     input  logic       [ READ_ENTRIES-1:0] i_alloc_dep_rd,
     input  logic       [WRITE_ENTRIES-1:0] i_alloc_dep_wr,
     input  logic       [ READ_ENTRIES-1:0] i_rd_clear,
     input  logic                           i_free,
     input  logic       [        IDX_W-1:0] i_free_idx,
+
+    // Line data, which arrives after the allocation
+    input logic                  i_data,
+    input logic [     IDX_W-1:0] i_data_idx,
+    input logic [LINE_BYTES-1:0] i_data_strb,
 
     // Requests sent on behalf of an entry
     input logic             i_ctr_sent,
@@ -135,6 +139,7 @@ module ume_tracker_writes
   logic [WRITE_ENTRIES-1:0][TRIES_W-1:0] tries_r;
   logic [WRITE_ENTRIES-1:0] fatal_r;
   logic [WRITE_ENTRIES-1:0] dropped_r;
+  logic [WRITE_ENTRIES-1:0] data_in_r;
 
   // Old line of a partial write
   logic [WRITE_ENTRIES-1:0] part_r;
@@ -185,7 +190,7 @@ module ume_tracker_writes
     for (int e = 0; e < WRITE_ENTRIES; e++) begin
       o_prot[e] = valid_r[e] && (cls_r[e] == TRK_PROT);
       have_ctr[e] = o_prot[e] && (cs_r[e] == TRK_CS_OK);
-      o_written[e] = valid_r[e] && ((cls_r[e] == TRK_REFUSED) || (cs_r[e] == TRK_CS_FAIL) ||
+      o_written[e] = valid_r[e] && data_in_r[e] && ((cls_r[e] == TRK_REFUSED) || (cs_r[e] == TRK_CS_FAIL) ||
           fatal_r[e] || dropped_r[e] || old_fail_r[e] ||
           (dn_acked_r[e] && ((cls_r[e] == TRK_PASS) || mac_done_r[e])));
       o_done[e] = o_written[e] && (!aes_sent_r[e] || (aes_got_r[e] == AES_ALL)) &&
@@ -195,7 +200,8 @@ module ume_tracker_writes
       o_clear[e] = !valid_r[e] || o_written[e];
 
       o_aes_want[e] = have_ctr[e] && !aes_sent_r[e];
-      o_stage_want[e] = valid_r[e] && (dep_rd_r[e] == '0) && (dep_wr_r[e] == '0) && !fatal_r[e] &&
+      o_stage_want[e] = valid_r[e] && data_in_r[e] && (dep_rd_r[e] == '0) && (dep_wr_r[e] == '0) &&
+          !fatal_r[e] &&
           !dropped_r[e] &&
           (!staged_r[e] || resend_r[e]) &&
           ((cls_r[e] == TRK_PASS) || (have_ctr[e] && (aes_got_r[e] == AES_ALL))) &&
@@ -322,6 +328,7 @@ module ume_tracker_writes
         old_dn_sent_r[e] <= 1'b0;
         old_mac_sent_r[e] <= 1'b0;
         old_gh_sent_r[e] <= 1'b0;
+        data_in_r[e] <= 1'b0;
       end else if (alloc) begin
         cs_r[e] <= (i_alloc_op.cls == TRK_PROT) ? TRK_CS_QUEUED : TRK_CS_NONE;
         aes_sent_r[e] <= 1'b0;
@@ -339,7 +346,11 @@ module ume_tracker_writes
         old_dn_sent_r[e] <= 1'b0;
         old_mac_sent_r[e] <= 1'b0;
         old_gh_sent_r[e] <= 1'b0;
+        data_in_r[e] <= 1'b0;
       end else begin
+        if (i_data && (i_data_idx == IDX_W'(e))) begin
+          data_in_r[e] <= 1'b1;
+        end
         // Once locked, protected writes that have not left are dropped
         if (i_locked && (cls_r[e] == TRK_PROT) && !staged_r[e] &&
             !(i_staged && (i_staged_idx == IDX_W'(e)))) begin
@@ -421,7 +432,6 @@ module ume_tracker_writes
         key_r[e] <= i_alloc_op.key_id;
         id_r[e] <= i_alloc_id;
         same_id_r[e] <= alloc_same_id;
-        strb_r[e] <= i_alloc_strb;
         ovf_r[e] <= 1'b0;
         dep_rd_r[e] <= i_alloc_dep_rd;
         dep_wr_r[e] <= i_alloc_dep_wr;
@@ -429,7 +439,7 @@ module ume_tracker_writes
         gh_got_r[e] <= 1'b0;
         tagx_r[e] <= '0;
         dn_resp_r[e] <= RESP_OKAY;
-        part_r[e] <= (i_alloc_op.cls == TRK_PROT) && (i_alloc_strb != '1);
+        part_r[e] <= 1'b0;
         old_aes_got_r[e] <= '0;
         old_beats_r[e] <= '0;
         old_dn_bad_r[e] <= 1'b0;
@@ -442,6 +452,10 @@ module ume_tracker_writes
       end else begin
         same_id_r[e] <= same_id_r[e] & ~free_vec;
         dep_rd_r[e] <= dep_rd_r[e] & ~i_rd_clear;
+        if (i_data && (i_data_idx == IDX_W'(e))) begin
+          strb_r[e] <= i_data_strb;
+          part_r[e] <= (cls_r[e] == TRK_PROT) && (i_data_strb != '1);
+        end
         dep_wr_r[e] <= dep_wr_r[e] & ~o_clear;
         if (ctr_rsp && (i_ctr_rsp.status == CTR_ST_OK)) begin
           major_r[e] <= i_ctr_rsp.major;
@@ -552,6 +566,11 @@ module ume_tracker_writes
       i_free |-> o_done[i_free_idx] && (same_id_r[i_free_idx] == '0));
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[i_alloc_idx]);
+
+  // Data comes once for an allocated entry
+  a_data_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data |-> valid_r[i_data_idx] && !data_in_r[i_data_idx]);
 
   // A write reaches memory only after older operations on its line
   a_write_after_older :

@@ -75,6 +75,8 @@ module tb_front_end;
   logic wr_alloc_valid;
   logic wr_alloc_ready = 1'b0;
   trk_alloc_t wr_alloc;
+  logic wr_data_valid;
+  logic [$clog2(WRITES)-1:0] wr_data_idx;
   line_t wr_data;
   logic [LINE_BYTES-1:0] wr_strb;
   logic rd_rsp_valid = 1'b0;
@@ -172,6 +174,8 @@ module tb_front_end;
       .o_wr_alloc        (wr_alloc),
       .o_wr_alloc_id     (wr_alloc_id),
       .i_wr_alloc_idx    (wr_alloc_idx),
+      .o_wr_data_valid   (wr_data_valid),
+      .o_wr_data_idx     (wr_data_idx),
       .o_wr_data         (wr_data),
       .o_wr_strb         (wr_strb),
       .i_rd_rsp_valid    (rd_rsp_valid),
@@ -520,7 +524,9 @@ module tb_front_end;
     int unsigned op;
     logic [ID_W-1:0] id;
     bit last;
+    bit data_in;
   } done_t;
+  line_op_t wr_line_exp[int];
   done_t rd_done[int];
   done_t wr_done[int];
   int rd_id_queue[int][$];
@@ -587,19 +593,11 @@ module tb_front_end;
         automatic line_op_t  exp = wr_ops.pop_front();
         automatic axi_resp_e resp = (exp.cls == TRK_REFUSED) ? RESP_SLVERR : RESP_OKAY;
         check_op("write line", exp, wr_alloc);
-        for (int k = 0; k < LINE_BYTES; k++) begin
-          if (exp.cls != TRK_REFUSED && (wr_strb[k] != exp.strb[k] ||
-                                         (exp.strb[k] && wr_data[8*k+:8] != exp.data[8*k+:8]))) begin
-            errors++;
-            $error("write line %h: byte %0d data or strobe wrong", exp.line_addr, k);
-            break;
-          end
-        end
+        wr_line_exp[wr_alloc_idx] = exp;
         if (exp.cls == TRK_REFUSED) refusals_expected++;
         check_order(1'b1, exp.line_addr, exp.seq);
         if (fail_pass_writes && exp.cls == TRK_PASS) resp = RESP_SLVERR;
-        wr_done[wr_alloc_idx] = '{'0, resp, cycle + $urandom_range(rsp_lat_max), wr_ops_base,
-                                  wr_alloc_id, 1'b1};
+        wr_done[wr_alloc_idx] = '{'0, resp, cycle, wr_ops_base, wr_alloc_id, 1'b1, 1'b0};
         wr_id_queue[wr_alloc_id].push_back(wr_alloc_idx);
         wr_ops_base++;
         wr_allocs++;
@@ -613,13 +611,34 @@ module tb_front_end;
         for (int w = 0; w < LINE_BITS / 32; w++) value[32*w+:32] = $urandom();
         rd_done[rd_alloc_idx] = '{value, (exp.cls == TRK_REFUSED) ? RESP_SLVERR : RESP_OKAY,
                                   cycle + $urandom_range(rsp_lat_max), rd_ops_base, rd_alloc_id,
-                                  rd_alloc_last};
+                                  rd_alloc_last, 1'b1};
         rd_id_queue[rd_alloc_id].push_back(rd_alloc_idx);
         rd_ops_base++;
         rd_allocs++;
       end
       if (rd_refuse_valid) refusals_seen++;
       if (wr_refuse_valid) refusals_seen++;
+
+      // Line data reaches its entry after the allocation, and the entry
+      // answers only after that
+      if (wr_data_valid) begin
+        automatic line_op_t exp = wr_line_exp[wr_data_idx];
+        if (!wr_done.exists(wr_data_idx) || wr_done[wr_data_idx].data_in) begin
+          errors++;
+          $error("write data for entry %0d that does not wait for it", wr_data_idx);
+        end else begin
+          wr_done[wr_data_idx].data_in = 1'b1;
+          wr_done[wr_data_idx].due = cycle + $urandom_range(rsp_lat_max);
+        end
+        for (int k = 0; k < LINE_BYTES; k++) begin
+          if (exp.cls != TRK_REFUSED && (wr_strb[k] != exp.strb[k] ||
+                                         (exp.strb[k] && wr_data[8*k+:8] != exp.data[8*k+:8]))) begin
+            errors++;
+            $error("write line %h: byte %0d data or strobe wrong", exp.line_addr, k);
+            break;
+          end
+        end
+      end
 
       // Answers leave their entries
       if (rd_rsp_valid && rd_rsp_ready) begin
@@ -665,7 +684,8 @@ module tb_front_end;
         automatic int ids[$];
         wr_rsp_valid <= 1'b0;
         foreach (wr_id_queue[id]) begin
-          if (wr_id_queue[id].size() > 0 && wr_done[wr_id_queue[id][0]].due <= cycle) begin
+          if (wr_id_queue[id].size() > 0 && wr_done[wr_id_queue[id][0]].data_in &&
+              wr_done[wr_id_queue[id][0]].due <= cycle) begin
             ids.push_back(id);
           end
         end
@@ -900,7 +920,7 @@ module tb_front_end;
     start_reload(9);
     queue_burst(1'b0, 6'd23, prot_addr(9, 0), 8'd3, 3'd5, INCR, 6'd9);
     queue_burst(1'b1, 6'd24, prot_addr(9, 256), 8'd1, 3'd5, INCR, 6'd9);
-    while (ar_todo.size() != 0 || aw_todo.size() != 0 || w_todo.size() != 0) @(posedge clk);
+    while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
     repeat (10) @(posedge clk);
     slot_hold[9] <= 1'b0;
     repeat (5) @(posedge clk);

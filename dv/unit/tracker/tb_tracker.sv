@@ -38,6 +38,8 @@ module tb_tracker;
   logic [ID_W-1:0] wr_alloc_id;
   logic [$clog2(WRITES)-1:0] wr_alloc_idx;
   logic [$clog2(WRITES)-1:0] wr_rsp_idx;
+  logic wr_data_valid = 1'b0;
+  logic [$clog2(WRITES)-1:0] wr_data_idx;
   line_t wr_data;
   logic [LINE_BYTES-1:0] wr_strb;
   logic rd_rsp_valid;
@@ -105,6 +107,8 @@ module tb_tracker;
       .i_wr_alloc      (wr_alloc),
       .i_wr_alloc_id   (wr_alloc_id),
       .o_wr_alloc_idx  (wr_alloc_idx),
+      .i_wr_data_valid (wr_data_valid),
+      .i_wr_data_idx   (wr_data_idx),
       .i_wr_data       (wr_data),
       .i_wr_strb       (wr_strb),
       .o_rd_rsp_valid  (rd_rsp_valid),
@@ -313,11 +317,35 @@ module tb_tracker;
     return result;
   endfunction
 
+  // Write data follows its allocation by a few cycles, in allocation order
+  typedef struct {
+    int idx;
+    line_t data;
+    logic [LINE_BYTES-1:0] strb;
+    int unsigned due;
+  } wr_data_t;
+  wr_data_t wr_data_todo[$];
+  int data_lat_min = 0;
+  int data_lat_max = 4;
+
+  always @(posedge clk) begin
+    wr_data_valid <= 1'b0;
+    if (rst_n && wr_data_todo.size() > 0 && wr_data_todo[0].due <= cycle) begin
+      automatic wr_data_t item = wr_data_todo.pop_front();
+      wr_data_valid <= 1'b1;
+      wr_data_idx <= item.idx;
+      wr_data <= item.data;
+      wr_strb <= item.strb;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       // Writes allocated in the same cycle count as older
       if (wr_alloc_valid && wr_alloc_ready) begin
         automatic op_t op = wr_todo.pop_front();
+        wr_data_todo.push_back('{wr_alloc_idx, op.data, op.strb,
+                                 cycle + 1 + data_lat_min + $urandom_range(data_lat_max)});
         if (op.alloc.cls != TRK_REFUSED && op.resp == RESP_OKAY) begin
           plain_ref[op.alloc.line_addr] = merge(
             plain_ref.exists(
@@ -407,8 +435,6 @@ module tb_tracker;
           wr_alloc_valid <= 1'b1;
           wr_alloc <= wr_todo[0].alloc;
           wr_alloc_id <= wr_todo[0].id;
-          wr_data <= wr_todo[0].data;
-          wr_strb <= wr_todo[0].strb;
         end
       end
       rd_rsp_ready <= !stall() && !hold_rsp;
@@ -511,7 +537,8 @@ module tb_tracker;
 
   task automatic drain(input string what);
     automatic int unsigned start = cycle;
-    while (rd_todo.size() > 0 || wr_todo.size() > 0 || rd_expect.size() > 0 ||
+    while (rd_todo.size() > 0 || wr_todo.size() > 0 || wr_data_todo.size() > 0 ||
+           rd_expect.size() > 0 ||
            wr_expect.size() > 0 || rd_alloc_valid || wr_alloc_valid) begin
       @(posedge clk);
       if (cycle - start > 100000) begin
@@ -865,7 +892,7 @@ module tb_tracker;
 
   // Write latency from the line's data reaching the tracker to its answer
   always @(posedge clk) begin
-    if (rst_n && wr_alloc_valid && wr_alloc_ready) wr_data_cycle[wr_alloc_idx] = cycle;
+    if (rst_n && wr_data_valid) wr_data_cycle[wr_data_idx] = cycle;
     if (rst_n && wr_rsp_valid && wr_rsp_ready && measure) begin
       automatic int unsigned latency = cycle - wr_data_cycle[wr_rsp_idx];
       if (latency > worst_write_latency) worst_write_latency = latency;
@@ -1229,6 +1256,7 @@ module tb_tracker;
     wr_expect.delete();
     rd_id_order.delete();
     wr_id_order.delete();
+    wr_data_todo.delete();
     rd_in_burst = 1'b0;
     ctr_jobs.delete();
     mac_jobs.delete();
@@ -1284,10 +1312,13 @@ module tb_tracker;
       $error("read latency %0d cycles exceeds 10", worst_latency + 1);
     end
 
-    // Single protected writes with every answer at once and a four-cycle
-    // downstream write, for the record only
+    // Single protected writes with every answer at once, the data eight
+    // cycles after the allocation and a four-cycle downstream write, for the
+    // record only
     dn_lat_min = 4;
     dn_lat_max = 4;
+    data_lat_min = 8;
+    data_lat_max = 0;
     measure = 1'b1;
     for (int i = 0; i < 8; i++) begin
       queue_write(image[i].line_addr, random_line());
@@ -1296,6 +1327,8 @@ module tb_tracker;
     measure = 1'b0;
     dn_lat_min = 40;
     dn_lat_max = 40;
+    data_lat_min = 0;
+    data_lat_max = 4;
     $display("[%0d] write latency: %0d cycles from the line's data reaching the tracker to its answer",
              cycle, worst_write_latency);
     first_done = 0;

@@ -154,8 +154,10 @@ most of them reset the unit in the middle of traffic.
    * - ``front_end``
      - front
      - Burst splitting, each refusal reason, the key slot hold on reload,
-       both overlap holds and a read behind a write without data, random
-       bursts with reloads, reset in the middle of traffic.
+       a second reload of a slot with requests held through the first, both
+       overlap holds and a read behind a write without data, random bursts
+       with reloads, answers out of order across IDs, reset in the middle of
+       traffic.
      - passes
    * - ``tracker``
      - front
@@ -163,7 +165,9 @@ most of them reset the unit in the middle of traffic.
        random traffic, tamper, downstream errors with retry and fatal,
        counter errors and key mismatch, an overflow with traffic on the page,
        requests behind retries, writes under lock, reset, single and streamed
-       reads.
+       reads, partial protected writes, read bursts of one ID answered back
+       to back while other IDs overtake, and the write latency for the
+       record.
      - passes
    * - ``dn_arbiter``, ``dn_arbiter_full``
      - dn

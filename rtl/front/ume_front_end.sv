@@ -2,9 +2,12 @@
 
 module ume_front_end
   import ume_pkg::*;
+  import ume_front_pkg::*;
 #(
-    parameter int unsigned READ_ENTRIES  = RD_ENTRIES,
-    parameter int unsigned WRITE_ENTRIES = WR_ENTRIES
+    parameter int unsigned READ_ENTRIES = RD_ENTRIES,
+    parameter int unsigned WRITE_ENTRIES = WR_ENTRIES,
+    localparam int unsigned RD_IDX_W = $clog2(READ_ENTRIES),
+    localparam int unsigned WR_IDX_W = $clog2(WRITE_ENTRIES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -64,6 +67,7 @@ module ume_front_end
     input logic                        i_tree_valid,
     input logic      [   NUM_KEYS-1:0] i_slot_valid,
     input logic      [   NUM_KEYS-1:0] i_slot_hold,
+    input logic      [   NUM_KEYS-1:0] i_slot_start,
     input logic                        i_init_active,
     input page_idx_t                   i_init_page,
     input logic      [WIN_PAGES_W-1:0] i_init_pages,
@@ -72,20 +76,29 @@ module ume_front_end
     output logic                        o_rd_alloc_valid,
     input  logic                        i_rd_alloc_ready,
     output trk_alloc_t                  o_rd_alloc,
+    output logic       [      ID_W-1:0] o_rd_alloc_id,
+    output logic                        o_rd_alloc_last,
+    input  logic       [  RD_IDX_W-1:0] i_rd_alloc_idx,
     output logic                        o_wr_alloc_valid,
     input  logic                        i_wr_alloc_ready,
     output trk_alloc_t                  o_wr_alloc,
+    output logic       [      ID_W-1:0] o_wr_alloc_id,
+    input  logic       [  WR_IDX_W-1:0] i_wr_alloc_idx,
+    output logic                        o_wr_data_valid,
+    output logic       [  WR_IDX_W-1:0] o_wr_data_idx,
     output line_t                       o_wr_data,
     output logic       [LINE_BYTES-1:0] o_wr_strb,
 
     // Line completions from the tracker
-    input  logic      i_rd_rsp_valid,
-    output logic      o_rd_rsp_ready,
-    input  line_t     i_rd_rsp_data,
-    input  axi_resp_e i_rd_rsp_resp,
-    input  logic      i_wr_rsp_valid,
-    output logic      o_wr_rsp_ready,
-    input  axi_resp_e i_wr_rsp_resp,
+    input  logic                i_rd_rsp_valid,
+    output logic                o_rd_rsp_ready,
+    input  logic [RD_IDX_W-1:0] i_rd_rsp_idx,
+    input  line_t               i_rd_rsp_data,
+    input  axi_resp_e           i_rd_rsp_resp,
+    input  logic                i_wr_rsp_valid,
+    output logic                o_wr_rsp_ready,
+    input  logic [WR_IDX_W-1:0] i_wr_rsp_idx,
+    input  axi_resp_e           i_wr_rsp_resp,
 
     // Refused lines, for the statistics
     output logic    o_rd_refuse_valid,
@@ -97,222 +110,19 @@ module ume_front_end
     output logic                o_busy
 );
 
-  localparam int unsigned BEATS_W = 9;
-  localparam int unsigned OFS_W = 12;
-  localparam logic [1:0] BURST_FIXED = 2'b00;
-  localparam logic [1:0] BURST_WRAP = 2'b10;
-  localparam logic [2:0] SIZE_MAX = 3'd5;
-  localparam logic [PAGE_ADDR_W-1:0] META_PAGES = PAGE_ADDR_W'(META_SPAN >> PAGE_OFS_W);
-
-  typedef logic [LINE_IN_PAGE_W-1:0] line_ofs_t;
-
-  // One accepted burst
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic [ADDR_W-1:0] addr;
-    logic [7:0] len;
-    logic [2:0] size;
-    logic [1:0] burst;
-    key_id_t key_id;
-    logic late;
-    line_ofs_t first_line;
-    line_ofs_t last_line;
-  } burst_t;
-
-  // How the beats of one line operation map onto the line
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    line_ofs_t offset;
-    logic [2:0] size;
-    logic [BEATS_W-1:0] beats;
-    line_ofs_t wrap_mask;
-    logic last;
-  } rd_desc_t;
-
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic last;
-  } wr_desc_t;
-
-  // Burst being split into line operations
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    key_id_t key_id;
-    logic late;
-    logic [PAGE_ADDR_W-1:0] page_addr;
-    page_idx_t page_idx;
-    logic [OFS_W-1:0] offset;
-    logic [BEATS_W-1:0] left;
-    logic [2:0] size;
-    logic wrap_lines;
-    logic [OFS_W-1:0] wrap_low;
-    logic [OFS_W-1:0] wrap_high;
-    logic one_op;
-    line_ofs_t wrap_mask;
-    logic prot;
-    logic meta;
-    logic bad;
-    line_ofs_t first_line;
-    line_ofs_t last_line;
-  } split_t;
-
-  // Write line waiting for its entry
-  typedef struct packed {
-    logic [PAGE_ADDR_W-1:0] page_addr;
-    page_idx_t page_idx;
-    line_ofs_t line;
-    key_id_t key_id;
-    logic late;
-    logic prot;
-    logic meta;
-    logic bad;
-  } wr_line_t;
-
-  // Current line operation of a split register
-  typedef struct packed {
-    logic [BEATS_W-1:0] beats;
-    logic last;
-    logic [OFS_W-1:0] next_offset;
-  } run_t;
-
-  // Line range of a burst within its page
-  function automatic logic [2*LINE_IN_PAGE_W-1:0] burst_lines(
-      input logic [OFS_W-1:0] offset, input logic [7:0] len, input logic [2:0] size,
-      input logic [1:0] burst);
-    logic [15:0] bytes;
-    logic [15:0] start;
-    logic [15:0] stop;
-    bytes = 16'((17'(len) + 17'd1) << size);
-    start = 16'(offset) & ~((16'(1) << size) - 16'd1);
-    if (burst == BURST_WRAP) begin
-      start = 16'(offset) & ~(bytes - 16'd1);
-    end
-    stop = start + bytes - 16'd1;
-    if (burst == BURST_FIXED || size > SIZE_MAX) begin
-      start = 16'(offset);
-      stop  = start;
-    end
-    if (stop > 16'd4095) begin
-      stop = 16'd4095;
-    end
-    return {start[OFS_W-1:LINE_OFS_W], stop[OFS_W-1:LINE_OFS_W]};
-  endfunction
-
-  // Load a split register from an accepted burst
-  function automatic split_t split_load(input burst_t burst, input logic [PAGE_ADDR_W-1:0] win_base,
-                                        input logic [WIN_PAGES_W-1:0] win_pages,
-                                        input logic [PAGE_ADDR_W-1:0] meta_base);
-    split_t split;
-    logic [PAGE_ADDR_W-1:0] page_addr;
-    logic [PAGE_ADDR_W:0] win_ofs;
-    logic [PAGE_ADDR_W:0] meta_ofs;
-    logic [OFS_W-1:0] bytes;
-    logic wrap_len_ok;
-
-    page_addr = burst.addr[ADDR_W-1:PAGE_OFS_W];
-    win_ofs = {1'b0, page_addr} - {1'b0, win_base};
-    meta_ofs = {1'b0, page_addr} - {1'b0, meta_base};
-    wrap_len_ok = (burst.len == 8'd1) || (burst.len == 8'd3) || (burst.len == 8'd7) ||
-        (burst.len == 8'd15);
-    bytes = OFS_W'((13'(burst.len) + 13'd1) << burst.size);
-
-    split.id = burst.id;
-    split.key_id = burst.key_id;
-    split.late = burst.late;
-    split.page_addr = page_addr;
-    split.page_idx = page_idx_t'(win_ofs);
-    split.offset = burst.addr[OFS_W-1:0] & ~((OFS_W'(1) << burst.size) - 1'b1);
-    split.left = BEATS_W'(burst.len) + 1'b1;
-    split.size = burst.size;
-    split.prot = !win_ofs[PAGE_ADDR_W] && (win_ofs[PAGE_ADDR_W-1:0] < PAGE_ADDR_W'(win_pages));
-    split.meta = !meta_ofs[PAGE_ADDR_W] && (meta_ofs[PAGE_ADDR_W-1:0] < META_PAGES);
-    split.bad = (burst.burst == BURST_FIXED) || (burst.burst == 2'b11) || (burst.size > SIZE_MAX);
-    if (burst.burst == BURST_WRAP && (!wrap_len_ok || (burst.addr[OFS_W-1:0] != split.offset))) begin
-      split.bad = 1'b1;
-    end
-    split.wrap_low = burst.addr[OFS_W-1:0] & ~(bytes - 1'b1);
-    split.wrap_high = split.wrap_low + bytes;
-    split.wrap_lines = (burst.burst == BURST_WRAP) && (bytes > OFS_W'(LINE_BYTES));
-    split.one_op = split.bad || ((burst.burst == BURST_WRAP) && !split.wrap_lines);
-    split.wrap_mask = '1;
-    if (split.bad) begin
-      split.offset = burst.addr[OFS_W-1:0];
-      split.wrap_mask = '0;
-    end else if (burst.burst == BURST_WRAP && !split.wrap_lines) begin
-      split.wrap_mask = line_ofs_t'(bytes - 1'b1);
-    end
-    split.first_line = burst.first_line;
-    split.last_line  = burst.last_line;
-    return split;
-  endfunction
-
-  // Beats of the current line operation and the offset after it
-  function automatic run_t split_run(input logic [OFS_W-1:0] offset, input logic [BEATS_W-1:0] left,
-                                     input logic [2:0] size, input logic one_op,
-                                     input logic wrap_lines, input logic [OFS_W-1:0] wrap_low,
-                                     input logic [OFS_W-1:0] wrap_high);
-    run_t run;
-    logic [LINE_IN_PAGE_W:0] to_line_end;
-    logic [OFS_W-1:0] step;
-    to_line_end = (7'(LINE_BYTES) - {1'b0, offset[LINE_OFS_W-1:0]}) >> size;
-    run.beats   = left;
-    if (!one_op && (BEATS_W'(to_line_end) < left)) begin
-      run.beats = BEATS_W'(to_line_end);
-    end
-    run.last = (run.beats == left);
-    step = OFS_W'(run.beats) << size;
-    run.next_offset = offset + step;
-    if (wrap_lines && (run.next_offset == wrap_high)) begin
-      run.next_offset = wrap_low;
-    end
-    return run;
-  endfunction
-
-  // Refusal of one line, in the order of precedence
-  function automatic refuse_e line_refusal(
-      input logic prot, input logic meta, input logic bad, input logic partial, input logic locked,
-      input logic tree_valid, input logic slot_valid, input logic init_hit);
-    refuse_e reason;
-    reason = REFUSE_NONE;
-    if (prot) begin
-      if (locked) reason = REFUSE_LOCKED;
-      else if (!tree_valid) reason = REFUSE_NO_TREE;
-      else if (!slot_valid) reason = REFUSE_NO_KEY;
-      else if (init_hit) reason = REFUSE_INIT;
-      else if (bad || partial) reason = REFUSE_UNSUPPORTED;
-    end else begin
-      if (meta) reason = REFUSE_META;
-      else if (bad) reason = REFUSE_UNSUPPORTED;
-    end
-    return reason;
-  endfunction
-
-  function automatic logic init_hit(input page_idx_t page, input logic active,
-                                    input page_idx_t first, input logic [WIN_PAGES_W-1:0] pages);
-    logic [PAGE_IDX_W:0] diff;
-    diff = {1'b0, page} - {1'b0, first};
-    return active && !diff[PAGE_IDX_W] && (WIN_PAGES_W'(diff) < pages);
-  endfunction
-
-  function automatic logic ranges_meet(
-      input logic [PAGE_ADDR_W-1:0] page_a, input line_ofs_t first_a, input line_ofs_t last_a,
-      input logic [PAGE_ADDR_W-1:0] page_b, input line_ofs_t first_b, input line_ofs_t last_b);
-    return (page_a == page_b) && (first_a <= last_b) && (first_b <= last_a);
-  endfunction
-
-  function automatic line_ofs_t step_offset(input line_ofs_t offset, input logic [2:0] size,
-                                            input line_ofs_t wrap_mask);
-    line_ofs_t aligned;
-    aligned = offset & ~((line_ofs_t'(1) << size) - 1'b1);
-    return (aligned & ~wrap_mask) | ((aligned + (line_ofs_t'(1) << size)) & wrap_mask);
-  endfunction
-
   // -------------------------------------------------------------------------
   // Address queues
   // -------------------------------------------------------------------------
 
   burst_t ar_in;
   burst_t aw_in;
+  burst_t ar_slice_r;
+  burst_t aw_slice_r;
+  logic ar_slice_valid_r;
+  logic aw_slice_valid_r;
+  logic ar_slice_older_r;
+  logic ar_load;
+  logic aw_load;
   burst_t ar_q_r[2];
   burst_t aw_q_r[2];
   logic [1:0] ar_count_r;
@@ -323,6 +133,7 @@ module ume_front_end
   logic aw_pop;
   logic ar_conflict;
   logic aw_conflict;
+  logic [NUM_KEYS-1:0] slot_gen_r;
 
   split_t ar_sp_r;
   split_t aw_sp_r;
@@ -333,11 +144,15 @@ module ume_front_end
   logic ar_advance;
   logic aw_advance;
 
-  logic wl_valid_r;
-  wr_line_t wl_sp_r;
-  line_t wl_data_r;
-  logic [LINE_BYTES-1:0] wl_strb_r;
-  wr_desc_t wl_desc_r;
+
+  // Count reloads of each slot, so a request knows which reload it came in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_gen_r <= '0;
+    end else begin
+      slot_gen_r <= slot_gen_r ^ i_slot_start;
+    end
+  end
 
   assign ar_in = '{
           id: i_s_arid,
@@ -346,7 +161,8 @@ module ume_front_end
           size: i_s_arsize,
           burst: i_s_arburst,
           key_id: i_s_aruser,
-          late: i_slot_hold[i_s_aruser],
+          late: i_slot_hold[i_s_aruser] || i_slot_start[i_s_aruser],
+          gen: slot_gen_r[i_s_aruser] ^ i_slot_start[i_s_aruser],
           first_line:
           burst_lines
           (
@@ -365,7 +181,8 @@ module ume_front_end
           size: i_s_awsize,
           burst: i_s_awburst,
           key_id: i_s_awuser,
-          late: i_slot_hold[i_s_awuser],
+          late: i_slot_hold[i_s_awuser] || i_slot_start[i_s_awuser],
+          gen: slot_gen_r[i_s_awuser] ^ i_slot_start[i_s_awuser],
           first_line:
           burst_lines
           (
@@ -378,15 +195,53 @@ module ume_front_end
           last_line: burst_lines(i_s_awaddr[OFS_W-1:0], i_s_awlen, i_s_awsize, i_s_awburst) [5:0]
       };
 
-  // Hold a new AR that meets a write not yet allocated, and likewise for AW.
-  // An AW arriving in the same cycle counts as older, so the AR waits for it.
+  // Register every request before the overlap compare, so that no ready
+  // depends on the address presented with it. The slices are one deep and
+  // empty into the queues in the cycle they fill, so each channel still
+  // takes one address a cycle.
+  assign o_s_arready = i_rst_n && (!ar_slice_valid_r || ar_push);
+  assign o_s_awready = i_rst_n && (!aw_slice_valid_r || aw_push);
+  assign ar_load = i_s_arvalid && o_s_arready;
+  assign aw_load = i_s_awvalid && o_s_awready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_slice_valid_r <= 1'b0;
+      aw_slice_valid_r <= 1'b0;
+      ar_slice_older_r <= 1'b0;
+    end else begin
+      ar_slice_valid_r <= ar_load || (ar_slice_valid_r && !ar_push);
+      aw_slice_valid_r <= aw_load || (aw_slice_valid_r && !aw_push);
+
+      // Order of the two slices, an AR beside an AW in one cycle being younger
+      if (aw_load) begin
+        ar_slice_older_r <= !ar_load;
+      end else if (ar_load) begin
+        ar_slice_older_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_slice_r <= ar_in;
+    end
+    if (aw_load) begin
+      aw_slice_r <= aw_in;
+    end
+  end
+
+  // Hold an AR that meets an older write not yet allocated, and likewise for
+  // AW. Bursts already queued on the other channel are older or do not meet
+  // this one, because the younger of two meeting bursts never leaves its slice
+  // before the older one is allocated.
   always_comb begin
     ar_conflict = 1'b0;
     for (int q = 0; q < 2; q++) begin
       if (aw_count_r > 2'(q) && ranges_meet(
-              i_s_araddr[ADDR_W-1:PAGE_OFS_W],
-              ar_in.first_line,
-              ar_in.last_line,
+              ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+              ar_slice_r.first_line,
+              ar_slice_r.last_line,
               aw_q_r[q].addr[ADDR_W-1:PAGE_OFS_W],
               aw_q_r[q].first_line,
               aw_q_r[q].last_line
@@ -395,32 +250,22 @@ module ume_front_end
       end
     end
     if (aw_sp_valid_r && ranges_meet(
-            i_s_araddr[ADDR_W-1:PAGE_OFS_W],
-            ar_in.first_line,
-            ar_in.last_line,
+            ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            ar_slice_r.first_line,
+            ar_slice_r.last_line,
             aw_sp_r.page_addr,
             aw_sp_r.first_line,
             aw_sp_r.last_line
         )) begin
       ar_conflict = 1'b1;
     end
-    if (wl_valid_r && ranges_meet(
-            i_s_araddr[ADDR_W-1:PAGE_OFS_W],
-            ar_in.first_line,
-            ar_in.last_line,
-            wl_sp_r.page_addr,
-            wl_sp_r.line,
-            wl_sp_r.line
-        )) begin
-      ar_conflict = 1'b1;
-    end
-    if (i_s_awvalid && ranges_meet(
-            i_s_araddr[ADDR_W-1:PAGE_OFS_W],
-            ar_in.first_line,
-            ar_in.last_line,
-            i_s_awaddr[ADDR_W-1:PAGE_OFS_W],
-            aw_in.first_line,
-            aw_in.last_line
+    if (aw_slice_valid_r && !ar_slice_older_r && ranges_meet(
+            ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            ar_slice_r.first_line,
+            ar_slice_r.last_line,
+            aw_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            aw_slice_r.first_line,
+            aw_slice_r.last_line
         )) begin
       ar_conflict = 1'b1;
     end
@@ -430,9 +275,9 @@ module ume_front_end
     aw_conflict = 1'b0;
     for (int q = 0; q < 2; q++) begin
       if (ar_count_r > 2'(q) && ranges_meet(
-              i_s_awaddr[ADDR_W-1:PAGE_OFS_W],
-              aw_in.first_line,
-              aw_in.last_line,
+              aw_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+              aw_slice_r.first_line,
+              aw_slice_r.last_line,
               ar_q_r[q].addr[ADDR_W-1:PAGE_OFS_W],
               ar_q_r[q].first_line,
               ar_q_r[q].last_line
@@ -441,22 +286,30 @@ module ume_front_end
       end
     end
     if (ar_sp_valid_r && ranges_meet(
-            i_s_awaddr[ADDR_W-1:PAGE_OFS_W],
-            aw_in.first_line,
-            aw_in.last_line,
+            aw_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            aw_slice_r.first_line,
+            aw_slice_r.last_line,
             ar_sp_r.page_addr,
             ar_sp_r.first_line,
             ar_sp_r.last_line
         )) begin
       aw_conflict = 1'b1;
     end
+    if (ar_slice_valid_r && ar_slice_older_r && ranges_meet(
+            aw_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            aw_slice_r.first_line,
+            aw_slice_r.last_line,
+            ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
+            ar_slice_r.first_line,
+            ar_slice_r.last_line
+        )) begin
+      aw_conflict = 1'b1;
+    end
   end
 
-  // Take nothing while in reset
-  assign o_s_arready = i_rst_n && (ar_count_r != 2'd2) && !ar_conflict;
-  assign o_s_awready = i_rst_n && (aw_count_r != 2'd2) && !aw_conflict;
-  assign ar_push = i_s_arvalid && o_s_arready;
-  assign aw_push = i_s_awvalid && o_s_awready;
+  // Move a slice into its queue
+  assign ar_push = ar_slice_valid_r && (ar_count_r != 2'd2) && !ar_conflict;
+  assign aw_push = aw_slice_valid_r && (aw_count_r != 2'd2) && !aw_conflict;
 
   // Move the queue head into the split register when it empties
   assign ar_pop = (ar_count_r != 2'd0) && (!ar_sp_valid_r || (ar_advance && ar_run.last));
@@ -477,13 +330,13 @@ module ume_front_end
       ar_q_r[0] <= ar_q_r[1];
     end
     if (ar_push) begin
-      ar_q_r[1'(ar_count_r-2'(ar_pop))] <= ar_in;
+      ar_q_r[1'(ar_count_r-2'(ar_pop))] <= ar_slice_r;
     end
     if (aw_pop) begin
       aw_q_r[0] <= aw_q_r[1];
     end
     if (aw_push) begin
-      aw_q_r[1'(aw_count_r-2'(aw_pop))] <= aw_in;
+      aw_q_r[1'(aw_count_r-2'(aw_pop))] <= aw_slice_r;
     end
   end
 
@@ -551,15 +404,11 @@ module ume_front_end
   logic ar_hold;
   logic rd_alloc_fire;
   rd_desc_t rd_desc_in;
-  rd_desc_t rd_desc_head;
-  logic rd_desc_empty;
-  logic rd_desc_pop;
 
   assign ar_refuse = line_refusal(
       ar_sp_r.prot,
       ar_sp_r.meta,
       ar_sp_r.bad,
-      1'b0,
       i_locked,
       i_tree_valid,
       i_slot_valid[ar_sp_r.key_id],
@@ -568,8 +417,8 @@ module ume_front_end
   );
   // Hold a request that arrived while its slot reloads. One that arrived
   // before goes on with the old slot state, and the slot waits for it.
-  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && ar_sp_r.late &&
-      i_slot_hold[ar_sp_r.key_id];
+  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[ar_sp_r.key_id] &&
+      reload_waits(ar_sp_r.late, ar_sp_r.gen, slot_gen_r[ar_sp_r.key_id]);
 
   assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold;
   assign o_rd_alloc.cls = (ar_refuse != REFUSE_NONE) ? TRK_REFUSED : (ar_sp_r.prot ? TRK_PROT : TRK_PASS);
@@ -592,17 +441,74 @@ module ume_front_end
           last: ar_run.last
       };
 
+  assign o_rd_alloc_id = ar_sp_r.id;
+  assign o_rd_alloc_last = ar_run.last;
+
+  // -------------------------------------------------------------------------
+  // Write line operations
+  // -------------------------------------------------------------------------
+
+  refuse_e aw_refuse;
+  logic aw_hold;
+  logic wr_alloc_fire;
+  wr_desc_t wr_desc_in;
+  wr_wait_t wq_in;
+  wr_wait_t wq_head;
+  logic wq_empty;
+  logic wq_pop;
+
+  assign aw_refuse = line_refusal(
+      aw_sp_r.prot,
+      aw_sp_r.meta,
+      aw_sp_r.bad,
+      i_locked,
+      i_tree_valid,
+      i_slot_valid[aw_sp_r.key_id],
+      init_hit(
+          aw_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
+  );
+  assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[aw_sp_r.key_id] &&
+      reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id]);
+
+  // Give each line its entry as the AW is split, so its counter and pads
+  // are ready by the time its data arrives
+  assign o_wr_alloc_valid = aw_sp_valid_r && !aw_hold;
+  assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (aw_sp_r.prot ? TRK_PROT : TRK_PASS);
+  assign o_wr_alloc.line_addr = {aw_sp_r.page_addr, aw_sp_r.offset[OFS_W-1:LINE_OFS_W]};
+  assign o_wr_alloc.page = aw_sp_r.page_idx;
+  assign o_wr_alloc.line = aw_sp_r.offset[OFS_W-1:LINE_OFS_W];
+  assign o_wr_alloc.key_id = aw_sp_r.key_id;
+  assign o_wr_alloc_id = aw_sp_r.id;
+  assign wr_alloc_fire = o_wr_alloc_valid && i_wr_alloc_ready;
+  assign aw_advance = wr_alloc_fire;
+
+  assign o_wr_refuse_valid = wr_alloc_fire && (aw_refuse != REFUSE_NONE);
+  assign o_wr_refuse_reason = aw_refuse;
+
+  assign wr_desc_in = '{id: aw_sp_r.id, last: aw_run.last};
+
+  // Lines waiting for their W beats, in burst order. There are never more
+  // than the tracker has write entries.
+  assign wq_in = '{
+          idx: (TRK_TAG_W - 2)'(i_wr_alloc_idx),
+          offset: aw_sp_r.offset[LINE_OFS_W-1:0],
+          size: aw_sp_r.size,
+          wrap_mask: aw_sp_r.wrap_mask,
+          beats: aw_run.beats,
+          last: aw_run.last
+      };
+
   ume_front_fifo #(
-      .DEPTH(READ_ENTRIES),
-      .WIDTH($bits(rd_desc_t))
-  ) u_rd_desc (
+      .DEPTH(WRITE_ENTRIES),
+      .WIDTH($bits(wr_wait_t))
+  ) u_wq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (rd_alloc_fire),
-      .i_data (rd_desc_in),
-      .i_pop  (rd_desc_pop),
-      .o_data (rd_desc_head),
-      .o_empty(rd_desc_empty)
+      .i_push (wr_alloc_fire),
+      .i_data (wq_in),
+      .i_pop  (wq_pop),
+      .o_data (wq_head),
+      .o_empty(wq_empty)
   );
 
   // -------------------------------------------------------------------------
@@ -618,15 +524,16 @@ module ume_front_end
   logic w_fire;
   line_t asm_data_nxt;
   logic [LINE_BYTES-1:0] asm_strb_nxt;
-  logic wl_load;
-  logic wr_alloc_fire;
+  logic wd_valid_r;
+  logic [WR_IDX_W-1:0] wd_idx_r;
+  line_t wd_data_r;
+  logic [LINE_BYTES-1:0] wd_strb_r;
 
-  assign asm_offset = (asm_count_r == '0) ? aw_sp_r.offset[LINE_OFS_W-1:0] : asm_offset_r;
-  assign asm_last_beat = (asm_count_r + 1'b1) == aw_run.beats;
-  assign o_s_wready = i_rst_n && aw_sp_valid_r && (!asm_last_beat || !wl_valid_r || wr_alloc_fire);
+  assign asm_offset = (asm_count_r == '0) ? wq_head.offset : asm_offset_r;
+  assign asm_last_beat = (asm_count_r + 1'b1) == wq_head.beats;
+  assign o_s_wready = i_rst_n && !wq_empty;
   assign w_fire = i_s_wvalid && o_s_wready;
-  assign wl_load = w_fire && asm_last_beat;
-  assign aw_advance = wl_load;
+  assign wq_pop = w_fire && asm_last_beat;
 
   // Merge the beat into its half of the line, bytes without strobes are zero
   always_comb begin
@@ -656,188 +563,108 @@ module ume_front_end
     if (w_fire) begin
       asm_data_r   <= asm_data_nxt;
       asm_strb_r   <= asm_strb_nxt;
-      asm_offset_r <= step_offset(asm_offset, aw_sp_r.size, aw_sp_r.wrap_mask);
+      asm_offset_r <= step_offset(asm_offset, wq_head.size, wq_head.wrap_mask);
     end
   end
 
-  // Complete line waiting for its entry
+  // Hand a complete line to its entry in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wl_valid_r <= 1'b0;
-    end else if (wl_load) begin
-      wl_valid_r <= 1'b1;
-    end else if (wr_alloc_fire) begin
-      wl_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wl_load) begin
-      wl_sp_r <= '{
-          page_addr: aw_sp_r.page_addr,
-          page_idx: aw_sp_r.page_idx,
-          line: aw_sp_r.offset[OFS_W-1:LINE_OFS_W],
-          key_id: aw_sp_r.key_id,
-          late: aw_sp_r.late,
-          prot: aw_sp_r.prot,
-          meta: aw_sp_r.meta,
-          bad: aw_sp_r.bad
-      };
-      wl_data_r <= asm_data_nxt;
-      wl_strb_r <= asm_strb_nxt;
-      wl_desc_r <= '{id: aw_sp_r.id, last: aw_run.last};
-    end
-  end
-
-  // -------------------------------------------------------------------------
-  // Write line operations
-  // -------------------------------------------------------------------------
-
-  refuse_e aw_refuse;
-  logic aw_hold;
-  wr_desc_t wr_desc_head;
-  logic wr_desc_empty;
-  logic wr_desc_pop;
-
-  assign aw_refuse = line_refusal(
-      wl_sp_r.prot,
-      wl_sp_r.meta,
-      wl_sp_r.bad,
-      !(&wl_strb_r),
-      i_locked,
-      i_tree_valid,
-      i_slot_valid[wl_sp_r.key_id],
-      init_hit(
-          wl_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
-  );
-  assign aw_hold = wl_sp_r.prot && !i_locked && i_tree_valid && wl_sp_r.late &&
-      i_slot_hold[wl_sp_r.key_id];
-
-  assign o_wr_alloc_valid = wl_valid_r && !aw_hold;
-  assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (wl_sp_r.prot ? TRK_PROT : TRK_PASS);
-  assign o_wr_alloc.line_addr = {wl_sp_r.page_addr, wl_sp_r.line};
-  assign o_wr_alloc.page = wl_sp_r.page_idx;
-  assign o_wr_alloc.line = wl_sp_r.line;
-  assign o_wr_alloc.key_id = wl_sp_r.key_id;
-  assign o_wr_data = wl_data_r;
-  assign o_wr_strb = wl_strb_r;
-  assign wr_alloc_fire = o_wr_alloc_valid && i_wr_alloc_ready;
-
-  assign o_wr_refuse_valid = wr_alloc_fire && (aw_refuse != REFUSE_NONE);
-  assign o_wr_refuse_reason = aw_refuse;
-
-  ume_front_fifo #(
-      .DEPTH(WRITE_ENTRIES),
-      .WIDTH($bits(wr_desc_t))
-  ) u_wr_desc (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (wr_alloc_fire),
-      .i_data (wl_desc_r),
-      .i_pop  (wr_desc_pop),
-      .o_data (wr_desc_head),
-      .o_empty(wr_desc_empty)
-  );
-
-  // -------------------------------------------------------------------------
-  // Read data beats
-  // -------------------------------------------------------------------------
-
-  logic rl_valid_r;
-  line_t rl_data_r;
-  axi_resp_e rl_resp_r;
-  rd_desc_t rl_desc_r;
-  logic r_fire;
-  logic rl_done;
-
-  assign r_fire = rl_valid_r && i_s_rready;
-  assign rl_done = r_fire && (rl_desc_r.beats == BEATS_W'(1));
-  assign o_rd_rsp_ready = !rl_valid_r || rl_done;
-  assign rd_desc_pop = i_rd_rsp_valid && o_rd_rsp_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rl_valid_r <= 1'b0;
-    end else if (rd_desc_pop) begin
-      rl_valid_r <= 1'b1;
-    end else if (rl_done) begin
-      rl_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_desc_pop) begin
-      rl_data_r <= i_rd_rsp_data;
-      rl_resp_r <= i_rd_rsp_resp;
-      rl_desc_r <= rd_desc_head;
-    end else if (r_fire) begin
-      rl_desc_r.beats  <= rl_desc_r.beats - 1'b1;
-      rl_desc_r.offset <= step_offset(rl_desc_r.offset, rl_desc_r.size, rl_desc_r.wrap_mask);
-    end
-  end
-
-  assign o_s_rvalid = rl_valid_r;
-  assign o_s_rid = rl_desc_r.id;
-  assign o_s_rdata = rl_desc_r.offset[LINE_OFS_W-1] ? rl_data_r[LINE_BITS-1:DATA_W] :
-      rl_data_r[DATA_W-1:0];
-  assign o_s_rresp = rl_resp_r;
-  assign o_s_rlast = rl_desc_r.last && (rl_desc_r.beats == BEATS_W'(1));
-
-  // -------------------------------------------------------------------------
-  // Write responses, one per burst
-  // -------------------------------------------------------------------------
-
-  logic b_valid_r;
-  logic [ID_W-1:0] b_id_r;
-  logic b_error_r;
-  logic burst_error_r;
-  logic line_error;
-
-  assign line_error = (i_wr_rsp_resp != RESP_OKAY);
-  assign o_wr_rsp_ready = !wr_desc_head.last || !b_valid_r || i_s_bready;
-  assign wr_desc_pop = i_wr_rsp_valid && o_wr_rsp_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b_valid_r <= 1'b0;
-      burst_error_r <= 1'b0;
+      wd_valid_r <= 1'b0;
     end else begin
-      if (wr_desc_pop && wr_desc_head.last) begin
-        b_valid_r <= 1'b1;
-      end else if (i_s_bready) begin
-        b_valid_r <= 1'b0;
-      end
-      if (wr_desc_pop) begin
-        burst_error_r <= wr_desc_head.last ? 1'b0 : (burst_error_r || line_error);
-      end
+      wd_valid_r <= wq_pop;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (wr_desc_pop && wr_desc_head.last) begin
-      b_id_r <= wr_desc_head.id;
-      b_error_r <= burst_error_r || line_error;
+    if (wq_pop) begin
+      wd_idx_r  <= WR_IDX_W'(wq_head.idx);
+      wd_data_r <= asm_data_nxt;
+      wd_strb_r <= asm_strb_nxt;
     end
   end
 
-  assign o_s_bvalid = b_valid_r;
-  assign o_s_bid = b_id_r;
-  assign o_s_bresp = b_error_r ? RESP_SLVERR : RESP_OKAY;
+  assign o_wr_data_valid = wd_valid_r;
+  assign o_wr_data_idx = wd_idx_r;
+  assign o_wr_data = wd_data_r;
+  assign o_wr_strb = wd_strb_r;
+
+  // -------------------------------------------------------------------------
+  // Read beats and write responses
+  // -------------------------------------------------------------------------
+
+  logic rsp_busy;
+
+  ume_front_rsp #(
+      .READ_ENTRIES (READ_ENTRIES),
+      .WRITE_ENTRIES(WRITE_ENTRIES)
+  ) u_rsp (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rd_alloc    (rd_alloc_fire),
+      .i_rd_alloc_idx(i_rd_alloc_idx),
+      .i_rd_desc     (rd_desc_in),
+      .i_wr_alloc    (wr_alloc_fire),
+      .i_wr_alloc_idx(i_wr_alloc_idx),
+      .i_wr_desc     (wr_desc_in),
+      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .o_rd_rsp_ready(o_rd_rsp_ready),
+      .i_rd_rsp_idx  (i_rd_rsp_idx),
+      .i_rd_rsp_data (i_rd_rsp_data),
+      .i_rd_rsp_resp (i_rd_rsp_resp),
+      .i_wr_rsp_valid(i_wr_rsp_valid),
+      .o_wr_rsp_ready(o_wr_rsp_ready),
+      .i_wr_rsp_idx  (i_wr_rsp_idx),
+      .i_wr_rsp_resp (i_wr_rsp_resp),
+      .o_s_rvalid    (o_s_rvalid),
+      .i_s_rready    (i_s_rready),
+      .o_s_rid       (o_s_rid),
+      .o_s_rdata     (o_s_rdata),
+      .o_s_rresp     (o_s_rresp),
+      .o_s_rlast     (o_s_rlast),
+      .o_s_bvalid    (o_s_bvalid),
+      .i_s_bready    (i_s_bready),
+      .o_s_bid       (o_s_bid),
+      .o_s_bresp     (o_s_bresp),
+      .o_busy        (rsp_busy)
+  );
 
   // Slots that requests taken before a reload still wait to use
+  logic [1:0] ar_q_waits;
+  logic [1:0] aw_q_waits;
+
   always_comb begin
-    o_slot_busy = '0;
     for (int q = 0; q < 2; q++) begin
-      if (ar_count_r > 2'(q) && !ar_q_r[q].late) o_slot_busy[ar_q_r[q].key_id] = 1'b1;
-      if (aw_count_r > 2'(q) && !aw_q_r[q].late) o_slot_busy[aw_q_r[q].key_id] = 1'b1;
+      ar_q_waits[q] = reload_waits(ar_q_r[q].late, ar_q_r[q].gen, slot_gen_r[ar_q_r[q].key_id]);
+      aw_q_waits[q] = reload_waits(aw_q_r[q].late, aw_q_r[q].gen, slot_gen_r[aw_q_r[q].key_id]);
     end
-    if (ar_sp_valid_r && !ar_sp_r.late) o_slot_busy[ar_sp_r.key_id] = 1'b1;
-    if (aw_sp_valid_r && !aw_sp_r.late) o_slot_busy[aw_sp_r.key_id] = 1'b1;
-    if (wl_valid_r && !wl_sp_r.late) o_slot_busy[wl_sp_r.key_id] = 1'b1;
   end
 
-  assign o_busy = (ar_count_r != '0) || (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r ||
-      wl_valid_r || !rd_desc_empty || !wr_desc_empty || rl_valid_r || b_valid_r;
+  always_comb begin
+    o_slot_busy = '0;
+    if (ar_slice_valid_r &&
+        !reload_waits(ar_slice_r.late, ar_slice_r.gen, slot_gen_r[ar_slice_r.key_id])) begin
+      o_slot_busy[ar_slice_r.key_id] = 1'b1;
+    end
+    if (aw_slice_valid_r &&
+        !reload_waits(aw_slice_r.late, aw_slice_r.gen, slot_gen_r[aw_slice_r.key_id])) begin
+      o_slot_busy[aw_slice_r.key_id] = 1'b1;
+    end
+    for (int q = 0; q < 2; q++) begin
+      if (ar_count_r > 2'(q) && !ar_q_waits[q]) o_slot_busy[ar_q_r[q].key_id] = 1'b1;
+      if (aw_count_r > 2'(q) && !aw_q_waits[q]) o_slot_busy[aw_q_r[q].key_id] = 1'b1;
+    end
+    if (ar_sp_valid_r && !reload_waits(ar_sp_r.late, ar_sp_r.gen, slot_gen_r[ar_sp_r.key_id])) begin
+      o_slot_busy[ar_sp_r.key_id] = 1'b1;
+    end
+    if (aw_sp_valid_r && !reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id])) begin
+      o_slot_busy[aw_sp_r.key_id] = 1'b1;
+    end
+  end
+
+  assign o_busy = ar_slice_valid_r || aw_slice_valid_r || (ar_count_r != '0) ||
+      (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || !wq_empty ||
+      wd_valid_r || rsp_busy;
 
   // Exclusive, cache, protection and QoS attributes do not change the service
   logic unused_inputs;
@@ -861,16 +688,6 @@ module ume_front_end
   // -------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_s_rvalid && !i_s_rready |=> o_s_rvalid && $stable(
-      {o_s_rid, o_s_rdata, o_s_rresp, o_s_rlast}
-  ));
-  a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable(
-      {o_s_bid, o_s_bresp}
-  ));
   a_rd_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_alloc_valid && !i_rd_alloc_ready |=> $stable(
@@ -879,15 +696,11 @@ module ume_front_end
   a_wr_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_alloc_valid && !i_wr_alloc_ready |=> o_wr_alloc_valid && $stable(
-      {o_wr_alloc.line_addr, o_wr_data}
+      o_wr_alloc.line_addr
   ));
   a_wlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_fire |-> (i_s_wlast == (asm_last_beat && aw_run.last)));
-  a_rd_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> !rd_desc_empty);
-  a_wr_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_rsp_valid |-> !wr_desc_empty);
+      w_fire |-> (i_s_wlast == (asm_last_beat && wq_head.last)));
   a_run_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_sp_valid_r |-> ar_run.beats != '0);
 `endif

@@ -63,6 +63,8 @@ module tb_front_end;
   logic tree_valid = 1'b1;
   logic [NUM_KEYS-1:0] slot_valid = '1;
   logic [NUM_KEYS-1:0] slot_hold = '0;
+  logic [NUM_KEYS-1:0] slot_start = '0;
+  int unsigned reloads[NUM_KEYS];
   logic init_active = 1'b0;
   page_idx_t init_page = '0;
   logic [WIN_PAGES_W-1:0] init_pages = '0;
@@ -73,9 +75,18 @@ module tb_front_end;
   logic wr_alloc_valid;
   logic wr_alloc_ready = 1'b0;
   trk_alloc_t wr_alloc;
+  logic wr_data_valid;
+  logic [$clog2(WRITES)-1:0] wr_data_idx;
   line_t wr_data;
   logic [LINE_BYTES-1:0] wr_strb;
   logic rd_rsp_valid = 1'b0;
+  logic [ID_W-1:0] rd_alloc_id;
+  logic rd_alloc_last;
+  logic [$clog2(READS)-1:0] rd_alloc_idx;
+  logic [$clog2(READS)-1:0] rd_rsp_idx = '0;
+  logic [ID_W-1:0] wr_alloc_id;
+  logic [$clog2(WRITES)-1:0] wr_alloc_idx;
+  logic [$clog2(WRITES)-1:0] wr_rsp_idx = '0;
   logic rd_rsp_ready;
   line_t rd_rsp_data;
   axi_resp_e rd_rsp_resp;
@@ -148,23 +159,33 @@ module tb_front_end;
       .i_tree_valid      (tree_valid),
       .i_slot_valid      (slot_valid),
       .i_slot_hold       (slot_hold),
+      .i_slot_start      (slot_start),
       .i_init_active     (init_active),
       .i_init_page       (init_page),
       .i_init_pages      (init_pages),
       .o_rd_alloc_valid  (rd_alloc_valid),
       .i_rd_alloc_ready  (rd_alloc_ready),
       .o_rd_alloc        (rd_alloc),
+      .o_rd_alloc_id     (rd_alloc_id),
+      .o_rd_alloc_last   (rd_alloc_last),
+      .i_rd_alloc_idx    (rd_alloc_idx),
       .o_wr_alloc_valid  (wr_alloc_valid),
       .i_wr_alloc_ready  (wr_alloc_ready),
       .o_wr_alloc        (wr_alloc),
+      .o_wr_alloc_id     (wr_alloc_id),
+      .i_wr_alloc_idx    (wr_alloc_idx),
+      .o_wr_data_valid   (wr_data_valid),
+      .o_wr_data_idx     (wr_data_idx),
       .o_wr_data         (wr_data),
       .o_wr_strb         (wr_strb),
       .i_rd_rsp_valid    (rd_rsp_valid),
       .o_rd_rsp_ready    (rd_rsp_ready),
+      .i_rd_rsp_idx      (rd_rsp_idx),
       .i_rd_rsp_data     (rd_rsp_data),
       .i_rd_rsp_resp     (rd_rsp_resp),
       .i_wr_rsp_valid    (wr_rsp_valid),
       .o_wr_rsp_ready    (wr_rsp_ready),
+      .i_wr_rsp_idx      (wr_rsp_idx),
       .i_wr_rsp_resp     (wr_rsp_resp),
       .o_rd_refuse_valid (rd_refuse_valid),
       .o_rd_refuse_reason(rd_refuse_reason),
@@ -197,6 +218,7 @@ module tb_front_end;
     line_t data;
     logic [LINE_BYTES-1:0] strb;
     bit late;
+    int unsigned reload;
   } line_op_t;
 
   // One expected response beat
@@ -242,8 +264,7 @@ module tb_front_end;
     return page >= WIN_BASE && page < WIN_BASE + WIN_PAGES;
   endfunction
 
-  function automatic refuse_e reason_of(input burst_t b, input logic [ADDR_W-1:0] addr,
-                                        input bit partial);
+  function automatic refuse_e reason_of(input burst_t b, input logic [ADDR_W-1:0] addr);
     logic [PAGE_ADDR_W-1:0] page = addr[ADDR_W-1:PAGE_OFS_W];
     if (in_window(addr)) begin
       automatic int unsigned index = page - WIN_BASE;
@@ -251,7 +272,7 @@ module tb_front_end;
       if (!tree_valid) return REFUSE_NO_TREE;
       if (!slot_valid[b.key_id]) return REFUSE_NO_KEY;
       if (init_active && index >= init_page && index < init_page + init_pages) return REFUSE_INIT;
-      if (is_bad(b) || partial) return REFUSE_UNSUPPORTED;
+      if (is_bad(b)) return REFUSE_UNSUPPORTED;
     end else begin
       if (page >= META_BASE && page < META_BASE + (META_SPAN >> PAGE_OFS_W)) return REFUSE_META;
       if (is_bad(b)) return REFUSE_UNSUPPORTED;
@@ -287,11 +308,12 @@ module tb_front_end;
         if (n != 0) op++;
         line_op.line_addr = addrs[n][ADDR_W-1:LINE_OFS_W];
         line_op.key_id = b.key_id;
-        line_op.reason = reason_of(b, addrs[n], 1'b0);
+        line_op.reason = reason_of(b, addrs[n]);
         line_op.cls = (line_op.reason != REFUSE_NONE) ? TRK_REFUSED :
             in_window(addrs[n]) ? TRK_PROT : TRK_PASS;
         line_op.seq = seq;
-        line_op.late = slot_hold[b.key_id];
+        line_op.late = slot_hold[b.key_id] || slot_start[b.key_id];
+        line_op.reload = reloads[b.key_id] + slot_start[b.key_id];
         rd_ops.push_back(line_op);
       end
       r_expect[b.id].push_back('{op, addrs[n][LINE_OFS_W-1], n == b.len});
@@ -312,7 +334,8 @@ module tb_front_end;
         line_op.seq = seq;
         line_op.data = '0;
         line_op.strb = '0;
-        line_op.late = slot_hold[b.key_id];
+        line_op.late = slot_hold[b.key_id] || slot_start[b.key_id];
+        line_op.reload = reloads[b.key_id] + slot_start[b.key_id];
         wr_ops.push_back(line_op);
       end
       for (int k = 0; k < STRB_W; k++) begin
@@ -322,7 +345,7 @@ module tb_front_end;
         end
       end
       if (n == b.len || addrs[n+1][ADDR_W-1:LINE_OFS_W] != addrs[n][ADDR_W-1:LINE_OFS_W]) begin
-        wr_ops[$].reason = reason_of(b, addrs[n], !(&wr_ops[$].strb));
+        wr_ops[$].reason = reason_of(b, addrs[n]);
         wr_ops[$].cls = (wr_ops[$].reason != REFUSE_NONE) ? TRK_REFUSED :
             in_window(addrs[n]) ? TRK_PROT : TRK_PASS;
       end
@@ -492,13 +515,37 @@ module tb_front_end;
   // Tracker stand-in
   // -------------------------------------------------------------------------
 
+  // Lines held by the stand-in, by entry, each answered once due, in order
+  // per ID, with the lines of a read burst back to back
   typedef struct {
     line_t data;
     axi_resp_e resp;
     int unsigned due;
+    int unsigned op;
+    logic [ID_W-1:0] id;
+    bit last;
+    bit data_in;
   } done_t;
-  done_t rd_done[$];
-  done_t wr_done[$];
+  line_op_t wr_line_exp[int];
+  done_t rd_done[int];
+  done_t wr_done[int];
+  int rd_id_queue[int][$];
+  int wr_id_queue[int][$];
+  bit rd_in_burst = 1'b0;
+  logic [ID_W-1:0] rd_burst_id;
+  int unsigned rd_overtakes = 0;
+
+  // New lines take the lowest free entry, found between edges
+  always @(negedge clk) begin
+    rd_alloc_idx = '0;
+    for (int i = READS - 1; i >= 0; i--) begin
+      if (!rd_done.exists(i)) rd_alloc_idx = i;
+    end
+    wr_alloc_idx = '0;
+    for (int i = WRITES - 1; i >= 0; i--) begin
+      if (!wr_done.exists(i)) wr_alloc_idx = i;
+    end
+  end
   int unsigned rd_allocs = 0;
   int unsigned wr_allocs = 0;
   int unsigned rd_answered = 0;
@@ -546,18 +593,12 @@ module tb_front_end;
         automatic line_op_t  exp = wr_ops.pop_front();
         automatic axi_resp_e resp = (exp.cls == TRK_REFUSED) ? RESP_SLVERR : RESP_OKAY;
         check_op("write line", exp, wr_alloc);
-        for (int k = 0; k < LINE_BYTES; k++) begin
-          if (exp.cls != TRK_REFUSED && (wr_strb[k] != exp.strb[k] ||
-                                         (exp.strb[k] && wr_data[8*k+:8] != exp.data[8*k+:8]))) begin
-            errors++;
-            $error("write line %h: byte %0d data or strobe wrong", exp.line_addr, k);
-            break;
-          end
-        end
+        wr_line_exp[wr_alloc_idx] = exp;
         if (exp.cls == TRK_REFUSED) refusals_expected++;
         check_order(1'b1, exp.line_addr, exp.seq);
         if (fail_pass_writes && exp.cls == TRK_PASS) resp = RESP_SLVERR;
-        wr_done.push_back('{'0, resp, cycle + $urandom_range(rsp_lat_max)});
+        wr_done[wr_alloc_idx] = '{'0, resp, cycle, wr_ops_base, wr_alloc_id, 1'b1, 1'b0};
+        wr_id_queue[wr_alloc_id].push_back(wr_alloc_idx);
         wr_ops_base++;
         wr_allocs++;
       end
@@ -568,43 +609,121 @@ module tb_front_end;
         if (exp.cls == TRK_REFUSED) refusals_expected++;
         check_order(1'b0, exp.line_addr, exp.seq);
         for (int w = 0; w < LINE_BITS / 32; w++) value[32*w+:32] = $urandom();
-        rd_done.push_back('{value, (exp.cls == TRK_REFUSED) ? RESP_SLVERR : RESP_OKAY,
-                          cycle + $urandom_range(rsp_lat_max)});
+        rd_done[rd_alloc_idx] = '{value, (exp.cls == TRK_REFUSED) ? RESP_SLVERR : RESP_OKAY,
+                                  cycle + $urandom_range(rsp_lat_max), rd_ops_base, rd_alloc_id,
+                                  rd_alloc_last, 1'b1};
+        rd_id_queue[rd_alloc_id].push_back(rd_alloc_idx);
         rd_ops_base++;
         rd_allocs++;
       end
       if (rd_refuse_valid) refusals_seen++;
       if (wr_refuse_valid) refusals_seen++;
 
-      // Answer in allocation order
+      // Line data reaches its entry after the allocation, and the entry
+      // answers only after that
+      if (wr_data_valid) begin
+        automatic line_op_t exp = wr_line_exp[wr_data_idx];
+        if (!wr_done.exists(wr_data_idx) || wr_done[wr_data_idx].data_in) begin
+          errors++;
+          $error("write data for entry %0d that does not wait for it", wr_data_idx);
+        end else begin
+          wr_done[wr_data_idx].data_in = 1'b1;
+          wr_done[wr_data_idx].due = cycle + $urandom_range(rsp_lat_max);
+        end
+        for (int k = 0; k < LINE_BYTES; k++) begin
+          if (exp.cls != TRK_REFUSED && (wr_strb[k] != exp.strb[k] ||
+                                         (exp.strb[k] && wr_data[8*k+:8] != exp.data[8*k+:8]))) begin
+            errors++;
+            $error("write line %h: byte %0d data or strobe wrong", exp.line_addr, k);
+            break;
+          end
+        end
+      end
+
+      // Answers leave their entries
       if (rd_rsp_valid && rd_rsp_ready) begin
-        rd_data_given[rd_answered] = rd_rsp_data;
-        rd_resp_given[rd_answered] = rd_rsp_resp;
+        rd_data_given[rd_done[rd_rsp_idx].op] = rd_rsp_data;
+        rd_resp_given[rd_done[rd_rsp_idx].op] = rd_rsp_resp;
+        foreach (rd_done[i]) begin
+          if (rd_done[i].op < rd_done[rd_rsp_idx].op && i != rd_rsp_idx) begin
+            rd_overtakes++;
+            break;
+          end
+        end
+        rd_done.delete(rd_rsp_idx);
         rd_answered++;
       end
       if (wr_rsp_valid && wr_rsp_ready) begin
-        wr_resp_given[wr_answered] = wr_rsp_resp;
+        wr_resp_given[wr_done[wr_rsp_idx].op] = wr_rsp_resp;
+        wr_done.delete(wr_rsp_idx);
         wr_answered++;
       end
-      if ((!rd_rsp_valid || rd_rsp_ready) && rd_done.size() > 0 && rd_done[0].due <= cycle) begin
-        automatic done_t done = rd_done.pop_front();
-        rd_rsp_valid <= 1'b1;
-        rd_rsp_data  <= done.data;
-        rd_rsp_resp  <= done.resp;
+
+      // Answer the first due line of a random ID
+      if (!rd_rsp_valid || rd_rsp_ready) begin
+        automatic int ids[$];
+        rd_rsp_valid <= 1'b0;
+        foreach (rd_id_queue[id]) begin
+          if (rd_id_queue[id].size() > 0 && rd_done[rd_id_queue[id][0]].due <= cycle &&
+              (!rd_in_burst || id == rd_burst_id)) begin
+            ids.push_back(id);
+          end
+        end
+        if (ids.size() > 0) begin
+          automatic int id = ids[$urandom_range(ids.size() - 1)];
+          automatic int entry = rd_id_queue[id].pop_front();
+          rd_rsp_valid <= 1'b1;
+          rd_rsp_idx   <= entry;
+          rd_rsp_data  <= rd_done[entry].data;
+          rd_rsp_resp  <= rd_done[entry].resp;
+          rd_in_burst = !rd_done[entry].last;
+          rd_burst_id = id;
+        end
       end
-      if ((!wr_rsp_valid || wr_rsp_ready) && wr_done.size() > 0 && wr_done[0].due <= cycle) begin
-        automatic done_t done = wr_done.pop_front();
-        wr_rsp_valid <= 1'b1;
-        wr_rsp_resp  <= done.resp;
+      if (!wr_rsp_valid || wr_rsp_ready) begin
+        automatic int ids[$];
+        wr_rsp_valid <= 1'b0;
+        foreach (wr_id_queue[id]) begin
+          if (wr_id_queue[id].size() > 0 && wr_done[wr_id_queue[id][0]].data_in &&
+              wr_done[wr_id_queue[id][0]].due <= cycle) begin
+            ids.push_back(id);
+          end
+        end
+        if (ids.size() > 0) begin
+          automatic int id = ids[$urandom_range(ids.size() - 1)];
+          automatic int entry = wr_id_queue[id].pop_front();
+          wr_rsp_valid <= 1'b1;
+          wr_rsp_idx   <= entry;
+          wr_rsp_resp  <= wr_done[entry].resp;
+        end
       end
       rd_alloc_ready <= !stall() && !rd_alloc_block && (rd_allocs - rd_answered < READS);
       wr_alloc_ready <= !stall() && !wr_alloc_block && (wr_allocs - wr_answered < WRITES);
     end
   end
 
-  // Busy slots are exactly the keys of accepted bursts that were taken
-  // outside a reload of their slot and still have lines for the tracker.
-  // Compare between edges, once the handshakes of this edge are recorded.
+  // Count the reloads of each slot from their key handshakes
+  always @(posedge clk) begin
+    foreach (slot_start[k]) begin
+      if (slot_start[k]) reloads[k] <= reloads[k] + 1;
+    end
+  end
+
+  // Start a reload: the key handshake, then the hold from the next cycle
+  task automatic start_reload(input int slot);
+    slot_start[slot] <= 1'b1;
+    @(posedge clk);
+    slot_start[slot] <= 1'b0;
+    slot_hold[slot]  <= 1'b1;
+  endtask
+
+  // A request waits for the reload it was taken in, and every other accepted
+  // request with lines still for the tracker keeps its slot busy. Compare
+  // between edges, once the handshakes of this edge are recorded.
+  function automatic bit waits_for_reload(input line_op_t op);
+    return op.late && (op.reload == reloads[op.key_id]);
+  endfunction
+
   int unsigned busy_checks = 0;
   int unsigned busy_cycles = 0;
   int unsigned late_cycles = 0;
@@ -615,11 +734,11 @@ module tb_front_end;
       automatic logic [NUM_KEYS-1:0] expected = '0;
       automatic bit late_waiting = 1'b0;
       foreach (rd_ops[i]) begin
-        if (rd_ops[i].late) late_waiting = 1'b1;
+        if (waits_for_reload(rd_ops[i])) late_waiting = 1'b1;
         else expected[rd_ops[i].key_id] = 1'b1;
       end
       foreach (wr_ops[i]) begin
-        if (wr_ops[i].late) late_waiting = 1'b1;
+        if (waits_for_reload(wr_ops[i])) late_waiting = 1'b1;
         else expected[wr_ops[i].key_id] = 1'b1;
       end
       busy_checks++;
@@ -696,7 +815,7 @@ module tb_front_end;
     queue_burst(1'b1, 6'd7, prot_addr(2, 192), 8'd5, 3'd5, INCR);
     queue_burst(1'b0, 6'd7, prot_addr(2, 192), 8'd5, 3'd5, INCR);
 
-    // Refused shapes: fixed bursts, a bus-wide size, a bad wrap, a partial protected write
+    // Refused shapes, and a partial protected write that is served
     queue_burst(1'b0, 6'd8, prot_addr(3, 0), 8'd3, 3'd5, FIXED);
     queue_burst(1'b1, 6'd8, pass_addr(3, 0), 8'd2, 3'd5, FIXED);
     queue_burst(1'b0, 6'd9, pass_addr(3, 0), 8'd1, 3'd6, INCR);
@@ -745,7 +864,7 @@ module tb_front_end;
   task automatic phase_hold();
     int unsigned allocs_before = rd_allocs;
     int unsigned wr_allocs_before = wr_allocs;
-    slot_hold[7] <= 1'b1;
+    start_reload(7);
     queue_burst(1'b0, 6'd17, prot_addr(6, 0), 8'd1, 3'd5, INCR, 6'd7);
     queue_burst(1'b1, 6'd17, prot_addr(6, 128), 8'd1, 3'd5, INCR, 6'd7);
     repeat (60) @(posedge clk);
@@ -768,7 +887,7 @@ module tb_front_end;
     queue_burst(1'b0, 6'd18, prot_addr(6, 64), 8'd1, 3'd5, INCR, 6'd7);
     queue_burst(1'b1, 6'd19, prot_addr(6, 192), 8'd1, 3'd5, INCR, 6'd7);
     while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
-    slot_hold[7] <= 1'b1;
+    start_reload(7);
     repeat (10) @(posedge clk);
     if (!slot_busy[7]) begin
       errors++;
@@ -788,6 +907,44 @@ module tb_front_end;
     end
     slot_hold[7] <= 1'b0;
     drain("requests taken before a reload");
+  endtask
+
+  // A request held through one reload of its slot and still waiting when a
+  // second reload starts is served with the first reload's key, so the second
+  // reload waits for it and does not hold it
+  task automatic phase_reload_nesting();
+    int unsigned rd_before;
+    int unsigned wr_before;
+    rd_alloc_block = 1'b1;
+    wr_alloc_block = 1'b1;
+    start_reload(9);
+    queue_burst(1'b0, 6'd23, prot_addr(9, 0), 8'd3, 3'd5, INCR, 6'd9);
+    queue_burst(1'b1, 6'd24, prot_addr(9, 256), 8'd1, 3'd5, INCR, 6'd9);
+    while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    slot_hold[9] <= 1'b0;
+    repeat (5) @(posedge clk);
+    start_reload(9);
+    repeat (5) @(posedge clk);
+    if (!slot_busy[9]) begin
+      errors++;
+      $error("requests held through an earlier reload do not keep the slot busy");
+    end
+    rd_before = rd_allocs;
+    wr_before = wr_allocs;
+    rd_alloc_block = 1'b0;
+    wr_alloc_block = 1'b0;
+    repeat (40) @(posedge clk);
+    if (rd_allocs - rd_before != 2 || wr_allocs - wr_before != 1) begin
+      errors++;
+      $error("requests held through an earlier reload were held again by the next one");
+    end
+    if (slot_busy[9]) begin
+      errors++;
+      $error("the slot stays busy after its earlier requests are allocated");
+    end
+    slot_hold[9] <= 1'b0;
+    drain("a second reload of a slot with held requests");
   endtask
 
   // Reads and writes to one line keep the order they were accepted in
@@ -853,8 +1010,11 @@ module tb_front_end;
       @(posedge clk);
       if (pulse_holds) begin
         automatic int slot = $urandom_range(1, 3);
-        slot_hold[slot] <= 1'b1;
+        start_reload(slot);
         repeat ($urandom_range(4, 40)) @(posedge clk);
+
+        // The new key is written only once the slot has drained
+        while (slot_busy[slot]) @(posedge clk);
         slot_hold[slot] <= 1'b0;
         repeat ($urandom_range(4, 40)) @(posedge clk);
       end
@@ -888,6 +1048,9 @@ module tb_front_end;
     wr_ops.delete();
     rd_done.delete();
     wr_done.delete();
+    rd_id_queue.delete();
+    wr_id_queue.delete();
+    rd_in_burst = 1'b0;
     history.delete();
     foreach (r_expect[id]) r_expect[id].delete();
     foreach (b_expect[id]) b_expect[id].delete();
@@ -933,6 +1096,7 @@ module tb_front_end;
     phase_directed();
     phase_refusals();
     phase_hold();
+    phase_reload_nesting();
     phase_order();
     stall_pct = 40;
     phase_random(400);
@@ -945,6 +1109,11 @@ module tb_front_end;
     phase_reset();
     $display("[%0d] slot busy: %0d cycles checked, %0d with a slot busy, %0d with a held request, %0d wrong",
              cycle, busy_checks, busy_cycles, late_cycles, busy_mismatches);
+    $display("[%0d] %0d read lines answered ahead of an older line", cycle, rd_overtakes);
+    if (rd_overtakes == 0) begin
+      errors++;
+      $error("no read line was answered ahead of an older one");
+    end
     if (busy_cycles == 0 || late_cycles == 0) begin
       errors++;
       $error("slot busy: no cycle had a busy slot or a held request");

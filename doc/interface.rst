@@ -1246,15 +1246,16 @@ otherwise:
 * while ``STATUS.TREE_VALID`` is clear, the region is the whole window.
 
 A start written while ``STATUS.INIT_BUSY`` is set is ignored, and the running
-command continues. Otherwise the start is taken, which clears
-``INIT_CMD.DONE``, ``REFUSED`` and ``FAILED``. A refused start then sets
-``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE`` and changes nothing else.
-An accepted start sets ``STATUS.INIT_BUSY`` from the next cycle, clears
-``STATUS.CLEAN``, and raises the major high-water mark by one to the major M
-of the region. The command then:
+command continues. It sets no ``INIT_CMD`` bit and no interrupt. Otherwise the
+start is taken, which clears ``INIT_CMD.DONE``, ``REFUSED`` and ``FAILED``. A
+refused start then sets ``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE`` and
+changes nothing else. An accepted start sets ``STATUS.INIT_BUSY`` from the
+next cycle and clears ``STATUS.CLEAN``. The command then:
 
-#. waits for every request to the region accepted before ``INIT_BUSY`` rose
-   and for any re-encryption of a page in the region,
+#. waits for every request to the region accepted before ``INIT_BUSY`` rose,
+   and for re-encryption, running or waiting to start, to end,
+#. takes the major M of the region as the high-water mark plus one, and raises
+   the mark to M,
 #. drops the cached metadata of the region without writing it back,
 #. writes every data line of the region as the encryption of 64 zero bytes
    under major M and minor 0, every MAC line of the region whole, and every
@@ -1263,7 +1264,10 @@ of the region. The command then:
    up, and updates the nodes that straddle the region's edge through the tree
    walker, as an eviction would.
 
-The order of these writes on the master port is free.
+M is taken after the wait because an overflow of a page in the region raises
+that page's major by one. Taken earlier, M could equal the major that a late
+overflow gave the page, and the same (key, IV) pair would encrypt two
+different lines. The order of the writes on the master port is free.
 
 When the last write has been acknowledged, ``STATUS.INIT_BUSY`` clears, and
 ``INIT_CMD.DONE`` and ``INT_STATUS.INIT_DONE`` are set. A command over the
@@ -1276,7 +1280,43 @@ then ends with ``INIT_CMD.FAILED`` and ``INT_STATUS.INIT_DONE`` set, and a
 command over the whole window leaves ``STATUS.TREE_VALID`` clear.
 
 A reload of the slot ``KEY_ID`` that arrives while the command runs waits for
-the command to end, so the region is written under the old key.
+the command to end, so the region is written under the old key. A start for a
+slot whose reload is waiting for its drain is accepted, because the slot is
+still loaded, and the reload then waits for the command in the same way.
+
+Regions and the tree
+~~~~~~~~~~~~~~~~~~~~
+
+Call a counter block an item of level 0 and a node of level k an item of level
+k. An item lies inside the region when every page below it that is inside the
+window is inside the region. With ``E = INIT_PAGE + INIT_PAGES``, the items of
+level k inside the region are those with index i where
+
+* ``i >= ceil(INIT_PAGE / 8^k)``, and
+* ``i < floor(E / 8^k)``, or ``i < ceil(E / 8^k)`` when ``E = WIN_PAGES``.
+
+A node that is not inside the region but has a child inside it straddles the
+region's edge. The command writes each inside item of levels 0 to 5 to DRAM
+and each inside node of levels 6 and 7 to the tree top. For each inside item
+whose parent straddles, it starts an update walk in the tree walker with the
+item's MAC. The walk writes the MAC into the parent, with a verified fetch of
+the parent if it is not cached, and carries the parent's new MAC up to the
+root as an eviction's update walk does. The other entries of a straddling node
+are never changed. Only a command over the whole window writes the root whole.
+
+The drop removes from the node cache exactly the nodes inside the region,
+clean or dirty, and writes none of them back. A straddling node stays in the
+cache, dirty or clean, because it holds the MACs of children outside the
+region. The counter and MAC caches drop the region's blocks and lines first and
+wait for their own write-backs, including the update walk of every evicted
+counter block. The walker then waits until no walk and no node fetch is working
+on an item inside the region, drops the inside nodes, and waits until no
+write-back of an inside node is still on its way to DRAM.
+
+Traffic outside the region is served at full rate throughout. A verify walk
+for a page outside the region checks only the entries of its own ancestors, so
+it passes while the command's update walks rewrite other entries of a shared
+straddling node.
 
 Ordering
 --------
@@ -1335,8 +1375,10 @@ Initialization with traffic
 
 Requests to the region accepted before ``STATUS.INIT_BUSY`` rises are served
 ahead of the command. Requests to the region accepted while it is set are
-refused. Requests outside the region are served as usual while the command
-runs.
+refused (``REFUSE_INIT``). Requests outside the region are served as usual
+while the command runs. The command waits for the lines that were allocated
+before its refusals began, inside the region or not, and never for later
+traffic, so traffic elsewhere cannot hold it off.
 
 Internal ordering rules
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1916,9 +1958,6 @@ block answers as follows.
      - A warm reset acts as a cold reset. It also clears the tree top, the
        tree key, the high-water mark, the error log and the configuration, so
        you must follow `Bring-up`_ again with fresh keys.
-   * - Initialization of part of the window
-     - Only a command over the whole window is built. Any other start is
-       refused (``INIT_CMD.REFUSED``).
    * - Metadata traffic on writes
      - The write figure cannot be measured, because its final flush needs a
        granted quiesce.

@@ -140,7 +140,9 @@ most of them reset the unit in the middle of traffic.
      - Verify walks to the on-chip level and to a cached node, merged walks,
        tampered blocks and nodes, read errors, update walks with failing
        fetches, a replay with a delayed level-3 fetch, the overwrite of a
-       waiting expected MAC, racing update and verify walks, flush, reset.
+       waiting expected MAC, racing update and verify walks, flush, reset,
+       and initialization walks with the region drop over one page, a region
+       across level-1 and level-2 node boundaries and the window's last pages.
      - passes
    * - ``walker_small``
      - tree
@@ -182,6 +184,12 @@ most of them reset the unit in the middle of traffic.
      - Whole-window commands compared line by line, refusals, transient and
        persistent write errors, a lock in the middle and at the end, reset
        during a command, with and without the downstream arbiter.
+     - passes
+   * - ``init_partial``
+     - init
+     - Regions of one page, across level-1 and level-2 node boundaries and
+       at the window's end, compared line by line with their update walks,
+       region refusals, a start while a command runs.
      - passes
    * - ``reenc_clean``, ``reenc_stall``, ``reenc_tamper``,
        ``reenc_dn_retry``, ``reenc_read_fatal``, ``reenc_write_fatal``,
@@ -251,7 +259,7 @@ Normal operation
    * - ``top_init_partial``
      - Initialization of a sub-region for another key ID with traffic
        outside the region.
-     - fails, known issue
+     - passes
    * - ``top_tree_mac_vectors``
      - Tree MACs in DRAM against the worked example and generated nodes.
      - planned
@@ -381,7 +389,7 @@ traffic drains).
    * - ``top_key_reload_drain``
      - A slot reloaded with traffic of two key IDs in flight.
      - none
-     - fails, known issue
+     - passes
    * - ``top_dma_read_then_write``
      - Write data held until the earlier reads of its lines return.
      - DR-04

@@ -335,6 +335,20 @@ package ume_pkg;
     level_t level;
   } walk_rsp_t;
 
+  // Initialization to walker: a finished child MAC to carry up the tree
+  typedef struct packed {
+    level_t level;
+    page_idx_t index;
+    mac_t mac;
+  } init_walk_t;
+
+  // Region of an initialization command, per tree level from 0 (counter
+  // blocks) to 7: the items wholly inside lie in [lo, hi)
+  typedef struct packed {
+    logic [7:0][WIN_PAGES_W-1:0] lo;
+    logic [7:0][WIN_PAGES_W-1:0] hi;
+  } init_span_t;
+
   // Walker to node cache
   typedef enum logic [1:0] {
     NODE_LOOKUP,
@@ -439,6 +453,12 @@ package ume_pkg;
     logic [ADDR_W-1:0] offset;
     offset = (ADDR_W'(level - 1'b1) << META_LEVEL_SHIFT) + (ADDR_W'(index) << LINE_OFS_W);
     return page_base(meta_base) + META_NODE_OFS + offset;
+  endfunction
+
+  // Item wholly inside an initialization region
+  function automatic logic span_inside(input init_span_t span, input level_t level,
+                                       input page_idx_t index);
+    return (WIN_PAGES_W'(index) >= span.lo[level]) && (WIN_PAGES_W'(index) < span.hi[level]);
   endfunction
 
   // GCM blocks are big-endian, AXI lines are little-endian by byte lane

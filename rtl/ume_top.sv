@@ -289,6 +289,12 @@ module ume_top
   logic init_ctr_drop;
   logic init_mac_drop;
   logic init_node_drop;
+  logic init_node_drop_done;
+  init_span_t init_span;
+  logic init_walk_valid;
+  logic init_walk_ready;
+  init_walk_t init_walk;
+  logic init_walks_busy;
   logic ctr_inv_valid;
   logic ctr_inv_ready;
   logic ctr_inv_done;
@@ -594,6 +600,12 @@ module ume_top
       .i_meta_base     (cfg.meta_base),
       .i_locked        (locked),
       .i_inval         (init_node_drop),
+      .o_inval_done    (init_node_drop_done),
+      .i_span          (init_span),
+      .i_init_valid    (init_walk_valid),
+      .o_init_ready    (init_walk_ready),
+      .i_init_walk     (init_walk),
+      .o_init_busy     (init_walks_busy),
       .i_walk_req_valid(walk_req_valid),
       .o_walk_req_ready(walk_req_ready),
       .i_walk_req      (walk_req),
@@ -727,11 +739,14 @@ module ume_top
   );
 
   // A slot is in use by requests taken before a reload, by re-encryption and
-  // by a running initialization
+  // by an initialization that is running or whose start is on its way
   always_comb begin
     slot_busy = front_slot_busy | tracker_slot_busy | reenc_slot_busy;
     if (init_busy) begin
       slot_busy[init_key_id] = 1'b1;
+    end
+    if (init_cmd_valid) begin
+      slot_busy[init_cmd_key_id] = 1'b1;
     end
   end
 
@@ -795,11 +810,20 @@ module ume_top
       .i_ready(mac_inv_ready)
   );
 
-  // Wait for earlier requests, walks and re-encryption before the region is
-  // written
-  assign init_region_drained = !front_busy && !tracker_busy && !walker_clk_en && !reenc_busy;
+  // Wait for the lines allocated before the region and for re-encryption
+  ume_init_drain u_init_drain (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_region_valid(init_region_valid),
+      .i_rd_alloc    (rd_alloc_valid && rd_alloc_ready),
+      .i_rd_done     (rd_rsp_valid && rd_rsp_ready),
+      .i_wr_alloc    (wr_alloc_valid && wr_alloc_ready),
+      .i_wr_done     (wr_rsp_valid && wr_rsp_ready),
+      .i_reenc_busy  (reenc_busy || reenc_valid),
+      .o_drained     (init_region_drained)
+  );
 
-  // Initialization engine, whole-window commands only
+  // Initialization engine
   ume_init u_init (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
@@ -817,18 +841,23 @@ module ume_top
       .i_locked        (locked),
       .i_quiesce_req   (quiesce_req),
       .i_slot_valid    (slot_valid),
-      .i_slot_hold     (slot_hold),
       .i_tree_key_valid(tree_key_valid),
+      .i_tree_valid    (tree_valid),
       .o_region_valid  (init_region_valid),
       .o_region_page   (init_region_page),
       .o_region_pages  (init_region_pages),
+      .o_span          (init_span),
       .i_region_drained(init_region_drained),
       .o_ctr_drop      (init_ctr_drop),
       .i_ctr_drop_done (ctr_inv_done),
       .o_mac_drop      (init_mac_drop),
       .i_mac_drop_done (mac_inv_done),
       .o_node_drop     (init_node_drop),
-      .i_node_drop_done(init_node_drop),
+      .i_node_drop_done(init_node_drop_done),
+      .o_walk_valid    (init_walk_valid),
+      .i_walk_ready    (init_walk_ready),
+      .o_walk          (init_walk),
+      .i_walks_busy    (init_walks_busy),
       .i_hwm           (hwm),
       .o_hwm_valid     (init_hwm_valid),
       .o_hwm_value     (init_hwm_value),

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the expected DRAM image and tree top of a whole-window initialization."""
+"""Write the expected DRAM image, tree top and update walks of an initialization."""
 import os
 import random
 
@@ -17,11 +17,15 @@ DRAM_LEVELS = 5
 L6_NODES = 16
 L7_NODES = 2
 
-# name, window base page, pages, metadata base page, key ID, high-water mark, seed
+# name, window base page, pages, metadata base page, key ID, high-water mark, seed,
+# first page and page count of the region (None for the whole window)
 CASES = [
-    ("init_w16", 0x40000, 16, 0x100000, 5, 0x1234, 1),
-    ("init_w9", 0x00100, 9, 0x0C0000, 63, (1 << 55) - 3, 2),
-    ("init_w65", 0x7FF00, 65, 0x200000, 17, 0, 3),
+    ("init_w16", 0x40000, 16, 0x100000, 5, 0x1234, 1, 0, None),
+    ("init_w9", 0x00100, 9, 0x0C0000, 63, (1 << 55) - 3, 2, 0, None),
+    ("init_w65", 0x7FF00, 65, 0x200000, 17, 0, 3, 0, None),
+    ("init_p1", 0x40000, 16, 0x100000, 9, 0x77, 4, 5, 1),
+    ("init_p60", 0x01000, 80, 0x180000, 33, 0x5000, 5, 60, 16),
+    ("init_p56", 0x7FF00, 65, 0x200000, 2, 0x31, 6, 56, 9),
 ]
 
 
@@ -47,8 +51,15 @@ def node_addr(meta, level, index):
     return meta + META_NODE_OFS + ((level - 1) << META_LEVEL_SHIFT) + index * LINE
 
 
+def ceil_div(value, step):
+    return (value + step - 1) // step
+
+
 def build(case):
-    name, win_page, pages, meta_page, key_id, hwm, seed = case
+    name, win_page, pages, meta_page, key_id, hwm, seed, first, count = case
+    count = pages - first if count is None else count
+    end = first + count
+    whole = first == 0 and count == pages
     rng = random.Random(seed)
     key = rng.randbytes(16)
     tree_key = rng.randbytes(16)
@@ -60,53 +71,72 @@ def build(case):
     # Data lines are encrypted zeros, tags gathered into MAC lines
     gcm = AESGCM(key)
     tags = []
-    for line in range(pages * 64):
+    for line in range(first * 64, end * 64):
         addr = win + line * LINE
         iv = ((addr >> 6) << 62 | major << 7).to_bytes(12, "big")
         sealed = gcm.encrypt(iv, bytes(LINE), None)
         dram[addr] = sealed[:LINE]
         tags.append(sealed[LINE:LINE + 8])
-    for mac_line in range(pages * 8):
-        dram[meta + mac_line * LINE] = b"".join(tags[8 * mac_line:8 * mac_line + 8])
+    for mac_line in range(count * 8):
+        dram[meta + (first * 8 + mac_line) * LINE] = b"".join(tags[8 * mac_line:8 * mac_line + 8])
 
     # Counter blocks: major, key ID, minors zero
     block = (major | key_id << 55).to_bytes(LINE, "little")
-    child_macs = []
-    for page in range(pages):
+    child_macs = {}
+    for page in range(first, end):
         addr = meta + META_CTR_OFS + page * LINE
         dram[addr] = block
-        child_macs.append(tree_mac(tree_key, block, addr))
+        child_macs[page] = tree_mac(tree_key, block, addr)
 
-    # Levels 1 to 7, children outside the window stay zero
+    # Levels 1 to 7: a node is built when all its children in the window lie
+    # in the region, and children outside the window stay zero. A child whose
+    # parent is not built goes to the walker with its MAC.
     top = []
+    walks = []
+    level_count = pages
     for level in range(1, 8):
-        count = (len(child_macs) + 7) // 8
-        nodes = []
-        for index in range(count):
-            entries = child_macs[8 * index:8 * index + 8]
-            nodes.append(b"".join(entries) + bytes(8 * (8 - len(entries))))
-        child_macs = [tree_mac(tree_key, node, node_addr(meta, level, index)) for index, node in enumerate(nodes)]
+        level_count = ceil_div(level_count, 8)
+        nodes = {}
+        for index in range(level_count):
+            low = index << (3 * level)
+            high = min((index + 1) << (3 * level), pages)
+            if first <= low and high <= end:
+                children = [child_macs.get(8 * index + c, bytes(8)) for c in range(8)]
+                nodes[index] = b"".join(children)
+        for index in sorted(child_macs):
+            if index // 8 not in nodes:
+                walks.append((level - 1, index, child_macs[index]))
+        child_macs = {index: tree_mac(tree_key, node, node_addr(meta, level, index)) for index, node in nodes.items()}
         if level <= DRAM_LEVELS:
-            for index, node in enumerate(nodes):
+            for index, node in nodes.items():
                 dram[node_addr(meta, level, index)] = node
-        else:
+        elif whole:
             total = L6_NODES if level == 6 else L7_NODES
             for index in range(total):
-                node = nodes[index] if index < count else bytes(LINE)
+                top.append((level, index, nodes.get(index, bytes(LINE))))
+        else:
+            for index, node in nodes.items():
                 top.append((level, index, node))
-    root = b"".join(child_macs) + bytes(LINE - 8 * len(child_macs))
-    top.append((0, 0, root))
+    if whole:
+        root = b"".join(child_macs[index] for index in sorted(child_macs))
+        top.append((0, 0, root + bytes(LINE - len(root))))
+    else:
+        for index in sorted(child_macs):
+            walks.append((7, index, child_macs[index]))
 
     out = [f"// generated by dv/gen/gen_init_cases.py: case {name}",
-           f"0 {win_page:x} {pages:x} {meta_page:x} {key_id:x} {hwm:x} {key.hex()} {tree_key.hex()}"]
+           f"0 {win_page:x} {pages:x} {meta_page:x} {key_id:x} {hwm:x} {key.hex()} {tree_key.hex()}",
+           f"4 {first:x} {count:x}"]
     for addr in sorted(dram):
         out.append(f"1 {addr:x} {int.from_bytes(dram[addr], 'little'):0128x}")
     for level, index, node in top:
         out.append(f"2 {level:x} {index:x} {int.from_bytes(node, 'little'):0128x}")
+    for level, index, mac in walks:
+        out.append(f"3 {level:x} {index:x} {mac.hex()}")
     path = os.path.join(OUT_DIR, f"{name}.hex")
     with open(path, "w") as handle:
         handle.write("\n".join(out) + "\n")
-    print(f"wrote {os.path.relpath(path)}: {len(dram)} lines, {len(top)} on-chip nodes")
+    print(f"wrote {os.path.relpath(path)}: {len(dram)} lines, {len(top)} on-chip nodes, {len(walks)} walks")
 
 
 def main():

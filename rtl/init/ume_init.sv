@@ -29,14 +29,15 @@ module ume_init
     input logic                i_locked,
     input logic                i_quiesce_req,
     input logic [NUM_KEYS-1:0] i_slot_valid,
-    input logic [NUM_KEYS-1:0] i_slot_hold,
     input logic                i_tree_key_valid,
+    input logic                i_tree_valid,
 
     // Region under initialization
-    output logic                        o_region_valid,
-    output page_idx_t                   o_region_page,
-    output logic      [WIN_PAGES_W-1:0] o_region_pages,
-    input  logic                        i_region_drained,
+    output logic                         o_region_valid,
+    output page_idx_t                    o_region_page,
+    output logic       [WIN_PAGES_W-1:0] o_region_pages,
+    output init_span_t                   o_span,
+    input  logic                         i_region_drained,
 
     // Cache drops without write-back
     output logic o_ctr_drop,
@@ -45,6 +46,12 @@ module ume_init
     input  logic i_mac_drop_done,
     output logic o_node_drop,
     input  logic i_node_drop_done,
+
+    // Update walks for nodes that straddle the region's edge
+    output logic       o_walk_valid,
+    input  logic       i_walk_ready,
+    output init_walk_t o_walk,
+    input  logic       i_walks_busy,
 
     // Tree top
     input  major_t                     i_hwm,
@@ -89,7 +96,7 @@ module ume_init
   localparam int unsigned OUTSTANDING_W = 10;
   localparam int unsigned CLEAR_STEPS = L6_NODES + L7_NODES + 1;
   localparam int unsigned CLEAR_W = $clog2(CLEAR_STEPS + 1);
-  localparam logic [WIN_PAGES_W-1:0] MAX_PAGES = WIN_PAGES_W'(1) << PAGE_IDX_W;
+  localparam int unsigned END_W = WIN_PAGES_W + 1;
   localparam logic [ADDR_W-1:0] LINE_STEP = ADDR_W'(LINE_BYTES);
   localparam logic [BLOCKS_PER_LINE:0] ALL_BLOCKS = '1;
   localparam level_t LEVEL_ROOT = 3'd0;
@@ -152,6 +159,14 @@ module ume_init
   logic [SEL_W-1:0] gh_sel;
   logic [SEL_W-1:0] dn_sel;
 
+  // Steps of the new major
+  localparam logic [1:0] MAJOR_TAKEN = 2'd0;
+  localparam logic [1:0] MAJOR_LOW = 2'd1;
+  localparam logic [1:0] MAJOR_READY = 2'd2;
+  localparam logic [1:0] MAJOR_RAISED = 2'd3;
+
+  logic [1:0] major_step_r;
+
   // Command sequencing
   logic refuse;
   logic [CLEAR_W-1:0] clear_step_r;
@@ -163,10 +178,16 @@ module ume_init
   logic [ADDR_W-1:0] ctr_base_r;
   logic [ADDR_W-1:0] mac_base_r;
 
-  // Only a command over the whole window is built
-  assign refuse = (cmd_page_r != '0) || (cmd_pages_r != i_cfg.win_pages) || (cmd_pages_r == '0) ||
-      (cmd_pages_r > MAX_PAGES) || !i_slot_valid[key_id_r] || i_slot_hold[key_id_r] ||
-      !i_tree_key_valid || i_locked || i_quiesce_req;
+  // Region checks
+  logic [END_W-1:0] cmd_end;
+  logic whole;
+  logic whole_r;
+
+  assign cmd_end = END_W'(cmd_page_r) + END_W'(cmd_pages_r);
+  assign whole = (cmd_page_r == '0) && (cmd_pages_r == i_cfg.win_pages);
+  assign refuse = (cmd_pages_r == '0) || (cmd_end > END_W'(i_cfg.win_pages)) ||
+      (!i_tree_valid && !whole) || !i_slot_valid[key_id_r] || !i_tree_key_valid || i_locked ||
+      i_quiesce_req;
 
   // Stop on a lock or on a write out of retries
   logic abort;
@@ -211,7 +232,7 @@ module ume_init
           ctr_dropped_r  <= ctr_dropped_r || i_ctr_drop_done;
           mac_dropped_r  <= mac_dropped_r || i_mac_drop_done;
           node_dropped_r <= node_dropped_r || i_node_drop_done;
-          if (ctr_dropped_r && mac_dropped_r && node_dropped_r) begin
+          if (ctr_dropped_r && mac_dropped_r && node_dropped_r && (major_step_r == MAJOR_RAISED)) begin
             state_r <= ST_CLEAR;
             clear_step_r <= '0;
           end
@@ -241,7 +262,9 @@ module ume_init
     end
   end
 
-  // Build the new major over two cycles, low half first, to keep the carry short
+  // Take the mark once the region has drained, so that a re-encryption of
+  // one of its pages can no longer raise that page above the new major. The
+  // add runs over two cycles, low half first, to keep the carry short.
   localparam int unsigned MAJOR_LO_W = MAJOR_W / 2;
 
   major_t hwm_r;
@@ -252,12 +275,14 @@ module ume_init
       cmd_page_r <= i_cmd_page;
       cmd_pages_r <= i_cmd_pages;
       key_id_r <= i_cmd_key_id;
-      hwm_r <= i_hwm;
-    end
-    if (state_r == ST_CHECK) begin
-      major_lo_r <= (MAJOR_LO_W + 1)'(hwm_r[MAJOR_LO_W-1:0]) + 1'b1;
     end
     if (state_r == ST_DRAIN) begin
+      hwm_r <= i_hwm;
+    end
+    if (state_r == ST_DROP) begin
+      major_lo_r <= (MAJOR_LO_W + 1)'(hwm_r[MAJOR_LO_W-1:0]) + 1'b1;
+    end
+    if (state_r == ST_DROP && major_step_r == MAJOR_LOW) begin
       major_r <= {
         hwm_r[MAJOR_W-1:MAJOR_LO_W] + (MAJOR_W - MAJOR_LO_W)'(major_lo_r[MAJOR_LO_W]),
         major_lo_r[MAJOR_LO_W-1:0]
@@ -265,15 +290,46 @@ module ume_init
     end
   end
 
-  // Metadata bases
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_CHECK) begin
-      ctr_base_r <= ctr_block_addr(i_cfg.meta_base, '0);
-      mac_base_r <= mac_line_addr(i_cfg.meta_base, '0);
+    if (!i_rst_n || state_r != ST_DROP) begin
+      major_step_r <= MAJOR_TAKEN;
+    end else if (major_step_r != MAJOR_RAISED) begin
+      major_step_r <= major_step_r + 1'b1;
     end
   end
 
-  assign o_cmd_ready = active_r && (state_r == ST_IDLE);
+  // Items wholly inside the region, per tree level. A region that reaches
+  // the window's end also owns the nodes whose last children lie beyond it.
+  init_span_t span_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_CHECK) begin
+      whole_r <= whole;
+      for (int level = 0; level < 8; level++) begin
+        span_r.lo[level] <= WIN_PAGES_W'((END_W'(cmd_page_r) + ((END_W'(1) << (3 * level)) - 1'b1))
+                                          >> (3 * level));
+        if (cmd_end == END_W'(i_cfg.win_pages)) begin
+          span_r.hi[level] <= WIN_PAGES_W'((cmd_end + ((END_W'(1) << (3 * level)) - 1'b1)) >>
+                                            (3 * level));
+        end else begin
+          span_r.hi[level] <= WIN_PAGES_W'(cmd_end >> (3 * level));
+        end
+      end
+    end
+  end
+
+  assign o_span = span_r;
+
+  // Metadata bases of the region
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_CHECK) begin
+      ctr_base_r <= ctr_block_addr(i_cfg.meta_base, cmd_page_r);
+      mac_base_r <= mac_line_addr(i_cfg.meta_base, {cmd_page_r, {LINE_IN_PAGE_W{1'b0}}});
+    end
+  end
+
+  // A start that arrives while a command runs is taken and dropped
+  assign o_cmd_ready = active_r;
   assign o_busy = (state_r != ST_IDLE);
   assign o_key_id = key_id_r;
   assign o_region_valid = (state_r != ST_IDLE) && (state_r != ST_CHECK);
@@ -281,7 +337,8 @@ module ume_init
   assign o_region_pages = cmd_pages_r;
   assign o_ctr_drop = (state_r == ST_DROP) && !ctr_dropped_r;
   assign o_mac_drop = (state_r == ST_DROP) && !mac_dropped_r;
-  assign o_node_drop = (state_r == ST_DROP) && !node_dropped_r;
+  // Nodes go after the counter blocks, whose update walks must reach the walker first
+  assign o_node_drop = (state_r == ST_DROP) && ctr_dropped_r && !node_dropped_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -293,11 +350,11 @@ module ume_init
       o_clean_clear <= 1'b0;
     end else begin
       o_refused <= (state_r == ST_CHECK) && refuse;
-      o_hwm_valid <= (state_r == ST_DRAIN) && i_region_drained;
+      o_hwm_valid <= (state_r == ST_DROP) && (major_step_r == MAJOR_READY);
       o_clean_clear <= (state_r == ST_CHECK) && !refuse;
       o_done <= (state_r == ST_FINISH) && !failed_r && !aborted_r;
       o_failed <= (state_r == ST_FINISH) && (failed_r || aborted_r);
-      o_tree_valid_set <= (state_r == ST_FINISH) && !failed_r && !aborted_r;
+      o_tree_valid_set <= (state_r == ST_FINISH) && !failed_r && !aborted_r && whole_r;
     end
   end
 
@@ -452,8 +509,8 @@ module ume_init
   // Line addresses advance one line per issue and per write
   always_ff @(posedge i_clk) begin
     if (state_r == ST_CHECK) begin
-      issue_line_r <= {i_cfg.win_base, {(PAGE_OFS_W - LINE_OFS_W) {1'b0}}};
-      write_line_r <= {i_cfg.win_base, {(PAGE_OFS_W - LINE_OFS_W) {1'b0}}};
+      issue_line_r <= {i_cfg.win_base + PAGE_ADDR_W'(cmd_page_r), {LINE_IN_PAGE_W{1'b0}}};
+      write_line_r <= {i_cfg.win_base + PAGE_ADDR_W'(cmd_page_r), {LINE_IN_PAGE_W{1'b0}}};
     end else begin
       if (issue_fire) begin
         issue_line_r <= issue_line_r + 1'b1;
@@ -599,6 +656,8 @@ module ume_init
       .i_run           (running),
       .i_meta_base     (i_cfg.meta_base),
       .i_pages         (cmd_pages_r),
+      .i_span          (span_r),
+      .i_root          (whole_r),
       .i_ctr_hash_valid(ctr_hash_valid_r),
       .i_ctr_hash      (ctr_hash_r),
       .o_done          (tree_done),
@@ -615,6 +674,9 @@ module ume_init
       .o_dn_req_valid  (tree_dn_valid),
       .i_dn_req_ready  (tree_dn_ready),
       .o_dn_req        (tree_dn_req),
+      .o_walk_valid    (o_walk_valid),
+      .i_walk_ready    (i_walk_ready),
+      .o_walk          (o_walk),
       .o_top_valid     (tree_top_valid),
       .o_top_level     (tree_top_level),
       .o_top_index     (tree_top_index),
@@ -622,8 +684,8 @@ module ume_init
   );
 
   // A tag can retire before its line is written, so the pad slots must be empty too
-  assign run_done = tree_done && (retire_count_r == total_lines) && !mac_line_full &&
-      (slot_busy_r == '0) && (ctr_write_count_r == cmd_pages_r);
+  assign run_done = tree_done && !i_walks_busy && (retire_count_r == total_lines) &&
+      !mac_line_full && (slot_busy_r == '0) && (ctr_write_count_r == cmd_pages_r);
 
   // Port multiplexers
   // A request that was offered and not taken keeps its place, so the
@@ -781,7 +843,7 @@ module ume_init
   // An aborted command may still offer requests it made before the stop, and
   // those must be taken before the command ends.
   assign drained = writes_idle && !write_valid && !o_aes_req_valid && !o_gh_req_valid &&
-      (aes_pending_r == '0) && (gh_pending_r == '0);
+      !o_walk_valid && !i_walks_busy && (aes_pending_r == '0) && (gh_pending_r == '0);
 
   // Tree top writes
   always_comb begin
@@ -790,7 +852,7 @@ module ume_init
     o_top_index = tree_top_index;
     o_top_node  = tree_top_node;
     if (state_r == ST_CLEAR) begin
-      o_top_valid = 1'b1;
+      o_top_valid = whole_r;
       o_top_node  = '0;
       if (clear_step_r < CLEAR_W'(L6_NODES)) begin
         o_top_level = LEVEL_6;
@@ -826,8 +888,14 @@ module ume_init
       write_valid && !write_ready |=> write_valid && $stable(
       write_req
   ));
-  a_cmd_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_ready |-> !o_busy);
+  a_cmd_dropped_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid && o_busy |=> $stable(
+      cmd_page_r
+  ) && $stable(
+      cmd_pages_r
+  ) && $stable(
+      key_id_r
+  ));
 
   // Results only for jobs in flight
   a_gh_data_known :

@@ -10,14 +10,16 @@ module ume_init_tree
     input logic i_rst_n,
 
     // Command phases from the engine
-    input  logic                     i_start,
-    input  logic                     i_settle,
-    input  logic                     i_run,
-    input  logic   [PAGE_ADDR_W-1:0] i_meta_base,
-    input  logic   [WIN_PAGES_W-1:0] i_pages,
-    input  logic                     i_ctr_hash_valid,
-    input  block_t                   i_ctr_hash,
-    output logic                     o_done,
+    input  logic                         i_start,
+    input  logic                         i_settle,
+    input  logic                         i_run,
+    input  logic       [PAGE_ADDR_W-1:0] i_meta_base,
+    input  logic       [WIN_PAGES_W-1:0] i_pages,
+    input  init_span_t                   i_span,
+    input  logic                         i_root,
+    input  logic                         i_ctr_hash_valid,
+    input  block_t                       i_ctr_hash,
+    output logic                         o_done,
 
     // AES requests and results
     output logic                     o_aes_req_valid,
@@ -37,6 +39,11 @@ module ume_init_tree
     output logic    o_dn_req_valid,
     input  logic    i_dn_req_ready,
     output dn_req_t o_dn_req,
+
+    // Children whose parent straddles the region, to the walker
+    output logic       o_walk_valid,
+    input  logic       i_walk_ready,
+    output init_walk_t o_walk,
 
     // Tree top writes, levels 6 and 7 and the root
     output logic                       o_top_valid,
@@ -84,22 +91,59 @@ module ume_init_tree
   logic [SEL_W-1:0] gh_sel;
   logic [SEL_W-1:0] dn_sel;
 
-  // Level sizes settle one level per cycle while the engine sweeps the top
-  logic [WIN_PAGES_W-1:0] count_r[LEVELS+1];
+  // Children of each level that go into a node inside the region, the rest
+  // go to the walker. The sizes settle while the engine sweeps the top.
+  localparam int unsigned SPAN_W = WIN_PAGES_W + 3;
+
+  logic [SPAN_W-1:0] in_lo_r[LEVELS];
+  logic [SPAN_W-1:0] in_hi_r[LEVELS];
+  logic [WIN_PAGES_W-1:0] in_count_r[LEVELS];
+  logic [WIN_PAGES_W-1:0] root_count_r;
   logic [ADDR_W-1:0] level_base_r[LEVELS];
-  logic [ADDR_W-1:0] ctr_base_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      count_r[0] <= i_pages;
-      ctr_base_r <= ctr_block_addr(i_meta_base, '0);
       for (int l = 0; l < LEVELS; l++) begin
         level_base_r[l] <= node_addr(i_meta_base, level_t'(l + 1), '0);
       end
     end
     if (i_settle) begin
-      for (int l = 1; l <= LEVELS; l++) begin
-        count_r[l] <= WIN_PAGES_W'((count_r[l-1] + WIN_PAGES_W'(TREE_ARITY - 1)) >> 3);
+      for (int l = 0; l < LEVELS; l++) begin
+        in_lo_r[l] <= SPAN_W'(i_span.lo[l+1]) << 3;
+        in_hi_r[l] <= SPAN_W'(i_span.hi[l+1]) << 3;
+        if (in_hi_r[l] > in_lo_r[l]) begin
+          in_count_r[l] <= WIN_PAGES_W'(((in_hi_r[l] < SPAN_W'(i_span.hi[l])) ? in_hi_r[l] :
+              SPAN_W'(i_span.hi[l])) - in_lo_r[l]);
+        end else begin
+          in_count_r[l] <= '0;
+        end
+      end
+      root_count_r <= i_span.hi[LEVELS] - i_span.lo[LEVELS];
+    end
+  end
+
+  // Next item of each level, from counter blocks (0) to level 7
+  logic [WIN_PAGES_W-1:0] item_r[LEVELS+1];
+  logic [LEVELS:0] route_node;
+  logic [LEVELS:0] item_done;
+  logic [LEVELS:0] item_pop;
+
+  always_comb begin
+    for (int l = 0; l < LEVELS; l++) begin
+      route_node[l] = (SPAN_W'(item_r[l]) >= in_lo_r[l]) && (SPAN_W'(item_r[l]) < in_hi_r[l]);
+    end
+    route_node[LEVELS] = i_root;
+    for (int l = 0; l <= LEVELS; l++) begin
+      item_done[l] = item_r[l] >= i_span.hi[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l <= LEVELS; l++) begin
+      if (i_settle) begin
+        item_r[l] <= i_span.lo[l];
+      end else if (item_pop[l]) begin
+        item_r[l] <= item_r[l] + 1'b1;
       end
     end
   end
@@ -114,12 +158,18 @@ module ume_init_tree
   logic [ADDR_W-1:0] cm_addr_r;
   logic cm_issue_want;
   logic cm_issue_fire;
+  logic cm_ready;
   logic cm_push;
+  logic cm_pop;
   logic [LEVELS-1:0] acc_full_r;
+  logic [LEVELS:0] walk_want;
+  logic [LEVELS:0] walk_fire;
 
   assign cm_issue_want = i_ctr_hash_valid && !cm_busy_r[cm_tail_r] && (cm_issue_count_r != i_pages);
   assign cm_issue_fire = aes_fire && (aes_sel == SEL_CTR);
-  assign cm_push = cm_busy_r[cm_head_r] && cm_done_r[cm_head_r] && !acc_full_r[0];
+  assign cm_ready = cm_busy_r[cm_head_r] && cm_done_r[cm_head_r];
+  assign cm_push = cm_ready && route_node[0] && !acc_full_r[0];
+  assign cm_pop = cm_push || walk_fire[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -139,7 +189,7 @@ module ume_init_tree
           cm_done_r[CSLOT_W'(i_aes_rsp[lane].job)] <= 1'b1;
         end
       end
-      if (cm_push) begin
+      if (cm_pop) begin
         cm_busy_r[cm_head_r] <= 1'b0;
         cm_done_r[cm_head_r] <= 1'b0;
         cm_head_r <= cm_head_r + 1'b1;
@@ -154,7 +204,7 @@ module ume_init_tree
       end
     end
     if (i_settle) begin
-      cm_addr_r <= ctr_base_r;
+      cm_addr_r <= ctr_block_addr(i_meta_base, i_span.lo[0][PAGE_IDX_W-1:0]);
     end else if (cm_issue_fire) begin
       cm_addr_r <= cm_addr_r + LINE_STEP;
     end
@@ -188,13 +238,25 @@ module ume_init_tree
   logic top_fire_l7;
   logic root_push;
 
-  // Level inputs
+  // Level inputs, and children that leave for the walker
+  mac_t item_mac[LEVELS+1];
+
   always_comb begin
+    item_mac[0]  = cm_mac_r[cm_head_r];
+    walk_want[0] = cm_ready && !route_node[0];
+    for (int l = 1; l <= LEVELS; l++) begin
+      item_mac[l]  = ms_value_r[l-1][BLOCK_W-1-:MAC_W];
+      walk_want[l] = (ms_state_r[l-1] == MS_PUSH) && !route_node[l];
+    end
     acc_push[0] = cm_push;
-    acc_push_mac[0] = cm_mac_r[cm_head_r];
+    acc_push_mac[0] = item_mac[0];
     for (int l = 1; l < LEVELS; l++) begin
-      acc_push[l] = (ms_state_r[l-1] == MS_PUSH) && !acc_full_r[l];
-      acc_push_mac[l] = ms_value_r[l-1][BLOCK_W-1-:MAC_W];
+      acc_push[l] = (ms_state_r[l-1] == MS_PUSH) && route_node[l] && !acc_full_r[l];
+      acc_push_mac[l] = item_mac[l];
+    end
+    item_pop[0] = cm_pop;
+    for (int l = 1; l <= LEVELS; l++) begin
+      item_pop[l] = ms_pushed[l-1];
     end
   end
 
@@ -217,9 +279,9 @@ module ume_init_tree
           (acc_written_r[l] || acc_write_fire[l]);
     end
     for (int l = 0; l < LEVELS - 1; l++) begin
-      ms_pushed[l] = acc_push[l+1];
+      ms_pushed[l] = acc_push[l+1] || walk_fire[l+1];
     end
-    ms_pushed[LEVELS-1] = root_push;
+    ms_pushed[LEVELS-1] = root_push || walk_fire[LEVELS];
   end
 
   for (genvar l = 0; l < LEVELS; l++) begin : g_level
@@ -228,7 +290,7 @@ module ume_init_tree
     logic mac_back;
     logic [JOB_W-1:0] job;
 
-    assign last_child = (acc_children_r[l] + 1'b1 == count_r[l]);
+    assign last_child = (acc_children_r[l] + 1'b1 == in_count_r[l]);
     assign job = make_job(KIND_NODE, (JOB_W - 2)'(l));
     assign hash_back = i_gh_rsp_valid && (i_gh_rsp.job == job);
 
@@ -249,7 +311,6 @@ module ume_init_tree
         acc_hashed_r[l] <= 1'b0;
         acc_written_r[l] <= 1'b0;
         acc_children_r[l] <= '0;
-        acc_index_r[l] <= '0;
         ms_state_r[l] <= MS_IDLE;
       end else begin
         if (acc_push[l]) begin
@@ -264,7 +325,6 @@ module ume_init_tree
           acc_full_r[l] <= 1'b0;
           acc_hashed_r[l] <= 1'b0;
           acc_written_r[l] <= 1'b0;
-          acc_index_r[l] <= acc_index_r[l] + 1'b1;
         end else begin
           acc_hashed_r[l]  <= acc_hashed_r[l] || acc_hash_fire[l];
           acc_written_r[l] <= acc_written_r[l] || acc_write_fire[l];
@@ -303,12 +363,14 @@ module ume_init_tree
 
     always_ff @(posedge i_clk) begin
       if (i_settle) begin
-        acc_node_r[l] <= '0;
-        acc_addr_r[l] <= level_base_r[l];
+        acc_node_r[l]  <= '0;
+        acc_addr_r[l]  <= level_base_r[l] + (ADDR_W'(i_span.lo[l+1]) << LINE_OFS_W);
+        acc_index_r[l] <= NODE_IDX_W'(i_span.lo[l+1]);
       end else begin
         if (acc_emit[l]) begin
-          acc_node_r[l] <= '0;
-          acc_addr_r[l] <= acc_addr_r[l] + LINE_STEP;
+          acc_node_r[l]  <= '0;
+          acc_addr_r[l]  <= acc_addr_r[l] + LINE_STEP;
+          acc_index_r[l] <= acc_index_r[l] + 1'b1;
         end
         if (acc_push[l]) begin
           acc_node_r[l].entry[acc_fill_r[l]] <= mac_to_lanes(acc_push_mac[l]);
@@ -346,7 +408,7 @@ module ume_init_tree
   logic root_written_r;
   logic top_fire_root;
 
-  assign root_push = (ms_state_r[LEVELS-1] == MS_PUSH) && !root_full_r;
+  assign root_push = (ms_state_r[LEVELS-1] == MS_PUSH) && i_root && !root_full_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -356,7 +418,7 @@ module ume_init_tree
     end else begin
       if (root_push) begin
         root_fill_r <= 1'b1;
-        if (root_fill_r || (WIN_PAGES_W'(root_fill_r) + 1'b1 == count_r[LEVELS])) begin
+        if (root_fill_r || (WIN_PAGES_W'(root_fill_r) + 1'b1 == root_count_r)) begin
           root_full_r <= 1'b1;
         end
       end
@@ -374,7 +436,46 @@ module ume_init_tree
     end
   end
 
-  assign o_done = root_written_r;
+  // Done once every item has left, and the root is written if it is built here
+  assign o_done = (&item_done) && (root_written_r || !i_root);
+
+  // Walker requests, higher levels first, held until taken
+  logic [SEL_W-1:0] walk_pick;
+  logic [SEL_W-1:0] walk_held_r;
+  logic [SEL_W-1:0] walk_sel;
+
+  always_comb begin
+    walk_pick = SEL_NONE;
+    if (i_run) begin
+      for (int l = 0; l <= LEVELS; l++) begin
+        if (walk_want[l]) begin
+          walk_pick = SEL_W'(l);
+        end
+      end
+    end
+  end
+
+  assign walk_sel = (walk_held_r != SEL_NONE) ? walk_held_r : walk_pick;
+  assign o_walk_valid = (walk_sel != SEL_NONE);
+
+  always_comb begin
+    o_walk = '0;
+    walk_fire = '0;
+    for (int l = 0; l <= LEVELS; l++) begin
+      if (walk_sel == SEL_W'(l)) begin
+        o_walk = '{level: level_t'(l), index: item_r[l][PAGE_IDX_W-1:0], mac: item_mac[l]};
+        walk_fire[l] = i_walk_ready;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      walk_held_r <= SEL_NONE;
+    end else begin
+      walk_held_r <= (o_walk_valid && !i_walk_ready) ? walk_sel : SEL_NONE;
+    end
+  end
 
   // Request selection
   // A request that was offered and not taken keeps its place, so the

@@ -36,7 +36,11 @@ module ume_node_cache
     output level_t                      o_rsp_victim_level,
     output logic       [NODE_IDX_W-1:0] o_rsp_victim_index,
 
-    input  logic i_inval,
+    // Drop of the nodes inside an initialization region, one set a cycle
+    input logic                   i_drop_valid,
+    input logic       [SET_W-1:0] i_drop_set,
+    input init_span_t             i_span,
+
     output logic o_busy
 );
 
@@ -229,26 +233,40 @@ module ume_node_cache
       valid_r <= '0;
       dirty_r <= '0;
       next_victim_r <= '0;
-    end else if (i_inval) begin
-      valid_r <= '0;
-      dirty_r <= '0;
-    end else if (s1_valid_r) begin
-      case (s1_op_r)
-        NODE_WRITE: begin
-          if (s1_hit) begin
-            dirty_r[s1_line_idx] <= 1'b1;
+    end else begin
+      // Drop inside nodes, clean or dirty, with no write-back
+      if (i_drop_valid) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (span_inside(
+                  i_span,
+                  tag_r[LINE_W'(i_drop_set*WAYS+w)].level,
+                  page_idx_t'(tag_r[LINE_W'(i_drop_set*WAYS+w)].index)
+              )) begin
+            valid_r[LINE_W'(i_drop_set*WAYS+w)] <= 1'b0;
+            dirty_r[LINE_W'(i_drop_set*WAYS+w)] <= 1'b0;
           end
         end
-        NODE_FILL: begin
-          valid_r[s1_line_idx] <= 1'b1;
-          dirty_r[s1_line_idx] <= 1'b0;
-          if (!s1_any_free) begin
-            next_victim_r[s1_set] <= next_victim_r[s1_set] + 1'b1;
+      end
+
+      // Operations of stage 1 take the line when both meet
+      if (s1_valid_r) begin
+        case (s1_op_r)
+          NODE_WRITE: begin
+            if (s1_hit) begin
+              dirty_r[s1_line_idx] <= 1'b1;
+            end
           end
-        end
-        NODE_FLUSH: dirty_r[s1_line_idx] <= 1'b0;
-        default: ;
-      endcase
+          NODE_FILL: begin
+            valid_r[s1_line_idx] <= 1'b1;
+            dirty_r[s1_line_idx] <= 1'b0;
+            if (!s1_any_free) begin
+              next_victim_r[s1_set] <= next_victim_r[s1_set] + 1'b1;
+            end
+          end
+          NODE_FLUSH: dirty_r[s1_line_idx] <= 1'b0;
+          default: ;
+        endcase
+      end
     end
   end
 

@@ -27,6 +27,10 @@ module ume_walk_wb
     input  logic   [NODE_IDX_W-1:0] i_query_index,
     output logic                    o_query_hit,
 
+    // Nodes of an initialization region still on their way out
+    input  init_span_t i_span,
+    output logic       o_span_hit,
+
     // Node fetches
     input  logic                        i_rd_valid,
     input  logic       [READ_TAG_W-1:0] i_rd_tag,
@@ -90,6 +94,7 @@ module ume_walk_wb
     push_any = 1'b0;
     push_idx = '0;
     o_query_hit = 1'b0;
+    o_span_hit = 1'b0;
     write_pick = 1'b0;
     write_idx = '0;
     err_pick = 1'b0;
@@ -102,6 +107,9 @@ module ume_walk_wb
       end
       if (wb_r[w].valid && (wb_r[w].level == i_query_level) && (wb_r[w].index == i_query_index)) begin
         o_query_hit = 1'b1;
+      end
+      if (wb_r[w].valid && span_inside(i_span, wb_r[w].level, page_idx_t'(wb_r[w].index))) begin
+        o_span_hit = 1'b1;
       end
       if (wb_r[w].valid && wb_r[w].pend && !locked_r) begin
         write_pick = 1'b1;

@@ -16,7 +16,15 @@ module ume_walker
 
     input logic [PAGE_ADDR_W-1:0] i_meta_base,
     input logic                   i_locked,
-    input logic                   i_inval,
+
+    // Initialization: region drop and update walks
+    input  logic       i_inval,
+    output logic       o_inval_done,
+    input  init_span_t i_span,
+    input  logic       i_init_valid,
+    output logic       o_init_ready,
+    input  init_walk_t i_init_walk,
+    output logic       o_init_busy,
 
     // Counter cache
     input  logic      i_walk_req_valid,
@@ -72,6 +80,7 @@ module ume_walker
   localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned LINES = SETS * WAYS;
   localparam int unsigned SCAN_W = $clog2(LINES + 1);
+  localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int unsigned RETRY_W = $clog2(DN_RETRIES + 1);
   localparam int unsigned WB_TAG_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
   localparam int unsigned BUDGET_W = MSHR_W + 1;
@@ -129,6 +138,14 @@ module ume_walker
   } result_e;
 
   typedef enum logic [2:0] {
+    DROP_IDLE,
+    DROP_QUIET,
+    DROP_SWEEP,
+    DROP_WB,
+    DROP_DONE
+  } drop_state_e;
+
+  typedef enum logic [2:0] {
     COMMIT_IDLE,
     COMMIT_DATA,
     COMMIT_FILL,
@@ -155,6 +172,7 @@ module ume_walker
     logic fail;
     level_t fail_level;
     logic err_pending;
+    logic init;
     line_addr_t line_addr;
   } slot_t;
 
@@ -217,6 +235,10 @@ module ume_walker
   line_t commit_line_r;
   err_evt_t commit_err_r, commit_err_nxt;
 
+  // Region drop
+  drop_state_e drop_state_r;
+  logic [SET_W-1:0] drop_set_r;
+
   // Flush bookkeeping
   logic flush_active;
   logic [SCAN_W-1:0] scan_r, scan_nxt;
@@ -231,6 +253,7 @@ module ume_walker
   logic wb_release;
   logic wb_credit;
   logic wb_query_hit;
+  logic wb_span_hit;
   logic wb_empty;
   logic wb_fatal;
   logic wb_err_valid;
@@ -319,8 +342,8 @@ module ume_walker
   end
 
   // Clock gate
-  assign o_clk_en = !i_rst_n || i_walk_req_valid || i_inval || busy || meta_base_moved ||
-      meta_base_settle_r;
+  assign o_clk_en = !i_rst_n || i_walk_req_valid || i_init_valid || i_inval || busy ||
+      meta_base_moved || meta_base_settle_r;
 
   ume_clock_gate u_gate (
       .i_clk    (i_clk),
@@ -354,7 +377,9 @@ module ume_walker
       .o_rsp_victim      (cache_rsp_victim),
       .o_rsp_victim_level(cache_rsp_victim_level),
       .o_rsp_victim_index(cache_rsp_victim_index),
-      .i_inval           (i_inval),
+      .i_drop_valid      (drop_state_r == DROP_SWEEP),
+      .i_drop_set        (drop_set_r),
+      .i_span            (i_span),
       .o_busy            (cache_busy)
   );
 
@@ -376,6 +401,8 @@ module ume_walker
       .i_query_level (miss_level),
       .i_query_index (miss_index),
       .o_query_hit   (wb_query_hit),
+      .i_span        (i_span),
+      .o_span_hit    (wb_span_hit),
       .i_rd_valid    (rd_valid_r),
       .i_rd_tag      (rd_entry_r),
       .i_rd_line_addr(rd_line_addr_r),
@@ -618,6 +645,8 @@ module ume_walker
       WALK_FLUSH: o_walk_req_ready = i_rst_n && free_general && !flush_active;
       default: o_walk_req_ready = 1'b0;
     endcase
+    o_init_ready = i_rst_n && free_any && !flush_active &&
+        !(i_walk_req_valid && o_walk_req_ready);
   end
 
   // Broadcast of a resolved entry, kills and overwrites
@@ -1394,6 +1423,17 @@ module ume_walker
           flush_fail_nxt = 1'b0;
         end
       endcase
+    end else if (i_init_valid && o_init_ready) begin
+      // Start with the MAC in hand and no response owed
+      slot_nxt[any_idx] = '0;
+      slot_nxt[any_idx].op = WALK_UPDATE;
+      slot_nxt[any_idx].init = 1'b1;
+      slot_nxt[any_idx].level = i_init_walk.level;
+      slot_nxt[any_idx].index = i_init_walk.index;
+      slot_nxt[any_idx].mac = i_init_walk.mac;
+      slot_nxt[any_idx].mac_valid = 1'b1;
+      slot_nxt[any_idx].rsp_done = 1'b1;
+      slot_nxt[any_idx].state = SLOT_UP_WRITE;
     end
   end
 
@@ -1492,10 +1532,78 @@ module ume_walker
   assign o_stat_node_hit = stat_hit_r;
   assign o_stat_node_miss = stat_miss_r;
 
+  // Region drop for initialization
+  // Walks and node entries inside the region finish first, so that no fill
+  // brings an inside node back after the sweep. Straddling nodes stay.
+  logic drop_done_r;
+  logic span_busy;
+
+  always_comb begin
+    span_busy = 1'b0;
+    o_init_busy = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if ((slot_r[s].state != SLOT_IDLE) && (slot_r[s].op != WALK_FLUSH) &&
+          span_inside(i_span, slot_r[s].level, slot_r[s].index)) begin
+        span_busy = 1'b1;
+      end
+      if ((slot_r[s].state != SLOT_IDLE) && slot_r[s].init) begin
+        o_init_busy = 1'b1;
+      end
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      if (entry_r[e].valid && span_inside(i_span, entry_r[e].level, page_idx_t'(entry_r[e].index))) begin
+        span_busy = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      drop_state_r <= DROP_IDLE;
+      drop_set_r <= '0;
+      drop_done_r <= 1'b0;
+    end else begin
+      drop_done_r <= 1'b0;
+      case (drop_state_r)
+        DROP_IDLE: begin
+          if (i_inval) begin
+            drop_state_r <= DROP_QUIET;
+          end
+        end
+        DROP_QUIET: begin
+          if (!span_busy) begin
+            drop_state_r <= DROP_SWEEP;
+            drop_set_r <= '0;
+          end
+        end
+        DROP_SWEEP: begin
+          drop_set_r <= drop_set_r + 1'b1;
+          if (drop_set_r == SET_W'(SETS - 1)) begin
+            drop_state_r <= DROP_WB;
+          end
+        end
+        DROP_WB: begin
+          if (!wb_span_hit) begin
+            drop_state_r <= DROP_DONE;
+            drop_done_r  <= 1'b1;
+          end
+        end
+        default: begin
+          if (!i_inval) begin
+            drop_state_r <= DROP_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign o_inval_done = drop_done_r;
+
   // Activity for the clock gate
   always_comb begin
     busy = block_valid_r || update_valid_r || update_reserved_r || fetch_valid_r || fetch_read_r || (commit_state_r != COMMIT_IDLE) ||
-        rsp_valid_r || err_valid_r || !wb_empty || o_dn_req_valid || rd_valid_r || stat_hit_r || stat_miss_r || cache_busy || hash_busy;
+        rsp_valid_r || err_valid_r || !wb_empty || o_dn_req_valid || rd_valid_r || stat_hit_r || stat_miss_r || cache_busy || hash_busy ||
+        (drop_state_r != DROP_IDLE);
     for (int s = 0; s < SLOTS; s++) begin
       busy |= slot_r[s].state != SLOT_IDLE;
     end
@@ -1522,7 +1630,8 @@ module ume_walker
 
   property p_idle_gate;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (!busy && !i_walk_req_valid && !i_inval && i_rst_n && !meta_base_moved && !meta_base_settle_r) |->
+      (!busy && !i_walk_req_valid && !i_init_valid && !i_inval && i_rst_n && !meta_base_moved &&
+       !meta_base_settle_r) |->
       !o_clk_en;
   endproperty
   a_idle_gate :

@@ -20,9 +20,12 @@ module tb_init;
   page_idx_t cmd_page;
   logic [WIN_PAGES_W-1:0] cmd_pages;
   key_id_t cmd_key_id, busy_key_id;
-  logic locked, quiesce_req, tree_key_valid;
-  logic [NUM_KEYS-1:0] slot_valid, slot_hold;
+  logic locked, quiesce_req, tree_key_valid, tree_valid;
+  logic [NUM_KEYS-1:0] slot_valid;
   logic region_valid, region_drained;
+  init_span_t span;
+  logic walk_valid, walk_ready, walks_busy;
+  init_walk_t walk;
   page_idx_t region_page;
   logic [WIN_PAGES_W-1:0] region_pages;
   logic ctr_drop, ctr_drop_done, mac_drop, mac_drop_done, node_drop, node_drop_done;
@@ -61,11 +64,12 @@ module tb_init;
       .i_locked        (locked),
       .i_quiesce_req   (quiesce_req),
       .i_slot_valid    (slot_valid),
-      .i_slot_hold     (slot_hold),
       .i_tree_key_valid(tree_key_valid),
+      .i_tree_valid    (tree_valid),
       .o_region_valid  (region_valid),
       .o_region_page   (region_page),
       .o_region_pages  (region_pages),
+      .o_span          (span),
       .i_region_drained(region_drained),
       .o_ctr_drop      (ctr_drop),
       .i_ctr_drop_done (ctr_drop_done),
@@ -73,6 +77,10 @@ module tb_init;
       .i_mac_drop_done (mac_drop_done),
       .o_node_drop     (node_drop),
       .i_node_drop_done(node_drop_done),
+      .o_walk_valid    (walk_valid),
+      .i_walk_ready    (walk_ready),
+      .o_walk          (walk),
+      .i_walks_busy    (walks_busy),
       .i_hwm           (hwm),
       .o_hwm_valid     (hwm_valid),
       .o_hwm_value     (hwm_value),
@@ -168,11 +176,18 @@ module tb_init;
   major_t case_hwm;
   key_t data_keys[NUM_KEYS];
   key_t tree_key;
+  page_idx_t case_first;
+  logic [WIN_PAGES_W-1:0] case_count;
   line_t exp_dram[logic [ADDR_W-1:0]];
   tree_node_t exp_top[int];
+  mac_t exp_walks[int];
 
   function automatic int top_key(input int level, input int index);
     return level * 16 + index;
+  endfunction
+
+  function automatic int walk_key(input int level, input int index);
+    return level * (1 << WIN_PAGES_W) + index;
   endfunction
 
   task automatic load_case(input string name);
@@ -186,6 +201,7 @@ module tb_init;
     void'($fgets(comment, file));
     exp_dram.delete();
     exp_top.delete();
+    exp_walks.delete();
     count = 0;
     while ($fscanf(
         file, "%d", kind
@@ -208,6 +224,15 @@ module tb_init;
           exp_dram[addr] = line;
           count++;
         end
+        3: begin
+          void'($fscanf(file, "%h %h %h", a, b, c));
+          exp_walks[walk_key(int'(a), int'(b))] = MAC_W'(c);
+        end
+        4: begin
+          void'($fscanf(file, "%h %h", a, b));
+          case_first = PAGE_IDX_W'(a);
+          case_count = WIN_PAGES_W'(b);
+        end
         default: begin
           void'($fscanf(file, "%h %h %h", a, b, line));
           exp_top[top_key(int'(a), int'(b))] = line;
@@ -215,7 +240,9 @@ module tb_init;
       endcase
     end
     $fclose(file);
-    $display("tb_init: case %s, %0d pages, %0d DRAM lines expected", name, case_pages, count);
+    $display(
+        "tb_init: case %s, %0d pages from page %0d of %0d, %0d DRAM lines and %0d walks expected",
+        name, case_count, case_first, case_pages, count, exp_walks.size());
   endtask
 
   // Stand-in settings
@@ -574,6 +601,30 @@ module tb_init;
     end
   end
 
+  // Walker stand-in, busy for a while after each walk
+  mac_t got_walks[int];
+  int walk_repeats = 0;
+  int walk_busy_left = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_ready <= 1'b0;
+      walks_busy <= 1'b0;
+      walk_busy_left = 0;
+    end else begin
+      if (walk_valid && walk_ready) begin
+        automatic int key = walk_key(int'(walk.level), int'(walk.index));
+        if (got_walks.exists(key)) walk_repeats++;
+        got_walks[key] = walk.mac;
+        walk_busy_left = $urandom_range(60, 5);
+      end else if (walk_busy_left > 0) begin
+        walk_busy_left--;
+      end
+      walks_busy <= (walk_busy_left > 0);
+      walk_ready <= ($urandom_range(99) < 50);
+    end
+  end
+
   // Front end and caches answer after random delays
   always @(posedge clk) begin
     if (!rst_n || !region_valid) begin
@@ -663,8 +714,34 @@ module tb_init;
           fail($sformatf("%s: on-chip node %0d.%0d differs", what, key / 16, key % 16));
       end
     end
-    $display("tb_init: %s: %0d DRAM lines and %0d on-chip nodes compared, %0d mismatches", what,
-             exp_dram.size(), exp_top.size(), mismatches);
+    foreach (top_nodes[key]) begin
+      if (!exp_top.exists(key) && mismatches++ < 8)
+        fail($sformatf("%s: stray on-chip node %0d.%0d", what, key / 16, key % 16));
+    end
+    foreach (exp_walks[key]) begin
+      if (!got_walks.exists(key) || got_walks[key] != exp_walks[key]) begin
+        if (mismatches++ < 8)
+          fail($sformatf(
+               "%s: walk from level %0d item %0d missing or wrong",
+               what,
+               key >> WIN_PAGES_W,
+               key % (1 << WIN_PAGES_W)
+               ));
+      end
+    end
+    foreach (got_walks[key]) begin
+      if (!exp_walks.exists(key) && mismatches++ < 8)
+        fail($sformatf(
+             "%s: stray walk from level %0d item %0d",
+             what,
+             key >> WIN_PAGES_W,
+             key % (1 << WIN_PAGES_W)
+             ));
+    end
+    if (walk_repeats != 0) fail($sformatf("%s: %0d walks sent twice", what, walk_repeats));
+    $display(
+        "tb_init: %s: %0d DRAM lines, %0d on-chip nodes and %0d walks compared, %0d mismatches",
+        what, exp_dram.size(), exp_top.size(), exp_walks.size(), mismatches);
   endtask
 
   task automatic setup_case(input string name);
@@ -676,6 +753,8 @@ module tb_init;
     hwm = case_hwm;
     dram.delete();
     top_nodes.delete();
+    got_walks.delete();
+    walk_repeats = 0;
     hwm_writes   = 0;
     valid_sets   = 0;
     clean_clears = 0;
@@ -713,14 +792,17 @@ module tb_init;
       gh_lat_max = 10;
       aes_spread = 1'b0;
     end
-    send_command('0, case_pages, case_key_id);
+    send_command(case_first, case_count, case_key_id);
     wait_done(name, 4000000, cycles);
     compare_image(name);
 `ifdef INIT_WITH_ARBITER
     if (meta_writes != dn_writes - data_writes) fail("metadata write count from the arbiter");
 `endif
-    if (hwm_writes != 1 || valid_sets != 1 || clean_clears != 1)
-      fail("high-water mark, tree-valid or clean flag not written once");
+    if (hwm_writes != 1 || clean_clears != 1)
+      fail("high-water mark or clean flag not written once");
+    if (valid_sets != ((case_count == case_pages) ? 1 : 0))
+      fail("tree-valid set by a command over part of the window");
+    if (walks_busy) fail("command ended while its walks were running");
     if (err_events != 0) fail("error event without a failed write");
     $display("tb_init: %s took %0d cycles for %0d line writes (%0.3f lines per cycle)%s", name,
              cycles, dn_writes, real'(dn_writes) / real'(cycles), fast ? ", open ports" : "");
@@ -737,19 +819,45 @@ module tb_init;
     locked = 1'b0;
     quiesce_req = 1'b0;
     tree_key_valid = 1'b1;
+    tree_valid = 1'b0;
     slot_valid = '1;
-    slot_hold = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
 
 `ifdef INIT_LARGE
     run_case("init_w65", 1'b0);
+`elsif INIT_PARTIAL
+    // Regions once a tree exists
+    tree_valid = 1'b1;
+    setup_case("init_p60");
+    expect_refusal("a region past the window's end", 22'd70, 23'd11, case_key_id);
+    expect_refusal("an empty region", 22'd3, '0, case_key_id);
+    run_case("init_p1", 1'b0);
+
+    // A second start while a command runs is dropped
+    $display("tb_init: start while busy");
+    setup_case("init_p56");
+    send_command(case_first, case_count, case_key_id);
+    repeat (200) @(posedge clk);
+    send_command(22'd1, 23'd2, 6'd3);
+    wait_done("init_p56 with a second start", 4000000, cycles);
+    compare_image("init_p56 with a second start");
+    repeat (100) begin
+      @(posedge clk);
+      if (busy) fail("second start ran after the first command");
+    end
+    if (hwm_writes != 1) fail("second start raised the high-water mark");
+
+    run_case("init_p60", 1'b0);
+    run_case("init_p56", 1'b0);
+    run_case("init_w65", 1'b0);
+    run_case("init_p60", 1'b1);
 `else
     // Commands that are refused
     $display("tb_init: refusals");
     setup_case("init_w9");
-    expect_refusal("a sub-region", 22'd1, case_pages - 1'b1, case_key_id);
+    expect_refusal("a sub-region before a tree exists", 22'd1, case_pages - 1'b1, case_key_id);
     expect_refusal("a region larger than the window", '0, case_pages + 1'b1, case_key_id);
     slot_valid[case_key_id] = 1'b0;
     expect_refusal("an unloaded key slot", '0, case_pages, case_key_id);
@@ -760,9 +868,6 @@ module tb_init;
     locked = 1'b1;
     expect_refusal("a locked engine", '0, case_pages, case_key_id);
     locked = 1'b0;
-    slot_hold[case_key_id] = 1'b1;
-    expect_refusal("a key slot on hold", '0, case_pages, case_key_id);
-    slot_hold   = '0;
     quiesce_req = 1'b1;
     expect_refusal("a quiesce request", '0, case_pages, case_key_id);
     quiesce_req = 1'b0;

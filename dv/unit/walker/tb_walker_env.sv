@@ -37,6 +37,12 @@ module tb_walker_env
   // Walker ports
   logic [PAGE_ADDR_W-1:0] meta_base;
   logic inval = 1'b0;
+  logic inval_done;
+  init_span_t span = '0;
+  logic init_walk_valid = 1'b0;
+  logic init_walk_ready;
+  init_walk_t init_walk = '0;
+  logic init_busy;
   logic walk_req_valid = 1'b0;
   logic walk_req_ready;
   walk_req_t walk_req = '0;
@@ -100,6 +106,12 @@ module tb_walker_env
       .i_meta_base     (meta_base),
       .i_locked        (locked),
       .i_inval         (inval),
+      .o_inval_done    (inval_done),
+      .i_span          (span),
+      .i_init_valid    (init_walk_valid),
+      .o_init_ready    (init_walk_ready),
+      .i_init_walk     (init_walk),
+      .o_init_busy     (init_busy),
       .i_walk_req_valid(walk_req_valid),
       .o_walk_req_ready(walk_req_ready),
       .i_walk_req      (walk_req),
@@ -341,8 +353,8 @@ module tb_walker_env
           errors++;
           $error("AES request not raw or not under the tree key");
         end
-        item.due   = cycle + $urandom_range(5, 24);
-        item.job   = aes_req.job;
+        item.due = cycle + $urandom_range(5, 24);
+        item.job = aes_req.job;
         item.value = tree_aes(aes_req.data);
         item.held = aes_hold_next;
         aes_hold_next = 1'b0;
@@ -700,6 +712,147 @@ module tb_walker_env
     return reads.exists(addr) ? reads[addr] : 0;
   endfunction
 
+  // Tree MAC of a child at its address
+  function automatic mac_t tree_mac(input line_t data, input logic [ADDR_W-1:0] addr);
+    block_t hash;
+    hash = ghash4(
+        tree_h,
+        line_block(
+            data, 0
+        ),
+        line_block(
+            data, 1
+        ),
+        line_block(
+            data, 2
+        ),
+        line_block(
+            data, 3
+        ),
+        {
+          64'd512, 64'd0
+        }
+    );
+    return mac_t'(tree_aes(
+        hash ^ {addr[ADDR_W-1:LINE_OFS_W], {(BLOCK_W - LINE_ADDR_W) {1'b0}}}
+    ) >> (BLOCK_W - MAC_W));
+  endfunction
+
+  // Initialization of a region as the engine does it: drop the region's
+  // nodes, write new counter blocks and inside nodes, then send the MACs of
+  // children whose parent straddles the edge. A page just outside and a page
+  // inside are updated first, so a dirty straddling node and a dirty inside
+  // node are in the cache when the drop comes.
+  task automatic init_region(input int first, input int count);
+    int end_page;
+    int tag;
+    int tags[$];
+    line_t content[int];
+    mac_t macs[int];
+    mac_t next_macs[int];
+    int walks;
+    longint unsigned start;
+    end_page = first + count;
+    $display("%s: initialization walks over pages %0d to %0d", NAME, first, end_page - 1);
+
+    // Dirty a straddling node and an inside node
+    if (first > 0) begin
+      final_ctr[first-1] = final_ctr[first-1] ^ (line_t'(1) << 200);
+      issue(WALK_UPDATE, first - 1, final_ctr[first-1], tag);
+      expect_result("update beside the region", tag, 1'b0);
+    end
+    issue(WALK_UPDATE, first, final_ctr[first], tag);
+    expect_result("update inside the region", tag, 1'b0);
+
+    // Drop the region's nodes
+    for (int level = 0; level < 8; level++) begin
+      int step;
+      step = 1 << (3 * level);
+      span.lo[level] = WIN_PAGES_W'((first + step - 1) / step);
+      span.hi[level] = WIN_PAGES_W'((end_page == int'(win_pages)) ? (end_page + step - 1) / step :
+                                    end_page / step);
+    end
+    clear_counts();
+    @(posedge clk);
+    inval <= 1'b1;
+    start = cycle;
+    while (!inval_done && cycle - start < MAX_WALK_CYCLES) @(posedge clk);
+    if (!inval_done) begin
+      errors++;
+      $error("region drop did not finish");
+    end
+    inval <= 1'b0;
+    @(posedge clk);
+    foreach (writes[addr]) begin
+      for (int index = span.lo[1]; index < span.hi[1]; index++) begin
+        if (addr == node_line(1, index)) begin
+          errors++;
+          $error("region drop wrote back inside node %0d", index);
+        end
+      end
+    end
+
+    // New counter blocks, inside nodes built bottom up
+    for (int page = first; page < end_page; page++) begin
+      final_ctr[page] = final_ctr[page] ^ (line_t'(page + 1) << 100);
+      mem[ctr_line(page)] = final_ctr[page];
+      macs[page] = tree_mac(final_ctr[page], ctr_addr[page]);
+    end
+    walks = 0;
+    for (int level = 1; level <= 7; level++) begin
+      next_macs.delete();
+      for (int index = int'(span.lo[level]); index < int'(span.hi[level]); index++) begin
+        line_t node;
+        node = '0;
+        for (int c = 0; c < 8; c++) begin
+          if (macs.exists(8 * index + c)) node[64*c+:64] = mac_to_lanes(macs[8*index+c]);
+        end
+        if (level <= TREE_DRAM_LEVELS) mem[node_line(level, index)] = node;
+        next_macs[index] = tree_mac(node, node_address[node_key(level, index)]);
+      end
+      foreach (macs[index]) begin
+        if (!next_macs.exists(index / 8)) begin
+          @(posedge clk);
+          init_walk_valid <= 1'b1;
+          init_walk <= '{
+              level: level_t'(level - 1),
+              index: page_idx_t'(index),
+              mac: macs[index]
+          };
+          do @(posedge clk); while (!init_walk_ready);
+          init_walk_valid <= 1'b0;
+          walks++;
+        end
+      end
+      macs = next_macs;
+    end
+    start = cycle;
+    do @(posedge clk); while (init_busy && cycle - start < MAX_WALK_CYCLES);
+    if (init_busy) begin
+      errors++;
+      $error("initialization walks did not finish");
+    end
+    $display("%s: %0d initialization walks, region drop and walks done", NAME, walks);
+
+    // Region and neighbours verify warm, then cold after a flush
+    for (int pass = 0; pass < 2; pass++) begin
+      tags.delete();
+      for (int page = first - 1; page <= end_page; page++) begin
+        if (page >= 0 && page < int'(win_pages)) begin
+          issue(WALK_VERIFY, page, final_ctr[page], tag);
+          tags.push_back(tag);
+        end
+      end
+      foreach (tags[i])
+      expect_result(pass ? "cold verify of the region" : "verify of the region", tags[i], 1'b0);
+      if (pass == 0) begin
+        issue(WALK_FLUSH, 0, '0, tag);
+        expect_result("flush after initialization", tag, 1'b0);
+        walker_reset();
+      end
+    end
+  endtask
+
   // Cases
   initial begin
     int tag;
@@ -1001,7 +1154,8 @@ module tb_walker_env
     for (int i = 0; i < old_tags; i++) begin
       if (results.exists((first_tag + i) % 256)) begin
         errors++;
-        $error("mid-traffic reset: walk with tag %0d answered after the reset", (first_tag + i) % 256);
+        $error("mid-traffic reset: walk with tag %0d answered after the reset",
+               (first_tag + i) % 256);
       end
     end
     if (err_seen.size() != 0) begin
@@ -1174,6 +1328,17 @@ module tb_walker_env
       tags.push_back(tag);
     end
     foreach (tags[i]) expect_result("verify after flush", tags[i], 1'b0);
+
+    // Initialization walks: one page, a region across level-1 and level-2
+    // node boundaries, and the last pages of the window
+    init_region(200, 1);
+    init_region(118, 22);
+    init_region(500, 12);
+    if (err_seen.size() != 0) begin
+      errors++;
+      $error("initialization walks: error event %s", err_seen[0].cause.name());
+      err_seen.delete();
+    end
 
     // Write-back that keeps failing
     $display("%s: write-back failing past its retries", NAME);

@@ -1,0 +1,6 @@
++define+INIT_PARTIAL
+-f rtl/base.f
+-f rtl/models.f
+-f rtl/init/ume_init.f
+dv/common/ume_tb_crypto_pkg.sv
+dv/unit/init/tb_init.sv

@@ -1474,6 +1474,13 @@ filled first, the lowest-numbered one.
      - Round robin per set. The set's pointer advances on every fill that
        evicts, and recent use does not count.
 
+The node cache folds the level into the set, so the nodes of one set differ
+from level to level. Level-2 node 0, for example, is in set 2 together with
+level-1 nodes 3, 35, 67 and so on (pages 24 to 31 plus multiples of 256) and
+level-3 node 1. Once set 2 is full, any eight fills of it evict every node it
+held, so reading line 0 of eight pages 24 + 256m whose level-1 nodes are not
+cached evicts level-2 node 0. Fills of other sets never do.
+
 Every answer and every install counts as a use for LRU. The counter cache keeps
 a record for each of up to two pages that are under re-encryption or owe
 retries. Further pages share one spare record, and while it is in use every

@@ -1487,6 +1487,37 @@ retries. Further pages share one spare record, and while it is in use every
 request to a page without its own record is answered busy and queued behind
 it, which costs latency only.
 
+Walk bound
+~~~~~~~~~~
+
+Every walk finishes within a bound once the memory and the cipher units answer
+within theirs. Let R bound the time from the walker offering a node read on
+the master port to its last beat, H the time from a tree MAC's GHASH request to
+its AES result, and P = 2 x (walk slots + node entries) + 4 the longest wait of
+one requester for the node cache, which the walk slots and node entries share
+round robin at up to two cycles each. P is 52 at the built sizes (8 slots, 16
+entries).
+
+A verify walk that meets no hazard answers within
+V = 5 x (P + 5) + (``DN_RETRIES`` + 1) x R + H + 8 x (node entries) + 12
+cycles, which is 5R + H + 425 at the built sizes. The terms are five node-cache lookups of five cycles each after
+their wait, the slowest node fetch with all its retries (the missing levels
+are fetched and hashed in parallel), one tree MAC, the commit engine passing
+once over all 16 entries at up to eight cycles each (read, install and its
+wait for the port), and 12 cycles of request, response and error registers.
+A walk that first waits for the write-back of its node adds
+(``DN_RETRIES`` + 1) x R, and one that waits for node entries or for an
+update walk on its node adds at most one more V.
+
+An update walk moves up one level per step, and each step takes one node-cache
+write, one tree MAC and, when the parent is not cached, one verified fetch
+bounded by V. The walker hashes one updated node at a time, so with U update
+walks in the walker the last one finishes within 7 x U x (P + 5 + H + V)
+cycles. A flush issues one node-cache command per line (256) and then waits
+for the write-back of at most 256 dirty nodes, each within
+(``DN_RETRIES`` + 1) x R of reaching the master port. These bounds are derived
+from the structure above and are not proved yet.
+
 Errors and lock
 ---------------
 

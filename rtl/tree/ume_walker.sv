@@ -2,6 +2,7 @@
 
 module ume_walker
   import ume_pkg::*;
+  import ume_walk_pkg::*;
 #(
     parameter int unsigned SLOTS = WALK_SLOTS,
     parameter int unsigned MSHRS = 16,
@@ -81,9 +82,7 @@ module ume_walker
   localparam int unsigned LINES = SETS * WAYS;
   localparam int unsigned SCAN_W = $clog2(LINES + 1);
   localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
-  localparam int unsigned RETRY_W = $clog2(DN_RETRIES + 1);
   localparam int unsigned WB_TAG_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
-  localparam int unsigned BUDGET_W = MSHR_W + 1;
   localparam int unsigned TAG_ID_W = JOB_W - 2;
   localparam level_t TOP_LEVEL = 3'd5;
   localparam level_t LEVEL_ROOT = 3'd0;
@@ -107,111 +106,12 @@ module ume_walker
   localparam logic [1:0] KIND_COMMIT = 2'd2;
   localparam logic [1:0] KIND_FLUSH = 2'd3;
 
-  typedef enum logic [3:0] {
-    SLOT_IDLE,
-    SLOT_LOOKUP,
-    SLOT_LOOKUP_WAIT,
-    SLOT_CHECK,
-    SLOT_DONE,
-    SLOT_UP_HASH,
-    SLOT_UP_WRITE,
-    SLOT_UP_WRITE_WAIT,
-    SLOT_UP_FETCH,
-    SLOT_UP_DRAIN,
-    SLOT_FL_WAIT,
-    SLOT_FL_SCAN,
-    SLOT_FL_DRAIN
-  } slot_state_e;
-
-  typedef enum logic [2:0] {
-    PARENT_NEED,
-    PARENT_WAIT,
-    PARENT_LINK,
-    PARENT_TOP,
-    PARENT_EXP
-  } parent_state_e;
-
-  typedef enum logic [1:0] {
-    RESULT_NONE,
-    RESULT_PASS,
-    RESULT_FAIL
-  } result_e;
-
-  typedef enum logic [2:0] {
-    DROP_IDLE,
-    DROP_QUIET,
-    DROP_SWEEP,
-    DROP_WB,
-    DROP_DONE
-  } drop_state_e;
-
-  typedef enum logic [2:0] {
-    COMMIT_IDLE,
-    COMMIT_DATA,
-    COMMIT_FILL,
-    COMMIT_WAIT,
-    COMMIT_ERR
-  } commit_state_e;
-
-  typedef struct packed {
-    slot_state_e state;
-    walk_op_e op;
-    logic [JOB_W-1:0] tag;
-    level_t level;
-    page_idx_t index;
-    logic hash_busy;
-    logic mac_valid;
-    mac_t mac;
-    logic expected_valid;
-    mac_t expected;
-    logic linked;
-    logic [MSHR_W-1:0] link;
-    logic token;
-    logic rsp_pending;
-    logic rsp_done;
-    logic fail;
-    level_t fail_level;
-    logic err_pending;
-    logic init;
-    line_addr_t line_addr;
-  } slot_t;
-
-  typedef struct packed {
-    logic valid;
-    level_t level;
-    logic [NODE_IDX_W-1:0] index;
-    logic fetch_req;
-    logic fetch_busy;
-    logic beat_err;
-    logic [RETRY_W-1:0] retries;
-    logic hash_req;
-    logic hash_busy;
-    logic mac_valid;
-    mac_t mac;
-    parent_state_e parent;
-    mac_t expected;
-    logic [MSHR_W-1:0] link;
-    logic token;
-    result_e result;
-    level_t fail_level;
-    logic raise;
-    cause_e cause;
-    logic for_update;
-    line_addr_t line_addr;
-  } entry_t;
-
   logic gclk;
 
   slot_t [SLOTS-1:0] slot_r, slot_nxt;
   entry_t [MSHRS-1:0] entry_r, entry_nxt;
 
-  // Reservation of node entries for walks that may still allocate
-  logic [BUDGET_W-1:0] reserved;
-  logic [BUDGET_W-1:0] verify_held;
-  logic [BUDGET_W-1:0] free_count;
-
-  // The same sums compared a cycle ahead, for timing. A reservation is taken
-  // at most every other cycle, so the cycle-old figures never overstate.
+  // Room in the node entries for each need, a cycle old
   logic [TREE_DRAM_LEVELS:0] room_ok_r;
   logic [TREE_DRAM_LEVELS:0] verify_ok_r;
   logic acquired_r, acquired_nxt;
@@ -224,20 +124,30 @@ module ume_walker
   logic update_reserved_r, update_reserved_nxt;
   logic [JOB_W-1:0] update_job_r, update_job_nxt;
   line_t update_line_r, update_line_nxt;
-  logic fetch_valid_r, fetch_valid_nxt;
-  logic fetch_read_r, fetch_read_nxt;
-  logic [JOB_W-1:0] fetch_job_r, fetch_job_nxt;
-  line_t fetch_line_r;
+  logic fetch_valid;
+  logic [JOB_W-1:0] fetch_job;
+  line_t fetch_line;
 
   // Commit engine
-  commit_state_e commit_state_r, commit_state_nxt;
-  logic [MSHR_W-1:0] commit_entry_r, commit_entry_nxt;
-  line_t commit_line_r;
-  err_evt_t commit_err_r, commit_err_nxt;
+  logic [MSHR_W-1:0] commit_entry;
+  line_t commit_line;
+  logic commit_fill_want;
+  logic commit_fill_taken;
+  logic commit_done;
+  logic commit_buffer_re;
+  logic commit_cast_valid;
+  logic commit_cast_pass;
+  logic [MSHR_W-1:0] commit_cast_entry;
+  level_t commit_cast_level;
+  logic commit_retire;
+  logic commit_err_valid;
+  err_evt_t commit_err;
+  logic commit_busy;
 
   // Region drop
-  drop_state_e drop_state_r;
-  logic [SET_W-1:0] drop_set_r;
+  logic drop_sweep;
+  logic [SET_W-1:0] drop_set;
+  logic drop_busy;
 
   // Flush bookkeeping
   logic flush_active;
@@ -259,16 +169,17 @@ module ume_walker
   logic wb_err_valid;
   err_evt_t wb_err;
   logic wb_err_ready;
-  logic rd_valid_r, rd_valid_nxt;
-  logic [MSHR_W-1:0] rd_entry_r, rd_entry_nxt;
-  line_addr_t rd_line_addr_r, rd_line_addr_nxt;
+  logic rd_valid;
+  logic [MSHR_W-1:0] rd_entry;
+  line_addr_t rd_line_addr;
   logic rd_accept;
 
   // Outputs held in registers
-  logic rsp_valid_r, rsp_valid_nxt;
-  walk_rsp_t rsp_r, rsp_nxt;
-  logic err_valid_r, err_valid_nxt;
-  err_evt_t err_r, err_nxt;
+  logic report_busy;
+  logic rsp_clear;
+  logic [SLOT_W-1:0] rsp_slot;
+  logic err_clear;
+  logic [SLOT_W-1:0] err_slot;
   logic stat_hit_r, stat_hit_nxt;
   logic stat_miss_r, stat_miss_nxt;
 
@@ -292,9 +203,17 @@ module ume_walker
   logic cache_busy;
 
   // Entry buffer
-  logic buffer_re;
-  logic [MSHR_W-1:0] buffer_raddr;
-  logic [1:0][DATA_W-1:0] buffer_rdata;
+  line_t buffer_line;
+
+  // Node fetch path
+  logic fetch_rsp;
+  logic [MSHR_W-1:0] fetch_rsp_entry;
+  fetch_update_t fetch_rsp_update;
+  logic fetch_hash;
+  logic [MSHR_W-1:0] fetch_hash_entry;
+  logic fetch_stage;
+  logic [MSHR_W-1:0] fetch_stage_entry;
+  logic fetch_busy;
 
   // Hash engine
   logic [2:0] hash_src_valid;
@@ -319,11 +238,7 @@ module ume_walker
     return {2'b01, TAG_ID_W'(entry)};
   endfunction
 
-  // Budget a requester at a level may still need
-  function automatic logic [BUDGET_W-1:0] budget(input level_t level);
-    return BUDGET_W'(TOP_LEVEL - level);
-  endfunction
-
+  // Levels a requester may still need
   function automatic level_t need(input level_t level);
     return TOP_LEVEL - level;
   endfunction
@@ -366,7 +281,7 @@ module ume_walker
       .i_cmd_index       (cache_cmd_index),
       .i_cmd_entry       (cache_cmd_entry),
       .i_cmd_mac         (cache_cmd_mac),
-      .i_cmd_node        (commit_line_r),
+      .i_cmd_node        (commit_line),
       .o_rsp_valid       (cache_rsp_valid),
       .o_rsp_op          (cache_rsp_op),
       .o_rsp_tag         (cache_rsp_tag),
@@ -377,8 +292,8 @@ module ume_walker
       .o_rsp_victim      (cache_rsp_victim),
       .o_rsp_victim_level(cache_rsp_victim_level),
       .o_rsp_victim_index(cache_rsp_victim_index),
-      .i_drop_valid      (drop_state_r == DROP_SWEEP),
-      .i_drop_set        (drop_set_r),
+      .i_drop_valid      (drop_sweep),
+      .i_drop_set        (drop_set),
       .i_span            (i_span),
       .o_busy            (cache_busy)
   );
@@ -403,9 +318,9 @@ module ume_walker
       .o_query_hit   (wb_query_hit),
       .i_span        (i_span),
       .o_span_hit    (wb_span_hit),
-      .i_rd_valid    (rd_valid_r),
-      .i_rd_tag      (rd_entry_r),
-      .i_rd_line_addr(rd_line_addr_r),
+      .i_rd_valid    (rd_valid),
+      .i_rd_tag      (rd_entry),
+      .i_rd_line_addr(rd_line_addr),
       .o_rd_accept   (rd_accept),
       .o_dn_req_valid(o_dn_req_valid),
       .i_dn_req_ready(i_dn_req_ready),
@@ -420,25 +335,39 @@ module ume_walker
       .o_empty       (wb_empty)
   );
 
-  // Fetched nodes, one RAM per beat
-  for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : g_buf
-    ume_ram_1r1w #(
-        .DEPTH(MSHRS),
-        .WIDTH(DATA_W)
-    ) u_buf (
-        .i_clk  (gclk),
-        .i_we   (i_dn_rsp_valid && !i_dn_rsp.write && (i_dn_rsp.beat == 1'(beat))),
-        .i_waddr(MSHR_W'(i_dn_rsp.tag)),
-        .i_wdata(i_dn_rsp.data),
-        .i_re   (buffer_re),
-        .i_raddr(buffer_raddr),
-        .o_rdata(buffer_rdata[beat])
-    );
-  end
+  // Node fetches, their retries, the entry buffer and its reads
+  ume_walk_fetch #(
+      .MSHRS(MSHRS)
+  ) u_fetch (
+      .i_clk         (gclk),
+      .i_rst_n       (i_rst_n),
+      .i_entry       (entry_r),
+      .i_dn_rsp_valid(i_dn_rsp_valid),
+      .i_dn_rsp      (i_dn_rsp),
+      .o_rsp         (fetch_rsp),
+      .o_rsp_entry   (fetch_rsp_entry),
+      .o_rsp_update  (fetch_rsp_update),
+      .i_commit_re   (commit_buffer_re),
+      .i_commit_entry(commit_cast_entry),
+      .o_buffer      (buffer_line),
+      .o_hash        (fetch_hash),
+      .o_hash_entry  (fetch_hash_entry),
+      .o_hash_valid  (fetch_valid),
+      .i_hash_ready  (hash_src_ready[0]),
+      .o_hash_job    (fetch_job),
+      .o_hash_line   (fetch_line),
+      .o_stage       (fetch_stage),
+      .o_stage_entry (fetch_stage_entry),
+      .o_rd_valid    (rd_valid),
+      .o_rd_entry    (rd_entry),
+      .o_rd_line_addr(rd_line_addr),
+      .i_rd_accept   (rd_accept),
+      .o_busy        (fetch_busy)
+  );
 
-  assign hash_src_valid = {update_valid_r, block_valid_r, fetch_valid_r};
-  assign hash_src_job   = {update_job_r, block_job_r, fetch_job_r};
-  assign hash_src_line  = {update_line_r, block_line_r, fetch_line_r};
+  assign hash_src_valid = {update_valid_r, block_valid_r, fetch_valid};
+  assign hash_src_job   = {update_job_r, block_job_r, fetch_job};
+  assign hash_src_line  = {update_line_r, block_line_r, fetch_line};
 
   // Address of the item behind a GHASH result
   always_comb begin
@@ -500,43 +429,21 @@ module ume_walker
       .o_busy         (hash_busy)
   );
 
-  // Entries that token holders may still allocate, and those of verify walks
-  always_comb begin
-    free_count = '0;
-    reserved = '0;
-    verify_held = '0;
-    for (int e = 0; e < MSHRS; e++) begin
-      free_count += BUDGET_W'(!entry_r[e].valid);
-      if (entry_r[e].valid && entry_r[e].token) begin
-        reserved += budget(entry_r[e].level);
-      end
-      if (entry_r[e].valid && !entry_r[e].for_update) begin
-        verify_held += entry_r[e].token ? budget(entry_r[e].level) + 1'b1 : BUDGET_W'(1);
-      end
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (slot_r[s].token) begin
-        reserved += budget(slot_r[s].level);
-        if (slot_r[s].op == WALK_VERIFY) begin
-          verify_held += budget(slot_r[s].level);
-        end
-      end
-    end
-  end
+  // Reservation of node entries for walks that may still allocate
+  ume_walk_budget #(
+      .SLOTS  (SLOTS),
+      .MSHRS  (MSHRS),
+      .RESERVE(UPDATE_RESERVE)
+  ) u_budget (
+      .i_clk      (gclk),
+      .i_rst_n    (i_rst_n),
+      .i_slot     (slot_r),
+      .i_entry    (entry_r),
+      .o_room_ok  (room_ok_r),
+      .o_verify_ok(verify_ok_r)
+  );
 
   logic updates_active;
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      room_ok_r   <= '0;
-      verify_ok_r <= '0;
-    end else begin
-      for (int k = 0; k <= TREE_DRAM_LEVELS; k++) begin
-        room_ok_r[k]   <= free_count >= reserved + BUDGET_W'(k);
-        verify_ok_r[k] <= verify_held + BUDGET_W'(k) <= BUDGET_W'(MSHRS - UPDATE_RESERVE);
-      end
-    end
-  end
 
   always_comb begin
     flush_active   = 1'b0;
@@ -602,21 +509,55 @@ module ume_walker
     end
   end
 
-  // Node entry that the commit engine takes next
-  logic commit_pick_valid;
-  logic [MSHR_W-1:0] commit_pick;
+  // Commit engine: installs passed nodes top down and retires failed ones
+  assign commit_done = cache_rsp_valid && (rsp_kind == KIND_COMMIT);
 
-  always_comb begin
-    commit_pick_valid = 1'b0;
-    commit_pick = '0;
-    for (int e = MSHRS - 1; e >= 0; e--) begin
-      if (entry_r[e].valid && (entry_r[e].result != RESULT_NONE) && !entry_r[e].fetch_busy &&
-          !entry_r[e].hash_busy && (entry_r[e].parent != PARENT_WAIT)) begin
-        commit_pick_valid = 1'b1;
-        commit_pick = MSHR_W'(e);
-      end
-    end
-  end
+  ume_walk_commit #(
+      .MSHRS(MSHRS)
+  ) u_commit (
+      .i_clk       (gclk),
+      .i_rst_n     (i_rst_n),
+      .i_entry     (entry_r),
+      .i_buffer    (buffer_line),
+      .i_fill_taken(commit_fill_taken),
+      .i_done      (commit_done),
+      .o_buffer_re (commit_buffer_re),
+      .o_cast_valid(commit_cast_valid),
+      .o_cast_pass (commit_cast_pass),
+      .o_cast_entry(commit_cast_entry),
+      .o_cast_level(commit_cast_level),
+      .o_retire    (commit_retire),
+      .o_fill_want (commit_fill_want),
+      .o_entry     (commit_entry),
+      .o_line      (commit_line),
+      .o_err_valid (commit_err_valid),
+      .o_err       (commit_err),
+      .o_busy      (commit_busy)
+  );
+
+  // Walk responses and error events
+  ume_walk_report #(
+      .SLOTS(SLOTS)
+  ) u_report (
+      .i_clk             (gclk),
+      .i_rst_n           (i_rst_n),
+      .i_slot            (slot_r),
+      .o_walk_rsp_valid  (o_walk_rsp_valid),
+      .i_walk_rsp_ready  (i_walk_rsp_ready),
+      .o_walk_rsp        (o_walk_rsp),
+      .o_rsp_clear       (rsp_clear),
+      .o_rsp_slot        (rsp_slot),
+      .i_commit_err_valid(commit_err_valid),
+      .i_commit_err      (commit_err),
+      .i_wb_err_valid    (wb_err_valid),
+      .i_wb_err          (wb_err),
+      .o_wb_err_ready    (wb_err_ready),
+      .o_err_clear       (err_clear),
+      .o_err_slot        (err_slot),
+      .o_err_valid       (o_err_valid),
+      .o_err             (o_err),
+      .o_busy            (report_busy)
+  );
 
   // Walk request slot
   logic free_general;
@@ -645,8 +586,7 @@ module ume_walker
       WALK_FLUSH: o_walk_req_ready = i_rst_n && free_general && !flush_active;
       default: o_walk_req_ready = 1'b0;
     endcase
-    o_init_ready = i_rst_n && free_any && !flush_active &&
-        !(i_walk_req_valid && o_walk_req_ready);
+    o_init_ready = i_rst_n && free_any && !flush_active && !(i_walk_req_valid && o_walk_req_ready);
   end
 
   // Broadcast of a resolved entry, kills and overwrites
@@ -692,25 +632,12 @@ module ume_walker
     update_reserved_nxt = update_reserved_r;
     update_job_nxt = update_job_r;
     update_line_nxt = update_line_r;
-    fetch_valid_nxt = fetch_valid_r;
-    fetch_read_nxt = 1'b0;
-    fetch_job_nxt = fetch_job_r;
-    commit_state_nxt = commit_state_r;
-    commit_entry_nxt = commit_entry_r;
-    commit_err_nxt = commit_err_r;
+    commit_fill_taken = 1'b0;
     scan_nxt = scan_r;
     flush_out_nxt = flush_out_r;
     flush_fail_nxt = flush_fail_r;
     wb_claim = 1'b0;
     wb_release = 1'b0;
-    rd_valid_nxt = rd_valid_r;
-    rd_entry_nxt = rd_entry_r;
-    rd_line_addr_nxt = rd_line_addr_r;
-    wb_err_ready = 1'b0;
-    rsp_valid_nxt = rsp_valid_r;
-    rsp_nxt = rsp_r;
-    err_valid_nxt = 1'b0;
-    err_nxt = err_r;
     stat_hit_nxt = 1'b0;
     stat_miss_nxt = 1'b0;
     cache_cmd_valid = 1'b0;
@@ -727,13 +654,11 @@ module ume_walker
     o_top_wr_index = '0;
     o_top_wr_entry = '0;
     o_top_wr_mac = '0;
-    buffer_re = 1'b0;
-    buffer_raddr = '0;
     cast_valid = 1'b0;
     cast_pass = 1'b0;
     cast_entry = '0;
     cast_fail_level = '0;
-    cast_node = {buffer_rdata[1], buffer_rdata[0]};
+    cast_node = buffer_line;
     kill_valid = '0;
     kill_level = '0;
     kill_index = '0;
@@ -764,13 +689,11 @@ module ume_walker
     modified = '0;
 
     // Take lines the hash engine accepted
-    if (hash_src_ready[0]) fetch_valid_nxt = 1'b0;
     if (hash_src_ready[1]) block_valid_nxt = 1'b0;
     if (hash_src_ready[2]) begin
       update_valid_nxt = 1'b0;
       update_reserved_nxt = 1'b0;
     end
-    if (fetch_read_r) fetch_valid_nxt = 1'b1;
 
     // Collect finished MACs
     for (int l = 0; l < AES_LANES; l++) begin
@@ -801,33 +724,17 @@ module ume_walker
     if (wb_fatal && flush_active) begin
       flush_fail_nxt = 1'b1;
     end
-    if (i_dn_rsp_valid && !i_dn_rsp.write) begin
-      entry_id = MSHR_W'(i_dn_rsp.tag);
-      if (i_dn_rsp.resp != RESP_OKAY) begin
-        entry_nxt[entry_id].beat_err = 1'b1;
-      end
-      if (i_dn_rsp.beat) begin
-        entry_nxt[entry_id].fetch_busy = 1'b0;
-        entry_nxt[entry_id].beat_err   = 1'b0;
-        if (entry_r[entry_id].result != RESULT_NONE) begin
-          entry_nxt[entry_id].fetch_req = 1'b0;
-        end else if (entry_r[entry_id].beat_err || (i_dn_rsp.resp != RESP_OKAY)) begin
-          if (entry_r[entry_id].retries < RETRY_W'(DN_RETRIES)) begin
-            entry_nxt[entry_id].retries   = entry_r[entry_id].retries + 1'b1;
-            entry_nxt[entry_id].fetch_req = 1'b1;
-          end else begin
-            entry_nxt[entry_id].result = RESULT_FAIL;
-            entry_nxt[entry_id].fail_level = entry_r[entry_id].level;
-            entry_nxt[entry_id].raise = entry_r[entry_id].for_update;
-            entry_nxt[entry_id].cause = CAUSE_DN_FATAL;
-          end
-        end else begin
-          entry_nxt[entry_id].hash_req = 1'b1;
-        end
-      end
+    if (fetch_rsp) begin
+      entry_nxt[fetch_rsp_entry].beat_err = fetch_rsp_update.beat_err;
+      entry_nxt[fetch_rsp_entry].fetch_busy = fetch_rsp_update.fetch_busy;
+      entry_nxt[fetch_rsp_entry].fetch_req = fetch_rsp_update.fetch_req;
+      entry_nxt[fetch_rsp_entry].retries = fetch_rsp_update.retries;
+      entry_nxt[fetch_rsp_entry].result = fetch_rsp_update.result;
+      entry_nxt[fetch_rsp_entry].fail_level = fetch_rsp_update.fail_level;
+      entry_nxt[fetch_rsp_entry].raise = fetch_rsp_update.raise;
+      entry_nxt[fetch_rsp_entry].cause = fetch_rsp_update.cause;
+      entry_nxt[fetch_rsp_entry].hash_req = fetch_rsp_update.hash_req;
     end
-    slot_id  = '0;
-    entry_id = '0;
 
     // Cache responses
     if (cache_rsp_valid) begin
@@ -835,8 +742,7 @@ module ume_walker
         KIND_COMMIT, KIND_FLUSH: begin
           wb_release = 1'b1;
           if (rsp_kind == KIND_COMMIT) begin
-            entry_nxt[commit_entry_r].valid = 1'b0;
-            commit_state_nxt = COMMIT_IDLE;
+            entry_nxt[commit_entry].valid = 1'b0;
           end else begin
             flush_out_nxt = flush_out_nxt - 1'b1;
           end
@@ -1003,40 +909,17 @@ module ume_walker
       end
     end
 
-    slot_id  = '0;
+    slot_id = '0;
     entry_id = '0;
 
     // Commit engine
-    case (commit_state_r)
-      COMMIT_IDLE: begin
-        if (commit_pick_valid && (entry_r[commit_pick].result == RESULT_PASS)) begin
-          buffer_re = 1'b1;
-          buffer_raddr = commit_pick;
-          commit_entry_nxt = commit_pick;
-          commit_state_nxt = COMMIT_DATA;
-        end else if (commit_pick_valid) begin
-          cast_valid = 1'b1;
-          cast_entry = commit_pick;
-          cast_fail_level = entry_r[commit_pick].fail_level;
-          entry_nxt[commit_pick].valid = 1'b0;
-          if (entry_r[commit_pick].raise) begin
-            commit_err_nxt = '{
-                cause: entry_r[commit_pick].cause,
-                level: (entry_r[commit_pick].cause == CAUSE_TREE_MAC) ? entry_r[commit_pick].fail_level : 3'd0,
-                addr: {entry_r[commit_pick].line_addr, {LINE_OFS_W{1'b0}}}
-            };
-            commit_state_nxt = COMMIT_ERR;
-          end
-        end
-      end
-      COMMIT_DATA: begin
-        cast_valid = 1'b1;
-        cast_pass = 1'b1;
-        cast_entry = commit_entry_r;
-        commit_state_nxt = COMMIT_FILL;
-      end
-      default: ;
-    endcase
+    cast_valid = commit_cast_valid;
+    cast_pass = commit_cast_pass;
+    cast_entry = commit_cast_entry;
+    cast_fail_level = commit_cast_level;
+    if (commit_retire) begin
+      entry_nxt[commit_cast_entry].valid = 1'b0;
+    end
 
     // Apply the broadcast to linked slots and entries
     if (cast_valid) begin
@@ -1164,14 +1047,14 @@ module ume_walker
     end
 
     // Node cache commands, commit first
-    if ((commit_state_r == COMMIT_FILL) && wb_credit) begin
+    if (commit_fill_want && wb_credit) begin
       cache_cmd_valid = 1'b1;
       cache_cmd_op = NODE_FILL;
-      cache_cmd_tag = {KIND_COMMIT, TAG_ID_W'(commit_entry_r)};
-      cache_cmd_level = entry_r[commit_entry_r].level;
-      cache_cmd_index = entry_r[commit_entry_r].index;
+      cache_cmd_tag = {KIND_COMMIT, TAG_ID_W'(commit_entry)};
+      cache_cmd_level = entry_r[commit_entry].level;
+      cache_cmd_index = entry_r[commit_entry].index;
       if (cache_cmd_ready) begin
-        commit_state_nxt = COMMIT_WAIT;
+        commit_fill_taken = 1'b1;
         wb_claim = 1'b1;
       end
       granted = 1'b1;
@@ -1233,7 +1116,7 @@ module ume_walker
       if (port_update[s] && (REQ_W'(s) >= update_next_r)) write_pick = SLOT_W'(s);
     end
     cache_cmd_entry = slot_r[write_pick].index[2:0];
-    cache_cmd_mac = slot_r[write_pick].mac;
+    cache_cmd_mac   = slot_r[write_pick].mac;
     if (|port_update) begin
       port_pick = REQ_W'(write_pick);
     end
@@ -1296,104 +1179,24 @@ module ume_walker
     entry_id = '0;
 
     // Entry buffer reads for hashing, after the commit engine
-    if (!buffer_re && !fetch_valid_r && !fetch_read_r) begin
-      for (int e = MSHRS - 1; e >= 0; e--) begin
-        if (entry_r[e].valid && entry_r[e].hash_req) begin
-          picked   = 1'b1;
-          entry_id = MSHR_W'(e);
-        end
-      end
-      if (picked) begin
-        buffer_re = 1'b1;
-        buffer_raddr = entry_id;
-        fetch_read_nxt = 1'b1;
-        fetch_job_nxt = entry_job(entry_id);
-        entry_nxt[entry_id].hash_req = 1'b0;
-        entry_nxt[entry_id].hash_busy = 1'b1;
-      end
+    if (fetch_hash) begin
+      entry_nxt[fetch_hash_entry].hash_req  = 1'b0;
+      entry_nxt[fetch_hash_entry].hash_busy = 1'b1;
     end
-    picked = 1'b0;
-
-    slot_id = '0;
-    entry_id = '0;
 
     // Stage one node fetch for the downstream port
-    rd_valid_nxt = rd_valid_r && !rd_accept;
-    if (!rd_valid_nxt) begin
-      for (int e = MSHRS - 1; e >= 0; e--) begin
-        if (entry_r[e].valid && entry_r[e].fetch_req) begin
-          picked   = 1'b1;
-          entry_id = MSHR_W'(e);
-        end
-      end
-      if (picked) begin
-        rd_valid_nxt = 1'b1;
-        rd_entry_nxt = entry_id;
-        rd_line_addr_nxt = entry_r[entry_id].line_addr;
-        entry_nxt[entry_id].fetch_req = 1'b0;
-        entry_nxt[entry_id].fetch_busy = 1'b1;
-      end
+    if (fetch_stage) begin
+      entry_nxt[fetch_stage_entry].fetch_req  = 1'b0;
+      entry_nxt[fetch_stage_entry].fetch_busy = 1'b1;
     end
-    picked   = 1'b0;
 
-    slot_id  = '0;
-    entry_id = '0;
-
-    // Walk responses
-    if (!rsp_valid_r || i_walk_rsp_ready) begin
-      rsp_valid_nxt = 1'b0;
-      for (int s = SLOTS - 1; s >= 0; s--) begin
-        if (slot_r[s].rsp_pending) begin
-          picked  = 1'b1;
-          slot_id = SLOT_W'(s);
-        end
-      end
-      if (picked) begin
-        rsp_valid_nxt = 1'b1;
-        rsp_nxt = '{
-            tag: slot_r[slot_id].tag,
-            op: slot_r[slot_id].op,
-            fail: slot_r[slot_id].fail,
-            level: slot_r[slot_id].fail_level
-        };
-        slot_nxt[slot_id].rsp_pending = 1'b0;
-      end
+    // Walk responses and error events
+    if (rsp_clear) begin
+      slot_nxt[rsp_slot].rsp_pending = 1'b0;
     end
-    picked   = 1'b0;
-
-    slot_id  = '0;
-    entry_id = '0;
-
-    // Error events
-    if (commit_state_r == COMMIT_ERR) begin
-      err_valid_nxt = 1'b1;
-      err_nxt = commit_err_r;
-      commit_state_nxt = COMMIT_IDLE;
-    end else begin
-      for (int s = SLOTS - 1; s >= 0; s--) begin
-        if (slot_r[s].err_pending) begin
-          picked  = 1'b1;
-          slot_id = SLOT_W'(s);
-        end
-      end
-      if (picked) begin
-        err_valid_nxt = 1'b1;
-        err_nxt = '{
-            cause: CAUSE_TREE_MAC,
-            level: 3'd1,
-            addr: {slot_r[slot_id].line_addr, {LINE_OFS_W{1'b0}}}
-        };
-        slot_nxt[slot_id].err_pending = 1'b0;
-      end else if (wb_err_valid) begin
-        wb_err_ready = 1'b1;
-        err_valid_nxt = 1'b1;
-        err_nxt = wb_err;
-      end
+    if (err_clear) begin
+      slot_nxt[err_slot].err_pending = 1'b0;
     end
-    picked   = 1'b0;
-
-    slot_id  = '0;
-    entry_id = '0;
 
     // Accept a walk
     if (i_walk_req_valid && o_walk_req_ready) begin
@@ -1452,7 +1255,6 @@ module ume_walker
         entry_r[e].valid <= 1'b0;
       end
       port_next_r <= '0;
-      rd_valid_r <= 1'b0;
       acquired_r <= 1'b0;
       update_next_r <= '0;
       waiter_valid_r <= 1'b0;
@@ -1460,21 +1262,15 @@ module ume_walker
       block_valid_r <= 1'b0;
       update_valid_r <= 1'b0;
       update_reserved_r <= 1'b0;
-      fetch_valid_r <= 1'b0;
-      fetch_read_r <= 1'b0;
-      commit_state_r <= COMMIT_IDLE;
       scan_r <= '0;
       flush_out_r <= '0;
       flush_fail_r <= 1'b0;
-      rsp_valid_r <= 1'b0;
-      err_valid_r <= 1'b0;
       stat_hit_r <= 1'b0;
       stat_miss_r <= 1'b0;
     end else begin
       slot_r <= slot_nxt;
       entry_r <= entry_nxt;
       port_next_r <= port_next_nxt;
-      rd_valid_r <= rd_valid_nxt;
       acquired_r <= acquired_nxt;
       update_next_r <= update_next_nxt;
       waiter_valid_r <= waiter_valid_nxt;
@@ -1482,14 +1278,9 @@ module ume_walker
       block_valid_r <= block_valid_nxt;
       update_valid_r <= update_valid_nxt;
       update_reserved_r <= update_reserved_nxt;
-      fetch_valid_r <= fetch_valid_nxt;
-      fetch_read_r <= fetch_read_nxt;
-      commit_state_r <= commit_state_nxt;
       scan_r <= scan_nxt;
       flush_out_r <= flush_out_nxt;
       flush_fail_r <= flush_fail_nxt;
-      rsp_valid_r <= rsp_valid_nxt;
-      err_valid_r <= err_valid_nxt;
       stat_hit_r <= stat_hit_nxt;
       stat_miss_r <= stat_miss_nxt;
     end
@@ -1503,19 +1294,6 @@ module ume_walker
     end
     update_job_r  <= update_job_nxt;
     update_line_r <= update_line_nxt;
-    fetch_job_r   <= fetch_job_nxt;
-    if (fetch_read_r) begin
-      fetch_line_r <= {buffer_rdata[1], buffer_rdata[0]};
-    end
-    if (commit_state_r == COMMIT_DATA) begin
-      commit_line_r <= {buffer_rdata[1], buffer_rdata[0]};
-    end
-    commit_entry_r <= commit_entry_nxt;
-    rd_entry_r <= rd_entry_nxt;
-    rd_line_addr_r <= rd_line_addr_nxt;
-    commit_err_r <= commit_err_nxt;
-    rsp_r <= rsp_nxt;
-    err_r <= err_nxt;
   end
 
   // Keep the on-chip node addresses ready, because an update walk that climbs
@@ -1525,85 +1303,34 @@ module ume_walker
     level7_line_r <= line_addr_t'(node_addr(meta_base_r, 3'd7, '0) >> LINE_OFS_W);
   end
 
-  assign o_walk_rsp_valid = rsp_valid_r;
-  assign o_walk_rsp = rsp_r;
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_r;
-  assign o_stat_node_hit = stat_hit_r;
+  assign o_stat_node_hit  = stat_hit_r;
   assign o_stat_node_miss = stat_miss_r;
 
   // Region drop for initialization
-  // Walks and node entries inside the region finish first, so that no fill
-  // brings an inside node back after the sweep. Straddling nodes stay.
-  logic drop_done_r;
-  logic span_busy;
-
-  always_comb begin
-    span_busy = 1'b0;
-    o_init_busy = 1'b0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if ((slot_r[s].state != SLOT_IDLE) && (slot_r[s].op != WALK_FLUSH) &&
-          span_inside(i_span, slot_r[s].level, slot_r[s].index)) begin
-        span_busy = 1'b1;
-      end
-      if ((slot_r[s].state != SLOT_IDLE) && slot_r[s].init) begin
-        o_init_busy = 1'b1;
-      end
-    end
-    for (int e = 0; e < MSHRS; e++) begin
-      if (entry_r[e].valid && span_inside(i_span, entry_r[e].level, page_idx_t'(entry_r[e].index))) begin
-        span_busy = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      drop_state_r <= DROP_IDLE;
-      drop_set_r <= '0;
-      drop_done_r <= 1'b0;
-    end else begin
-      drop_done_r <= 1'b0;
-      case (drop_state_r)
-        DROP_IDLE: begin
-          if (i_inval) begin
-            drop_state_r <= DROP_QUIET;
-          end
-        end
-        DROP_QUIET: begin
-          if (!span_busy) begin
-            drop_state_r <= DROP_SWEEP;
-            drop_set_r <= '0;
-          end
-        end
-        DROP_SWEEP: begin
-          drop_set_r <= drop_set_r + 1'b1;
-          if (drop_set_r == SET_W'(SETS - 1)) begin
-            drop_state_r <= DROP_WB;
-          end
-        end
-        DROP_WB: begin
-          if (!wb_span_hit) begin
-            drop_state_r <= DROP_DONE;
-            drop_done_r  <= 1'b1;
-          end
-        end
-        default: begin
-          if (!i_inval) begin
-            drop_state_r <= DROP_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign o_inval_done = drop_done_r;
+  ume_walk_drop #(
+      .SLOTS(SLOTS),
+      .MSHRS(MSHRS),
+      .SETS (SETS)
+  ) u_drop (
+      .i_clk      (gclk),
+      .i_rst_n    (i_rst_n),
+      .i_inval    (i_inval),
+      .i_span     (i_span),
+      .i_slot     (slot_r),
+      .i_entry    (entry_r),
+      .i_wb_hit   (wb_span_hit),
+      .o_sweep    (drop_sweep),
+      .o_set      (drop_set),
+      .o_done     (o_inval_done),
+      .o_busy     (drop_busy),
+      .o_init_busy(o_init_busy)
+  );
 
   // Activity for the clock gate
   always_comb begin
-    busy = block_valid_r || update_valid_r || update_reserved_r || fetch_valid_r || fetch_read_r || (commit_state_r != COMMIT_IDLE) ||
-        rsp_valid_r || err_valid_r || !wb_empty || o_dn_req_valid || rd_valid_r || stat_hit_r || stat_miss_r || cache_busy || hash_busy ||
-        (drop_state_r != DROP_IDLE);
+    busy = block_valid_r || update_valid_r || update_reserved_r || fetch_busy || commit_busy ||
+        report_busy || !wb_empty || o_dn_req_valid || stat_hit_r || stat_miss_r || cache_busy || hash_busy ||
+        drop_busy;
     for (int s = 0; s < SLOTS; s++) begin
       busy |= slot_r[s].state != SLOT_IDLE;
     end
@@ -1621,12 +1348,6 @@ module ume_walker
   endproperty
   a_rsp_stable :
   assert property (p_rsp_stable);
-
-  property p_reserve_covered;
-    @(posedge i_clk) disable iff (!i_rst_n) (reserved <= free_count) && (verify_held <= BUDGET_W'(MSHRS));
-  endproperty
-  a_reserve_covered :
-  assert property (p_reserve_covered);
 
   property p_idle_gate;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -1660,6 +1381,7 @@ module ume_walker
 
   // Sizes
   initial begin
+    if (MSHRS > WALK_MAX_MSHRS) $error("MSHRS must fit the walker's entry links");
     if (MSHRS < 2 * TREE_DRAM_LEVELS)
       $error("MSHRS must hold a verify chain and the update reserve");
     if (SLOTS < 2) $error("SLOTS must leave one slot to update walks");

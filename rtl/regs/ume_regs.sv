@@ -300,7 +300,7 @@ module ume_regs
   assign start_key_id = i_pstrb[1] ? i_pwdata[8+:KEY_ID_W] : init_key_id_r;
   assign init_end = (WIN_PAGES_W + 1)'(init_page_r) + (WIN_PAGES_W + 1)'(init_pages_r);
   assign init_start_ok = !i_locked && qreq_n_sync && i_tree_key_valid &&
-      i_slot_valid[start_key_id] && (init_pages_r != '0) &&
+      i_slot_valid[start_key_id] && !i_slot_hold[start_key_id] && (init_pages_r != '0) &&
       (init_end <= (WIN_PAGES_W + 1)'(win_pages_r)) &&
       (i_tree_valid || ((init_page_r == '0) && (init_pages_r == win_pages_r)));
   assign init_start = write && (decode == DEC_INIT_CMD) && i_pstrb[0] && i_pwdata[0];

@@ -8,4 +8,5 @@ rtl/tree/ume_walk_commit.sv
 rtl/tree/ume_walk_fetch.sv
 rtl/tree/ume_walk_report.sv
 rtl/tree/ume_walk_budget.sv
+rtl/tree/ume_walk_port.sv
 rtl/tree/ume_walker.sv

@@ -8,6 +8,14 @@ package ume_walk_pkg;
   localparam int unsigned WALK_MSHR_W = $clog2(WALK_MAX_MSHRS);
   localparam int unsigned WALK_RETRY_W = $clog2(DN_RETRIES + 1);
 
+  // Requester kinds carried in node cache tags
+  typedef enum logic [1:0] {
+    KIND_SLOT,
+    KIND_ENTRY,
+    KIND_COMMIT,
+    KIND_FLUSH
+  } walk_kind_e;
+
   typedef enum logic [3:0] {
     SLOT_IDLE,
     SLOT_LOOKUP,

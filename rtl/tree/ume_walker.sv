@@ -87,8 +87,6 @@ module ume_walker
   localparam level_t TOP_LEVEL = 3'd5;
   localparam level_t LEVEL_ROOT = 3'd0;
   localparam int unsigned UPDATE_RESERVE = TREE_DRAM_LEVELS;
-  localparam int unsigned REQS = SLOTS + MSHRS;
-  localparam int unsigned REQ_W = $clog2(REQS + 1);
 
   // Walk length bound. Let M bound one node read from request to last beat,
   // H one tree MAC from request to result, and P = 2 * (SLOTS + MSHRS) + 4
@@ -99,12 +97,6 @@ module ume_walker
   // node entries, a pending write-back of its node or an update of its node
   // waits at most one more such period, one write-back of
   // (DN_RETRIES + 1) * M, or one update walk.
-
-  // Requester kinds carried in cache tags
-  localparam logic [1:0] KIND_SLOT = 2'd0;
-  localparam logic [1:0] KIND_ENTRY = 2'd1;
-  localparam logic [1:0] KIND_COMMIT = 2'd2;
-  localparam logic [1:0] KIND_FLUSH = 2'd3;
 
   logic gclk;
 
@@ -443,6 +435,68 @@ module ume_walker
       .o_verify_ok(verify_ok_r)
   );
 
+  logic top_update;
+
+  // An on-chip update write this cycle holds off the update port
+  always_comb begin
+    top_update = 1'b0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if ((slot_r[s].state == SLOT_UP_WRITE) && (slot_r[s].level >= TOP_LEVEL) &&
+          ((slot_r[s].level == 3'd7) || (!update_valid_r && !update_reserved_r))) begin
+        top_update = slot_r[s].level != 3'd7;
+      end
+    end
+  end
+
+  // Node cache port: commit, flush scan, then lookups and update writes
+  logic port_scan;
+  logic [SLOT_W-1:0] port_scan_slot;
+  logic port_scan_last;
+  logic port_slot_grant;
+  logic [SLOT_W-1:0] port_slot;
+  logic port_slot_write;
+  logic port_entry_grant;
+  logic [MSHR_W-1:0] port_entry;
+
+  ume_walk_port #(
+      .SLOTS(SLOTS),
+      .MSHRS(MSHRS),
+      .LINES(LINES)
+  ) u_port (
+      .i_clk         (gclk),
+      .i_rst_n       (i_rst_n),
+      .i_slot        (slot_r),
+      .i_entry       (entry_r),
+      .i_room_ok     (room_ok_r),
+      .i_verify_ok   (verify_ok_r),
+      .i_acquired    (acquired_r),
+      .i_update_busy (update_valid_r || update_reserved_r),
+      .i_top_update  (top_update),
+      .i_commit_fill (commit_fill_want),
+      .i_commit_entry(commit_entry),
+      .i_wb_credit   (wb_credit),
+      .i_scan        (scan_r),
+      .i_cmd_ready   (cache_cmd_ready),
+      .o_cmd_valid   (cache_cmd_valid),
+      .o_cmd_op      (cache_cmd_op),
+      .o_cmd_tag     (cache_cmd_tag),
+      .o_cmd_level   (cache_cmd_level),
+      .o_cmd_index   (cache_cmd_index),
+      .o_cmd_entry   (cache_cmd_entry),
+      .o_cmd_mac     (cache_cmd_mac),
+      .o_fill_taken  (commit_fill_taken),
+      .o_claim       (wb_claim),
+      .o_scan        (port_scan),
+      .o_scan_slot   (port_scan_slot),
+      .o_scan_last   (port_scan_last),
+      .o_slot_grant  (port_slot_grant),
+      .o_slot        (port_slot),
+      .o_slot_write  (port_slot_write),
+      .o_entry_grant (port_entry_grant),
+      .o_entry       (port_entry),
+      .o_acquired    (acquired_nxt)
+  );
+
   logic updates_active;
 
   always_comb begin
@@ -603,26 +657,15 @@ module ume_walker
   level_t [1:0] overwrite_level;
   page_idx_t [1:0] overwrite_index;
   mac_t [1:0] overwrite_mac;
-  logic top_update;
-  logic [REQS-1:0] port_req;
-  logic [SLOTS-1:0] port_want;
-  logic [REQS-1:0] port_update;
-  logic waiter_valid_r, waiter_valid_nxt;
-  logic [REQ_W-1:0] waiter_r, waiter_nxt;
-  logic [REQ_W-1:0] port_pick;
-  logic [REQ_W-1:0] port_next_r, port_next_nxt;
-  logic [REQ_W-1:0] update_next_r, update_next_nxt;
   logic accept;
   logic [SLOT_W-1:0] accept_slot;
 
   always_comb begin
-    logic granted;
     logic picked;
     logic retry;
     logic [SLOT_W-1:0] slot_id;
     logic [MSHR_W-1:0] entry_id;
     logic overwrite_hit;
-    logic [SLOT_W-1:0] write_pick;
     tree_node_t modified;
 
     slot_nxt = slot_r;
@@ -632,21 +675,12 @@ module ume_walker
     update_reserved_nxt = update_reserved_r;
     update_job_nxt = update_job_r;
     update_line_nxt = update_line_r;
-    commit_fill_taken = 1'b0;
     scan_nxt = scan_r;
     flush_out_nxt = flush_out_r;
     flush_fail_nxt = flush_fail_r;
-    wb_claim = 1'b0;
     wb_release = 1'b0;
     stat_hit_nxt = 1'b0;
     stat_miss_nxt = 1'b0;
-    cache_cmd_valid = 1'b0;
-    cache_cmd_op = NODE_LOOKUP;
-    cache_cmd_tag = '0;
-    cache_cmd_level = '0;
-    cache_cmd_index = '0;
-    cache_cmd_entry = '0;
-    cache_cmd_mac = '0;
     o_top_rd_level = 3'd6;
     o_top_rd_index = '0;
     o_top_wr_valid = 1'b0;
@@ -667,20 +701,9 @@ module ume_walker
     overwrite_level = '0;
     overwrite_index = '0;
     overwrite_mac = '0;
-    top_update = 1'b0;
-    port_req = '0;
-    port_want = '0;
-    port_update = '0;
-    waiter_valid_nxt = 1'b0;
-    waiter_nxt = '0;
-    port_pick = '0;
-    port_next_nxt = port_next_r;
-    update_next_nxt = update_next_r;
-    acquired_nxt = 1'b0;
     wb_push = 1'b0;
     accept = 1'b0;
     accept_slot = '0;
-    granted = 1'b0;
     picked = 1'b0;
     retry = 1'b0;
     slot_id = '0;
@@ -859,7 +882,6 @@ module ume_walker
       end else begin
         modified = i_top_rd_node;
         modified.entry[slot_r[slot_id].index[2:0]] = mac_to_lanes(slot_r[slot_id].mac);
-        top_update = 1'b1;
         update_valid_nxt = 1'b1;
         update_job_nxt = slot_job(slot_id);
         update_line_nxt = modified;
@@ -1046,137 +1068,27 @@ module ume_walker
       endcase
     end
 
-    // Node cache commands, commit first
-    if (commit_fill_want && wb_credit) begin
-      cache_cmd_valid = 1'b1;
-      cache_cmd_op = NODE_FILL;
-      cache_cmd_tag = {KIND_COMMIT, TAG_ID_W'(commit_entry)};
-      cache_cmd_level = entry_r[commit_entry].level;
-      cache_cmd_index = entry_r[commit_entry].index;
-      if (cache_cmd_ready) begin
-        commit_fill_taken = 1'b1;
-        wb_claim = 1'b1;
-      end
-      granted = 1'b1;
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (!granted && (slot_r[s].state == SLOT_FL_SCAN) && wb_credit) begin
-        granted = 1'b1;
-        cache_cmd_valid = 1'b1;
-        cache_cmd_op = NODE_FLUSH;
-        cache_cmd_tag = {KIND_FLUSH, TAG_ID_W'(s)};
-        cache_cmd_index = NODE_IDX_W'(scan_r);
-        if (cache_cmd_ready) begin
-          scan_nxt = scan_r + 1'b1;
-          flush_out_nxt = flush_out_nxt + 1'b1;
-          wb_claim = 1'b1;
-          if (scan_r == SCAN_W'(LINES - 1)) begin
-            slot_nxt[s].state = SLOT_FL_DRAIN;
-          end
-        end
+    // Node cache commands
+    if (port_scan) begin
+      scan_nxt = scan_r + 1'b1;
+      flush_out_nxt = flush_out_nxt + 1'b1;
+      if (port_scan_last) begin
+        slot_nxt[port_scan_slot].state = SLOT_FL_DRAIN;
       end
     end
-    slot_id  = '0;
-    entry_id = '0;
-
-    // Lookups and update writes share the rest of the port round robin.
-    // Verify walks never hold the last UPDATE_RESERVE node entries, and a
-    // new verify walk short of entries holds off the later ones.
-    for (int s = 0; s < SLOTS; s++) begin
-      port_want[s] = (slot_r[s].state == SLOT_LOOKUP) && !slot_r[s].token;
-      port_update[s] = (slot_r[s].state == SLOT_UP_WRITE) && (slot_r[s].level < TOP_LEVEL) && !update_valid_r &&
-          !update_reserved_r && !top_update && !acquired_r && room_ok_r[need(slot_r[s].level)];
-      port_req[s] = port_update[s] || ((slot_r[s].state == SLOT_LOOKUP) && slot_r[s].token) ||
-          (port_want[s] && !acquired_r && room_ok_r[need(3'd0)] && verify_ok_r[need(3'd0)] &&
-          (!waiter_valid_r || (waiter_r == REQ_W'(s))));
-    end
-    for (int e = 0; e < MSHRS; e++) begin
-      port_req[SLOTS+e] = entry_r[e].valid && (entry_r[e].parent == PARENT_NEED) && (entry_r[e].result == RESULT_NONE) &&
-          (entry_r[e].token || (!acquired_r && room_ok_r[need(entry_r[e].level)] &&
-          (entry_r[e].for_update || verify_ok_r[need(entry_r[e].level)])));
-    end
-    for (int r = REQS - 1; r >= 0; r--) begin
-      if (port_req[r]) begin
-        picked = 1'b1;
-        port_pick = REQ_W'(r);
+    if (port_slot_grant) begin
+      slot_nxt[port_slot].state = port_slot_write ? SLOT_UP_WRITE_WAIT : SLOT_LOOKUP_WAIT;
+      slot_nxt[port_slot].token = 1'b1;
+      if (port_slot_write) begin
+        update_reserved_nxt = 1'b1;
       end
     end
-    for (int r = REQS - 1; r >= 0; r--) begin
-      if (port_req[r] && (REQ_W'(r) >= port_next_r)) begin
-        port_pick = REQ_W'(r);
+    if (port_entry_grant) begin
+      entry_nxt[port_entry].parent = PARENT_WAIT;
+      if (!entry_r[port_entry].token) begin
+        entry_nxt[port_entry].token = 1'b1;
       end
     end
-
-    // Pick the update write alone to keep the MAC mux off the arbiter path
-    write_pick = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (port_update[s]) write_pick = SLOT_W'(s);
-    end
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (port_update[s] && (REQ_W'(s) >= update_next_r)) write_pick = SLOT_W'(s);
-    end
-    cache_cmd_entry = slot_r[write_pick].index[2:0];
-    cache_cmd_mac   = slot_r[write_pick].mac;
-    if (|port_update) begin
-      port_pick = REQ_W'(write_pick);
-    end
-
-    // Track the first new verify walk that found too few entries
-    waiter_valid_nxt = waiter_valid_r && port_want[SLOT_W'(waiter_r)];
-    waiter_nxt = waiter_r;
-    if (!waiter_valid_r) begin
-      for (int r = SLOTS - 1; r >= 0; r--) begin
-        if (port_want[r] && !port_req[r]) begin
-          waiter_valid_nxt = 1'b1;
-          waiter_nxt = REQ_W'(r);
-        end
-      end
-    end
-    if (!granted && picked && cache_cmd_ready && waiter_valid_r && (port_pick == waiter_r)) begin
-      waiter_valid_nxt = 1'b0;
-    end
-
-    if (!granted && picked && (port_pick < REQ_W'(SLOTS))) begin
-      slot_id = SLOT_W'(port_pick);
-      cache_cmd_valid = 1'b1;
-      cache_cmd_tag = {KIND_SLOT, TAG_ID_W'(slot_id)};
-      cache_cmd_level = slot_r[slot_id].level + 1'b1;
-      cache_cmd_index = NODE_IDX_W'(slot_r[slot_id].index >> 3);
-      if (slot_r[slot_id].state == SLOT_UP_WRITE) begin
-        cache_cmd_op = NODE_WRITE;
-      end
-      if (cache_cmd_ready) begin
-        if (slot_r[slot_id].state == SLOT_UP_WRITE) begin
-          update_next_nxt = port_pick + 1'b1;
-        end else begin
-          port_next_nxt = port_pick + 1'b1;
-        end
-        slot_nxt[slot_id].state = (slot_r[slot_id].state == SLOT_UP_WRITE) ? SLOT_UP_WRITE_WAIT : SLOT_LOOKUP_WAIT;
-        slot_nxt[slot_id].token = 1'b1;
-        acquired_nxt = !slot_r[slot_id].token;
-        if (slot_r[slot_id].state == SLOT_UP_WRITE) begin
-          update_reserved_nxt = 1'b1;
-        end
-      end
-    end else if (!granted && picked) begin
-      entry_id = MSHR_W'(port_pick - REQ_W'(SLOTS));
-      cache_cmd_valid = 1'b1;
-      cache_cmd_tag = {KIND_ENTRY, TAG_ID_W'(entry_id)};
-      cache_cmd_level = entry_r[entry_id].level + 1'b1;
-      cache_cmd_index = entry_r[entry_id].index >> 3;
-      if (cache_cmd_ready) begin
-        port_next_nxt = port_pick + 1'b1;
-        entry_nxt[entry_id].parent = PARENT_WAIT;
-        if (!entry_r[entry_id].token) begin
-          entry_nxt[entry_id].token = 1'b1;
-          acquired_nxt = 1'b1;
-        end
-      end
-    end
-    picked   = 1'b0;
-
-    slot_id  = '0;
-    entry_id = '0;
 
     // Entry buffer reads for hashing, after the commit engine
     if (fetch_hash) begin
@@ -1254,11 +1166,7 @@ module ume_walker
       for (int e = 0; e < MSHRS; e++) begin
         entry_r[e].valid <= 1'b0;
       end
-      port_next_r <= '0;
       acquired_r <= 1'b0;
-      update_next_r <= '0;
-      waiter_valid_r <= 1'b0;
-      waiter_r <= '0;
       block_valid_r <= 1'b0;
       update_valid_r <= 1'b0;
       update_reserved_r <= 1'b0;
@@ -1270,11 +1178,7 @@ module ume_walker
     end else begin
       slot_r <= slot_nxt;
       entry_r <= entry_nxt;
-      port_next_r <= port_next_nxt;
       acquired_r <= acquired_nxt;
-      update_next_r <= update_next_nxt;
-      waiter_valid_r <= waiter_valid_nxt;
-      waiter_r <= waiter_nxt;
       block_valid_r <= block_valid_nxt;
       update_valid_r <= update_valid_nxt;
       update_reserved_r <= update_reserved_nxt;

@@ -1,0 +1,260 @@
+// Walker node cache port
+
+module ume_walk_port
+  import ume_pkg::*;
+  import ume_walk_pkg::*;
+#(
+    parameter  int unsigned SLOTS    = WALK_SLOTS,
+    parameter  int unsigned MSHRS    = 16,
+    parameter  int unsigned LINES    = NODE_SETS * NODE_WAYS,
+    localparam int unsigned SLOT_W   = (SLOTS > 1) ? $clog2(SLOTS) : 1,
+    localparam int unsigned MSHR_W   = (MSHRS > 1) ? $clog2(MSHRS) : 1,
+    localparam int unsigned SCAN_W   = $clog2(LINES + 1),
+    localparam int unsigned TAG_ID_W = JOB_W - 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Requesters and their room
+    input slot_t  [         SLOTS-1:0] i_slot,
+    input entry_t [         MSHRS-1:0] i_entry,
+    input logic   [TREE_DRAM_LEVELS:0] i_room_ok,
+    input logic   [TREE_DRAM_LEVELS:0] i_verify_ok,
+    input logic                        i_acquired,
+    input logic                        i_update_busy,
+    input logic                        i_top_update,
+    input logic                        i_commit_fill,
+    input logic   [        MSHR_W-1:0] i_commit_entry,
+    input logic                        i_wb_credit,
+    input logic   [        SCAN_W-1:0] i_scan,
+
+    // Node cache command
+    output logic                      o_cmd_valid,
+    input  logic                      i_cmd_ready,
+    output node_op_e                  o_cmd_op,
+    output logic     [     JOB_W-1:0] o_cmd_tag,
+    output level_t                    o_cmd_level,
+    output logic     [NODE_IDX_W-1:0] o_cmd_index,
+    output logic     [           2:0] o_cmd_entry,
+    output mac_t                      o_cmd_mac,
+
+    // Grants taken this cycle
+    output logic              o_fill_taken,
+    output logic              o_claim,
+    output logic              o_scan,
+    output logic [SLOT_W-1:0] o_scan_slot,
+    output logic              o_scan_last,
+    output logic              o_slot_grant,
+    output logic [SLOT_W-1:0] o_slot,
+    output logic              o_slot_write,
+    output logic              o_entry_grant,
+    output logic [MSHR_W-1:0] o_entry,
+    output logic              o_acquired
+);
+
+  localparam level_t TOP_LEVEL = 3'd5;
+  localparam int unsigned REQS = SLOTS + MSHRS;
+  localparam int unsigned REQ_W = $clog2(REQS + 1);
+
+  logic [ REQS-1:0] port_req;
+  logic [SLOTS-1:0] port_want;
+  logic [ REQS-1:0] port_update;
+  logic waiter_valid_r, waiter_valid_nxt;
+  logic [REQ_W-1:0] waiter_r, waiter_nxt;
+  logic [REQ_W-1:0] port_pick;
+  logic [REQ_W-1:0] port_next_r, port_next_nxt;
+  logic [REQ_W-1:0] update_next_r, update_next_nxt;
+
+  // Levels a requester may still need
+  function automatic level_t need(input level_t level);
+    return TOP_LEVEL - level;
+  endfunction
+
+  always_comb begin
+    logic granted;
+    logic picked;
+    logic [SLOT_W-1:0] slot_id;
+    logic [MSHR_W-1:0] entry_id;
+    logic [SLOT_W-1:0] write_pick;
+
+    o_cmd_valid = 1'b0;
+    o_cmd_op = NODE_LOOKUP;
+    o_cmd_tag = '0;
+    o_cmd_level = '0;
+    o_cmd_index = '0;
+    o_cmd_entry = '0;
+    o_cmd_mac = '0;
+    o_fill_taken = 1'b0;
+    o_claim = 1'b0;
+    o_scan = 1'b0;
+    o_scan_slot = '0;
+    o_scan_last = 1'b0;
+    o_slot_grant = 1'b0;
+    o_slot = '0;
+    o_slot_write = 1'b0;
+    o_entry_grant = 1'b0;
+    o_entry = '0;
+    o_acquired = 1'b0;
+    port_req = '0;
+    port_want = '0;
+    port_update = '0;
+    waiter_valid_nxt = 1'b0;
+    waiter_nxt = '0;
+    port_pick = '0;
+    port_next_nxt = port_next_r;
+    update_next_nxt = update_next_r;
+    granted = 1'b0;
+    picked = 1'b0;
+    slot_id = '0;
+    entry_id = '0;
+
+    // Commit first
+    if (i_commit_fill && i_wb_credit) begin
+      o_cmd_valid = 1'b1;
+      o_cmd_op = NODE_FILL;
+      o_cmd_tag = {KIND_COMMIT, TAG_ID_W'(i_commit_entry)};
+      o_cmd_level = i_entry[i_commit_entry].level;
+      o_cmd_index = i_entry[i_commit_entry].index;
+      if (i_cmd_ready) begin
+        o_fill_taken = 1'b1;
+        o_claim = 1'b1;
+      end
+      granted = 1'b1;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!granted && (i_slot[s].state == SLOT_FL_SCAN) && i_wb_credit) begin
+        granted = 1'b1;
+        o_cmd_valid = 1'b1;
+        o_cmd_op = NODE_FLUSH;
+        o_cmd_tag = {KIND_FLUSH, TAG_ID_W'(s)};
+        o_cmd_index = NODE_IDX_W'(i_scan);
+        if (i_cmd_ready) begin
+          o_scan = 1'b1;
+          o_scan_slot = SLOT_W'(s);
+          o_claim = 1'b1;
+          o_scan_last = i_scan == SCAN_W'(LINES - 1);
+        end
+      end
+    end
+    slot_id  = '0;
+    entry_id = '0;
+
+    // Lookups and update writes share the rest of the port round robin.
+    // Verify walks never hold the last UPDATE_RESERVE node entries, and a
+    // new verify walk short of entries holds off the later ones.
+    for (int s = 0; s < SLOTS; s++) begin
+      port_want[s] = (i_slot[s].state == SLOT_LOOKUP) && !i_slot[s].token;
+      port_update[s] = (i_slot[s].state == SLOT_UP_WRITE) && (i_slot[s].level < TOP_LEVEL) && !i_update_busy &&
+          !i_top_update && !i_acquired && i_room_ok[need(i_slot[s].level)];
+      port_req[s] = port_update[s] || ((i_slot[s].state == SLOT_LOOKUP) && i_slot[s].token) ||
+          (port_want[s] && !i_acquired && i_room_ok[need(3'd0)] && i_verify_ok[need(3'd0)] &&
+          (!waiter_valid_r || (waiter_r == REQ_W'(s))));
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      port_req[SLOTS+e] = i_entry[e].valid && (i_entry[e].parent == PARENT_NEED) && (i_entry[e].result == RESULT_NONE) &&
+          (i_entry[e].token || (!i_acquired && i_room_ok[need(i_entry[e].level)] &&
+          (i_entry[e].for_update || i_verify_ok[need(i_entry[e].level)])));
+    end
+    for (int r = REQS - 1; r >= 0; r--) begin
+      if (port_req[r]) begin
+        picked = 1'b1;
+        port_pick = REQ_W'(r);
+      end
+    end
+    for (int r = REQS - 1; r >= 0; r--) begin
+      if (port_req[r] && (REQ_W'(r) >= port_next_r)) begin
+        port_pick = REQ_W'(r);
+      end
+    end
+
+    // Pick the update write alone to keep the MAC mux off the arbiter path
+    write_pick = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (port_update[s]) write_pick = SLOT_W'(s);
+    end
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (port_update[s] && (REQ_W'(s) >= update_next_r)) write_pick = SLOT_W'(s);
+    end
+    o_cmd_entry = i_slot[write_pick].index[2:0];
+    o_cmd_mac   = i_slot[write_pick].mac;
+    if (|port_update) begin
+      port_pick = REQ_W'(write_pick);
+    end
+
+    // Track the first new verify walk that found too few entries
+    waiter_valid_nxt = waiter_valid_r && port_want[SLOT_W'(waiter_r)];
+    waiter_nxt = waiter_r;
+    if (!waiter_valid_r) begin
+      for (int r = SLOTS - 1; r >= 0; r--) begin
+        if (port_want[r] && !port_req[r]) begin
+          waiter_valid_nxt = 1'b1;
+          waiter_nxt = REQ_W'(r);
+        end
+      end
+    end
+    if (!granted && picked && i_cmd_ready && waiter_valid_r && (port_pick == waiter_r)) begin
+      waiter_valid_nxt = 1'b0;
+    end
+
+    if (!granted && picked && (port_pick < REQ_W'(SLOTS))) begin
+      slot_id = SLOT_W'(port_pick);
+      o_cmd_valid = 1'b1;
+      o_cmd_tag = {KIND_SLOT, TAG_ID_W'(slot_id)};
+      o_cmd_level = i_slot[slot_id].level + 1'b1;
+      o_cmd_index = NODE_IDX_W'(i_slot[slot_id].index >> 3);
+      if (i_slot[slot_id].state == SLOT_UP_WRITE) begin
+        o_cmd_op = NODE_WRITE;
+      end
+      if (i_cmd_ready) begin
+        if (i_slot[slot_id].state == SLOT_UP_WRITE) begin
+          update_next_nxt = port_pick + 1'b1;
+        end else begin
+          port_next_nxt = port_pick + 1'b1;
+        end
+        o_slot_grant = 1'b1;
+        o_slot = slot_id;
+        o_slot_write = i_slot[slot_id].state == SLOT_UP_WRITE;
+        o_acquired = !i_slot[slot_id].token;
+      end
+    end else if (!granted && picked) begin
+      entry_id = MSHR_W'(port_pick - REQ_W'(SLOTS));
+      o_cmd_valid = 1'b1;
+      o_cmd_tag = {KIND_ENTRY, TAG_ID_W'(entry_id)};
+      o_cmd_level = i_entry[entry_id].level + 1'b1;
+      o_cmd_index = i_entry[entry_id].index >> 3;
+      if (i_cmd_ready) begin
+        port_next_nxt = port_pick + 1'b1;
+        o_entry_grant = 1'b1;
+        o_entry = entry_id;
+        if (!i_entry[entry_id].token) begin
+          o_acquired = 1'b1;
+        end
+      end
+    end
+    picked   = 1'b0;
+
+    slot_id  = '0;
+    entry_id = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_next_r <= '0;
+      update_next_r <= '0;
+      waiter_valid_r <= 1'b0;
+      waiter_r <= '0;
+    end else begin
+      port_next_r <= port_next_nxt;
+      update_next_r <= update_next_nxt;
+      waiter_valid_r <= waiter_valid_nxt;
+      waiter_r <= waiter_nxt;
+    end
+  end
+
+  // One grant a cycle
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_fill_taken, o_scan, o_slot_grant, o_entry_grant}
+  ));
+
+endmodule

@@ -1290,15 +1290,16 @@ otherwise:
 * while ``STATUS.TREE_VALID`` is clear, the region is the whole window.
 
 A start written while ``STATUS.INIT_BUSY`` is set is ignored, and the running
-command continues. Otherwise the start is taken, which clears
-``INIT_CMD.DONE``, ``REFUSED`` and ``FAILED``. A refused start then sets
-``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE`` and changes nothing else.
-An accepted start sets ``STATUS.INIT_BUSY`` from the next cycle, clears
-``STATUS.CLEAN``, and raises the major high-water mark by one to the major M
-of the region. The command then:
+command continues. It sets no ``INIT_CMD`` bit and no interrupt. Otherwise the
+start is taken, which clears ``INIT_CMD.DONE``, ``REFUSED`` and ``FAILED``. A
+refused start then sets ``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE`` and
+changes nothing else. An accepted start sets ``STATUS.INIT_BUSY`` from the
+next cycle and clears ``STATUS.CLEAN``. The command then:
 
-#. waits for every request to the region accepted before ``INIT_BUSY`` rose
-   and for any re-encryption of a page in the region,
+#. waits for every request to the region accepted before ``INIT_BUSY`` rose,
+   and for re-encryption, running or waiting to start, to end,
+#. takes the major M of the region as the high-water mark plus one, and raises
+   the mark to M,
 #. drops the cached metadata of the region without writing it back,
 #. writes every data line of the region as the encryption of 64 zero bytes
    under major M and minor 0, every MAC line of the region whole, and every
@@ -1307,7 +1308,10 @@ of the region. The command then:
    up, and updates the nodes that straddle the region's edge through the tree
    walker, as an eviction would.
 
-The order of these writes on the master port is free.
+M is taken after the wait because an overflow of a page in the region raises
+that page's major by one. Taken earlier, M could equal the major that a late
+overflow gave the page, and the same (key, IV) pair would encrypt two
+different lines. The order of the writes on the master port is free.
 
 When the last write has been acknowledged, ``STATUS.INIT_BUSY`` clears, and
 ``INIT_CMD.DONE`` and ``INT_STATUS.INIT_DONE`` are set. A command over the
@@ -1320,7 +1324,43 @@ then ends with ``INIT_CMD.FAILED`` and ``INT_STATUS.INIT_DONE`` set, and a
 command over the whole window leaves ``STATUS.TREE_VALID`` clear.
 
 A reload of the slot ``KEY_ID`` that arrives while the command runs waits for
-the command to end, so the region is written under the old key.
+the command to end, so the region is written under the old key. A start for a
+slot whose reload is waiting for its drain is accepted, because the slot is
+still loaded, and the reload then waits for the command in the same way.
+
+Regions and the tree
+~~~~~~~~~~~~~~~~~~~~
+
+Call a counter block an item of level 0 and a node of level k an item of level
+k. An item lies inside the region when every page below it that is inside the
+window is inside the region. With ``E = INIT_PAGE + INIT_PAGES``, the items of
+level k inside the region are those with index i where
+
+* ``i >= ceil(INIT_PAGE / 8^k)``, and
+* ``i < floor(E / 8^k)``, or ``i < ceil(E / 8^k)`` when ``E = WIN_PAGES``.
+
+A node that is not inside the region but has a child inside it straddles the
+region's edge. The command writes each inside item of levels 0 to 5 to DRAM
+and each inside node of levels 6 and 7 to the tree top. For each inside item
+whose parent straddles, it starts an update walk in the tree walker with the
+item's MAC. The walk writes the MAC into the parent, with a verified fetch of
+the parent if it is not cached, and carries the parent's new MAC up to the
+root as an eviction's update walk does. The other entries of a straddling node
+are never changed. Only a command over the whole window writes the root whole.
+
+The drop removes from the node cache exactly the nodes inside the region,
+clean or dirty, and writes none of them back. A straddling node stays in the
+cache, dirty or clean, because it holds the MACs of children outside the
+region. The counter and MAC caches drop the region's blocks and lines first and
+wait for their own write-backs, including the update walk of every evicted
+counter block. The walker then waits until no walk and no node fetch is working
+on an item inside the region, drops the inside nodes, and waits until no
+write-back of an inside node is still on its way to DRAM.
+
+Traffic outside the region is served at full rate throughout. A verify walk
+for a page outside the region checks only the entries of its own ancestors, so
+it passes while the command's update walks rewrite other entries of a shared
+straddling node.
 
 Ordering
 --------
@@ -1379,8 +1419,10 @@ Initialization with traffic
 
 Requests to the region accepted before ``STATUS.INIT_BUSY`` rises are served
 ahead of the command. Requests to the region accepted while it is set are
-refused. Requests outside the region are served as usual while the command
-runs.
+refused (``REFUSE_INIT``). Requests outside the region are served as usual
+while the command runs. The command waits for the lines that were allocated
+before its refusals began, inside the region or not, and never for later
+traffic, so traffic elsewhere cannot hold it off.
 
 Internal ordering rules
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1476,11 +1518,49 @@ filled first, the lowest-numbered one.
      - Round robin per set. The set's pointer advances on every fill that
        evicts, and recent use does not count.
 
+The node cache folds the level into the set, so the nodes of one set differ
+from level to level. Level-2 node 0, for example, is in set 2 together with
+level-1 nodes 3, 35, 67 and so on (pages 24 to 31 plus multiples of 256) and
+level-3 node 1. Once set 2 is full, any eight fills of it evict every node it
+held, so reading line 0 of eight pages 24 + 256m whose level-1 nodes are not
+cached evicts level-2 node 0. Fills of other sets never do.
+
 Every answer and every install counts as a use for LRU. The counter cache keeps
 a record for each of up to two pages that are under re-encryption or owe
 retries. Further pages share one spare record, and while it is in use every
 request to a page without its own record is answered busy and queued behind
 it, which costs latency only.
+
+Walk bound
+~~~~~~~~~~
+
+Every walk finishes within a bound once the memory and the cipher units answer
+within theirs. Let R bound the time from the walker offering a node read on
+the master port to its last beat, H the time from a tree MAC's GHASH request to
+its AES result, and P = 2 x (walk slots + node entries) + 4 the longest wait of
+one requester for the node cache, which the walk slots and node entries share
+round robin at up to two cycles each. P is 52 at the built sizes (8 slots, 16
+entries).
+
+A verify walk that meets no hazard answers within
+V = 5 x (P + 5) + (``DN_RETRIES`` + 1) x R + H + 8 x (node entries) + 12
+cycles, which is 5R + H + 425 at the built sizes. The terms are five node-cache lookups of five cycles each after
+their wait, the slowest node fetch with all its retries (the missing levels
+are fetched and hashed in parallel), one tree MAC, the commit engine passing
+once over all 16 entries at up to eight cycles each (read, install and its
+wait for the port), and 12 cycles of request, response and error registers.
+A walk that first waits for the write-back of its node adds
+(``DN_RETRIES`` + 1) x R, and one that waits for node entries or for an
+update walk on its node adds at most one more V.
+
+An update walk moves up one level per step, and each step takes one node-cache
+write, one tree MAC and, when the parent is not cached, one verified fetch
+bounded by V. The walker hashes one updated node at a time, so with U update
+walks in the walker the last one finishes within 7 x U x (P + 5 + H + V)
+cycles. A flush issues one node-cache command per line (256) and then waits
+for the write-back of at most 256 dirty nodes, each within
+(``DN_RETRIES`` + 1) x R of reaching the master port. These bounds are derived
+from the structure above and are not proved yet.
 
 Errors and lock
 ---------------
@@ -1997,21 +2077,7 @@ old pad banks once for the merge.
 Known limitations
 -----------------
 
-Minor-overflow re-encryption is built and connected, and so is every
-statistics counter. The parts below are not built yet. Until they are, the
-block answers as follows.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Part
-     - Behaviour until it is built
-   * - Initialization of part of the window
-     - Only a command over the whole window is built. Any other start is
-       refused (``INIT_CMD.REFUSED``).
-
-Lasting limitations:
+Every part of the block is built. The following limitations remain:
 
 * FIXED bursts and exclusive accesses are not supported.
 * Seeds use the physical address. A page moved to another address must be

@@ -35,6 +35,7 @@ module ume_qchannel
     input  logic i_node_flush_ready,
     input  logic i_node_flush_done,
     output logic o_node_drop,
+    input  logic i_node_drop_done,
 
     // MAC cache flush and drop
     output logic o_mac_flush_valid,
@@ -67,6 +68,7 @@ module ume_qchannel
   logic flush_done;
   logic drop_done;
   logic walker_idle_r;
+  logic node_drop_r;
 
   // Synchronize QREQn
   // The synchronizer runs through both resets so that QACCEPTn can follow
@@ -154,7 +156,7 @@ module ume_qchannel
         end
       end
       Q_NODE_DROP: begin
-        if (walker_idle_r) begin
+        if (node_drop_r && i_node_drop_done) begin
           state_nxt = Q_STOPPED;
         end
       end
@@ -203,14 +205,25 @@ module ume_qchannel
   assign o_mac_flush_valid = (state_r == Q_MAC_FLUSH) && !sent_r;
   assign o_ctr_drop_valid = drop_fire;
   assign o_mac_drop_valid = drop_fire;
-  assign o_node_drop = (state_r == Q_NODE_DROP) && walker_idle_r;
+  assign o_node_drop = node_drop_r;
+
+  // Start the node drop once the walker is idle, and hold it until done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      node_drop_r <= 1'b0;
+    end else if ((state_r != Q_NODE_DROP) || i_node_drop_done) begin
+      node_drop_r <= 1'b0;
+    end else if (walker_idle_r) begin
+      node_drop_r <= 1'b1;
+    end
+  end
 
   // Set CLEAN with the grant unless the engine locked on the way
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_clean_set <= 1'b0;
     end else begin
-      o_clean_set <= (state_r == Q_NODE_DROP) && walker_idle_r && !i_locked;
+      o_clean_set <= (state_r == Q_NODE_DROP) && node_drop_r && i_node_drop_done && !i_locked;
     end
   end
 

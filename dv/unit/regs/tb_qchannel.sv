@@ -25,6 +25,8 @@ module tb_qchannel;
   logic ctr_drop_valid, ctr_drop_ready, ctr_drop_done;
   logic node_flush_valid, node_flush_ready, node_flush_done;
   logic node_drop;
+  logic node_drop_done = 1'b0;
+  logic node_drop_seen = 1'b0;
   logic mac_flush_valid, mac_flush_ready, mac_flush_done;
   logic mac_drop_valid, mac_drop_ready, mac_drop_done;
 
@@ -53,6 +55,7 @@ module tb_qchannel;
       .i_node_flush_ready(node_flush_ready),
       .i_node_flush_done (node_flush_done),
       .o_node_drop       (node_drop),
+      .i_node_drop_done  (node_drop_done),
       .o_mac_flush_valid (mac_flush_valid),
       .i_mac_flush_ready (mac_flush_ready),
       .i_mac_flush_done  (mac_flush_done),
@@ -131,10 +134,16 @@ module tb_qchannel;
 
   always @(posedge clk) begin
     if (rst_n && clean_set) clean_pulses++;
-    if (rst_n && node_drop) begin
+    if (rst_n && node_drop && !node_drop_seen) begin
       node_drops++;
       if (walker_busy) fail("node drop while the walker is busy");
     end
+    node_drop_seen <= rst_n && node_drop;
+  end
+
+  // Finish each node drop a few cycles after it starts
+  always @(negedge clk) begin
+    node_drop_done = node_drop && ($urandom_range(0, 3) == 0);
   end
 
   // Walker stays busy for a while after each flush

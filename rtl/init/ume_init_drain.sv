@@ -1,0 +1,108 @@
+// Initialization drain of earlier requests
+
+module ume_init_drain
+  import ume_pkg::*;
+#(
+    localparam int unsigned RD_IDX_W = $clog2(RD_ENTRIES),
+    localparam int unsigned WR_IDX_W = $clog2(WR_ENTRIES)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Region refusals start in this cycle
+    input logic i_region_valid,
+
+    // Tracker line entries, completed in any order
+    input logic                i_rd_alloc,
+    input logic [RD_IDX_W-1:0] i_rd_alloc_idx,
+    input logic                i_rd_done,
+    input logic [RD_IDX_W-1:0] i_rd_done_idx,
+    input logic                i_wr_alloc,
+    input logic [WR_IDX_W-1:0] i_wr_alloc_idx,
+    input logic                i_wr_done,
+    input logic [WR_IDX_W-1:0] i_wr_done_idx,
+
+    // Re-encryption running or waiting to start
+    input logic i_reenc_busy,
+
+    output logic o_drained
+);
+
+  logic [RD_ENTRIES-1:0] rd_open_r;
+  logic [RD_ENTRIES-1:0] rd_open_nxt;
+  logic [WR_ENTRIES-1:0] wr_open_r;
+  logic [WR_ENTRIES-1:0] wr_open_nxt;
+  logic [RD_ENTRIES-1:0] rd_left_r;
+  logic [WR_ENTRIES-1:0] wr_left_r;
+  logic [RD_ENTRIES-1:0] rd_done_mask;
+  logic [WR_ENTRIES-1:0] wr_done_mask;
+  logic region_r;
+
+  // Decode completions
+  always_comb begin
+    rd_done_mask = '0;
+    wr_done_mask = '0;
+    if (i_rd_done) begin
+      rd_done_mask[i_rd_done_idx] = 1'b1;
+    end
+    if (i_wr_done) begin
+      wr_done_mask[i_wr_done_idx] = 1'b1;
+    end
+  end
+
+  // Mark open entries
+  // An entry freed and taken again in one cycle stays open.
+  always_comb begin
+    rd_open_nxt = rd_open_r & ~rd_done_mask;
+    wr_open_nxt = wr_open_r & ~wr_done_mask;
+    if (i_rd_alloc) begin
+      rd_open_nxt[i_rd_alloc_idx] = 1'b1;
+    end
+    if (i_wr_alloc) begin
+      wr_open_nxt[i_wr_alloc_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_open_r <= '0;
+      wr_open_r <= '0;
+    end else begin
+      rd_open_r <= rd_open_nxt;
+      wr_open_r <= wr_open_nxt;
+    end
+  end
+
+  // Snapshot the entries allocated before the region, then clear them as
+  // they complete. Entries leave in any order, so each one is tracked.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      region_r  <= 1'b0;
+      rd_left_r <= '0;
+      wr_left_r <= '0;
+    end else begin
+      region_r <= i_region_valid;
+      if (i_region_valid && !region_r) begin
+        rd_left_r <= rd_open_r & ~rd_done_mask;
+        wr_left_r <= wr_open_r & ~wr_done_mask;
+      end else begin
+        rd_left_r <= rd_left_r & ~rd_done_mask;
+        wr_left_r <= wr_left_r & ~wr_done_mask;
+      end
+    end
+  end
+
+  assign o_drained = i_region_valid && region_r && (rd_left_r == '0) && (wr_left_r == '0) &&
+      !i_reenc_busy;
+
+  // Snapshot holds open entries only
+  a_left_within_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((rd_left_r & ~rd_open_r) == '0) && ((wr_left_r & ~wr_open_r) == '0));
+
+  // A completion names an open entry
+  a_done_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((rd_done_mask & ~rd_open_r) == '0) && ((wr_done_mask & ~wr_open_r) == '0));
+
+endmodule

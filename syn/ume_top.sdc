@@ -1,0 +1,25 @@
+# Constraints for the whole engine, in picoseconds
+
+set clock_period 2600
+set input_max 520
+set input_min 50
+set output_max 520
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Budget the system's logic at every port
+set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# Hold scan enable low, because functional timing has no shift mode
+set_case_analysis 0 [get_ports i_test_en]
+
+# Time the resets on register data pins only. They are not buffered before
+# placement, and their gating of the handshake outputs is held for many
+# cycles, so the paths from the reset ports to the outputs are cut.
+set_false_path -from [get_ports {i_rst_n i_warm_rst_n}] -to [all_outputs]

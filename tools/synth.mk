@@ -25,3 +25,26 @@ synth-unit:
 	@slack=$$(sed -n 's/^unit worst slack \([-0-9.]*\)$$/\1/p' $(SYNTH_UNIT_DIR)/synth.log); \
 	  test -n "$$slack" || { echo "synth-unit: no worst slack in $(SYNTH_UNIT_DIR)/synth.log"; exit 1; }; \
 	  echo "synth-unit: $(UNIT) worst slack $$slack ps at $$(sed -n 's/^set clock_period \([0-9]*\)/\1/p' $(SYNTH_UNIT_SDC)) ps"
+
+# Synthesis of the whole engine at the slow corner
+
+SYNTH_TOP := ume_top
+SYNTH_TOP_SDC ?= syn/ume_top.sdc
+SYNTH_TOP_DIR = $(BUILD)/synth/$(SYNTH_TOP)
+
+.PHONY: synth
+
+# make synth: summary on the terminal, log and reports in the build folder
+synth:
+	@mkdir -p $(SYNTH_TOP_DIR)
+	@echo "synth: $(SYNTH_TOP) at the slow corner, log in $(SYNTH_TOP_DIR)/synth.log"
+	@set -o pipefail; status=0; \
+	  $(SYNTH) tools/synth_top.tcl $(SYNTH_TOP) $(RTL_F) $(SYNTH_TOP_SDC) $(SYNTH_TOP_DIR) $(JOBS) \
+	    $(SYNTH_UNIT_LIBS) 2>&1 | tee $(SYNTH_TOP_DIR)/synth.log | grep --line-buffered '^synth:' \
+	    || status=1; \
+	  sed -n 's/^Note: \[FLOW-040\] /synth: estimate of the layout: /p' $(SYNTH_TOP_DIR)/synth.log \
+	    | grep . || { echo "synth: no layout estimate in the log"; status=1; }; \
+	  if [ $$status -ne 0 ]; then \
+	    grep -q '^synth: FAILED' $(SYNTH_TOP_DIR)/synth.log || tail -20 $(SYNTH_TOP_DIR)/synth.log; \
+	    echo "synth: $(SYNTH_TOP) failed"; exit 1; \
+	  fi

@@ -23,3 +23,7 @@ set_case_analysis 0 [get_ports i_test_en]
 # placement, and their gating of the handshake outputs is held for many
 # cycles, so the paths from the reset ports to the outputs are cut.
 set_false_path -from [get_ports {i_rst_n i_warm_rst_n}] -to [all_outputs]
+
+# Hold every net to the cells' 320 ps transition limit, so that synthesis
+# buffers wide nets as layout will and its timing report counts them
+set_max_transition 320 [current_design]

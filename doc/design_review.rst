@@ -175,8 +175,8 @@ tasks all pass at their stated depths.
      - Rounds per stage is a lane parameter, synthesized early, with one
        round per stage if two miss. The specification lists the latency path
        registers and defines an idle cycle to include background work.
-     - * Unit synthesis of ``ume_aes_lane`` at two rounds per stage meets the
-         2.60 ns clock, with the slack given in the README.
+     - * Two rounds per stage missed the 2.60 ns clock in the whole-design
+         synthesis of ``make synth``, so the lanes run one round per stage.
        * ``top_read_latency`` and ``top_idle_gating`` pass.
    * - DR-15
      - A dirty counter block is evicted and its write-back is acknowledged

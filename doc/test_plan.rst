@@ -708,5 +708,6 @@ Runs outside the tests
 
 Each unit is synthesized alone at the slow corner against the 2.60 ns clock
 with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
-of each. The AES lane meets the clock at two rounds per stage (DR-14). The
-whole design has not been synthesized, placed or routed.
+of each. The AES lanes run one round per stage, because two rounds per stage
+missed the clock when ``make synth`` timed the whole design (DR-14). The whole
+design has not been placed or routed.

@@ -101,6 +101,12 @@ module ume_dn_arbiter
     axi_resp_e resp;
   } b_entry_t;
 
+  typedef struct packed {
+    logic [SRC_W-1:0] src;
+    logic [JOB_W-1:0] tag;
+    b_entry_t entry;
+  } b_queue_t;
+
   // Port state, set further down
   logic active_r;
   logic [SOURCES-1:0] drop_want;
@@ -541,30 +547,34 @@ module ume_dn_arbiter
   // Write responses wait while a read beat goes to the same source
   logic b_head_valid;
   logic b_full;
-  b_entry_t b_head;
+  b_queue_t b_push;
+  b_queue_t b_head;
   logic [SRC_W-1:0] b_src;
   logic b_blocked;
   logic b_pop;
 
+  // Look up owner and tag on entry, because the ID stays allocated until its pop
+  assign b_push = '{src: wr_src_r[b_in_r.id], tag: wr_tag_r[b_in_r.id], entry: b_in_r};
+
   ume_dn_fifo #(
-      .WIDTH($bits(b_entry_t)),
+      .WIDTH($bits(b_queue_t)),
       .DEPTH(WR_IDS)
   ) u_b_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (b_valid_r),
-      .i_data (b_in_r),
+      .i_data (b_push),
       .i_pop  (b_pop),
       .o_valid(b_head_valid),
       .o_full (b_full),
       .o_data (b_head)
   );
 
-  assign b_src = wr_src_r[b_head.id];
+  assign b_src = b_head.src;
   assign b_blocked = r_valid_r && (r_src == b_src);
   assign b_pop = b_head_valid && !b_blocked;
   assign wr_release = b_pop;
-  assign wr_release_id = b_head.id;
+  assign wr_release_id = b_head.entry.id;
 
   // Stop new reads of a source whose write response is stuck behind its read beats
   always_ff @(posedge i_clk) begin
@@ -632,11 +642,11 @@ module ume_dn_arbiter
     for (int s = 0; s < SOURCES; s++) begin
       o_rsp_valid[s] = 1'b0;
       o_rsp[s] = '{
-          tag: wr_tag_r[b_head.id],
+          tag: b_head.tag,
           write: 1'b1,
           beat: 1'b0,
           data: r_data_r,
-          resp: b_head.resp
+          resp: b_head.entry.resp
       };
       if (r_valid_r && (r_src == SRC_W'(s))) begin
         o_rsp_valid[s] = 1'b1;
@@ -664,7 +674,7 @@ module ume_dn_arbiter
   logic wr_line_error;
 
   assign rd_line_error = rd_release && (r_error || rd_err_r[r_id_r]);
-  assign wr_line_error = b_pop && (b_head.resp != RESP_OKAY);
+  assign wr_line_error = b_pop && (b_head.entry.resp != RESP_OKAY);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

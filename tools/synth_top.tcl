@@ -199,14 +199,18 @@ foreach output [all_outputs] {
 
 # Time each input bus once, to tell timed paths from those the constraints cut
 set bus_starts [dict create]
+set bus_ends [dict create]
 dict for {key starts} $structural {
+  lassign $key bus output
   foreach start $starts {
-    dict set bus_starts [lindex $key 0] [get_full_name $start] $start
+    dict set bus_starts $bus [get_full_name $start] $start
   }
+  dict set bus_ends $bus $output [get_ports $output]
 }
 set timed [dict create]
 dict for {bus starts} $bus_starts {
-  report_checks -from [dict values $starts] -to [all_outputs] -path_count 1000 -format end \
+  set ends [dict values [dict get $bus_ends $bus]]
+  report_checks -from [dict values $starts] -to $ends -path_count [llength $ends] -format end \
     > $out_dir/port_paths.rpt
   foreach line [split [read_report port_paths.rpt] "\n"] {
     if {[regexp {^Endpoint (\S+), slack (\S+), from} $line -> output slack]} {

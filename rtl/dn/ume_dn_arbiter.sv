@@ -502,6 +502,8 @@ module ume_dn_arbiter
   logic [DATA_W-1:0] r_data_r;
   axi_resp_e r_resp_r;
   logic r_last_r;
+  logic [SRC_W-1:0] r_src_r;
+  logic [JOB_W-1:0] r_tag_r;
   logic b_valid_r;
   b_entry_t b_in_r;
 
@@ -515,9 +517,12 @@ module ume_dn_arbiter
     end
   end
 
+  // Look up owner and tag on capture, because the ID stays allocated until its last beat
   always_ff @(posedge i_clk) begin
     if (i_m_rvalid) begin
       r_id_r   <= RD_ID_W'(i_m_rid);
+      r_src_r  <= rd_src_r[RD_ID_W'(i_m_rid)];
+      r_tag_r  <= rd_tag_r[RD_ID_W'(i_m_rid)];
       r_data_r <= i_m_rdata;
       r_resp_r <= axi_resp_e'(i_m_rresp);
       r_last_r <= i_m_rlast;
@@ -531,7 +536,7 @@ module ume_dn_arbiter
   logic [SRC_W-1:0] r_src;
   logic r_error;
 
-  assign r_src = rd_src_r[r_id_r];
+  assign r_src = r_src_r;
   assign r_error = (r_resp_r != RESP_OKAY);
   assign rd_release = r_valid_r && r_last_r;
   assign rd_release_id = r_id_r;
@@ -651,7 +656,7 @@ module ume_dn_arbiter
       if (r_valid_r && (r_src == SRC_W'(s))) begin
         o_rsp_valid[s] = 1'b1;
         o_rsp[s] = '{
-            tag: rd_tag_r[r_id_r],
+            tag: r_tag_r,
             write: 1'b0,
             beat: r_last_r,
             data: r_data_r,

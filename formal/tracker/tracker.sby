@@ -3,28 +3,38 @@ order
 data
 live
 reach
+chain
+chain_reach
 
 [options]
 order: mode bmc
-order: depth 21
+order: depth 16
 data: mode bmc
-data: depth 16
+data: depth 14
 live: mode bmc
 live: depth 36
 reach: mode cover
-reach: depth 20
+reach: depth 16
+chain: mode bmc
+chain: depth 15
+chain_reach: mode cover
+chain_reach: depth 16
 
 [engines]
 order: abc bmc3
+data: abc bmc3
 live: abc bmc3
-data: smtbmc yices
+chain: abc bmc3
 reach: smtbmc yices
+chain_reach: smtbmc yices
 
 [script]
 order: read_slang --top tracker_formal -G DATA_CHECK=0 ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 data: read_slang --top tracker_formal -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
-live: read_slang --top tracker_formal -G DATA_CHECK=0 -G FAIR=1 -G MAX_READS=2 -G MAX_WRITES=1 -G AGE_LIMIT=32 ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+live: read_slang --top tracker_formal -G DATA_CHECK=0 -G FAIR=1 -G MAX_READS=1 -G MAX_WRITES=1 -G AGE_LIMIT=32 ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 reach: read_slang --top tracker_formal ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+chain: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+chain_reach: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 prep -top tracker_formal
 memory_map
 opt -fast

@@ -5,6 +5,7 @@ module tracker_formal
 #(
     parameter bit FAIR = 1'b0,
     parameter bit DATA_CHECK = 1'b1,
+    parameter bit CHAIN_CHECK = 1'b0,
     parameter int unsigned AGE_LIMIT = 28,
     parameter int unsigned MAX_READS = 4,
     parameter int unsigned MAX_WRITES = 3
@@ -17,7 +18,11 @@ module tracker_formal
     input logic [7:0] any_wr_byte,
     input logic any_dn_ready,
     input logic any_dn_answer,
-    input logic any_rsp_ready
+    input logic any_rsp_ready,
+    input logic any_ctr_fail,
+    input logic any_mac_flip,
+    input major_t any_major,
+    input minor_t any_minor
 );
 
   localparam int unsigned ENTRIES = 2;
@@ -278,17 +283,23 @@ module tracker_formal
     end
   end
 
+  // With CHAIN_CHECK set, counters fail and stored MACs differ freely
   assign ctr_rsp_valid = ctr_busy_r && ctr_answer_env;
   assign ctr_rsp = '{
           tag: ctr_held_r.tag,
-          status: CTR_ST_OK,
-          major: '0,
-          minor_old: '0,
-          minor_new: '0,
+          status: (CHAIN_CHECK && any_ctr_fail) ? CTR_ST_ERROR : CTR_ST_OK,
+          major: CHAIN_CHECK ? any_major : '0,
+          minor_old: CHAIN_CHECK ? any_minor : '0,
+          minor_new: CHAIN_CHECK ? any_minor : '0,
           overflow: 1'b0
       };
   assign mac_rsp_valid = mac_busy_r && mac_answer_env;
-  assign mac_rsp = '{src: MAC_SRC_TRACKER, tag: mac_held_r.tag, error: 1'b0, mac: mac_store_r};
+  assign mac_rsp = '{
+          src: MAC_SRC_TRACKER,
+          tag: mac_held_r.tag,
+          error: 1'b0,
+          mac: mac_store_r ^ mac_t'(CHAIN_CHECK && any_mac_flip)
+      };
   // Results leave in counter order, one lane each, while the lanes are taken
   always_comb begin
     aes_next = aes_count_r;
@@ -412,6 +423,82 @@ module tracker_formal
   end
 
   // -------------------------------------------------------------------------
+  // Chain of each entry: its counter answer, stored MAC, hash and IV
+  // -------------------------------------------------------------------------
+
+  localparam int unsigned IV_FIELD_W = LINE_ADDR_W + MAJOR_W + MINOR_W;
+
+  logic [ENTRIES-1:0] rd_prot_r;
+  logic [ENTRIES-1:0] ctr_ok_r;
+  logic [ENTRIES-1:0] mac_got_r;
+  logic [ENTRIES-1:0] gh_got_r;
+  mac_t mac_seen_r[ENTRIES];
+  mac_t hash_seen_r[ENTRIES];
+  line_addr_t [1:0][ENTRIES-1:0] iv_line_r;
+  logic [1:0][ENTRIES-1:0] iv_ok_r;
+  logic [IV_FIELD_W-1:0] iv_r[2][ENTRIES];
+  logic [PTR_W-1:0] wr_slot_r;
+  logic ctr_rsp_write;
+  logic [PTR_W-1:0] ctr_rsp_slot;
+  logic [PTR_W-1:0] mac_rsp_slot;
+  logic [PTR_W-1:0] gh_rsp_slot;
+  logic aes_fire;
+  logic aes_write;
+  logic [PTR_W-1:0] aes_slot;
+
+  assign ctr_rsp_write = ctr_rsp.tag[TRK_TAG_W-1];
+  assign ctr_rsp_slot = PTR_W'(ctr_rsp.tag);
+  assign mac_rsp_slot = PTR_W'(mac_rsp.tag);
+  assign gh_rsp_slot = PTR_W'(gh_rsp.job);
+  assign aes_fire = aes_req_valid && !aes_busy_r && aes_ready_env;
+  assign aes_write = aes_req.job[TRK_TAG_W-1];
+  assign aes_slot = PTR_W'(aes_req.job);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_slot_r <= '0;
+      iv_ok_r <= '0;
+    end else begin
+      if (wr_fire) begin
+        wr_slot_r <= wr_slot_r + 1'b1;
+      end
+
+      // Record each answer against the slot its tag names
+      if (ctr_rsp_valid) begin
+        iv_ok_r[ctr_rsp_write][ctr_rsp_slot] <= (ctr_rsp.status == CTR_ST_OK);
+        iv_r[ctr_rsp_write][ctr_rsp_slot] <= {
+          iv_line_r[ctr_rsp_write][ctr_rsp_slot], ctr_rsp.major, ctr_rsp.minor_new
+        };
+        if (!ctr_rsp_write) begin
+          ctr_ok_r[ctr_rsp_slot] <= (ctr_rsp.status == CTR_ST_OK);
+        end
+      end
+      if (mac_rsp_valid && !mac_rsp.tag[TRK_TAG_W-1]) begin
+        mac_got_r[mac_rsp_slot] <= 1'b1;
+        mac_seen_r[mac_rsp_slot] <= mac_rsp.mac;
+      end
+      if (gh_rsp_valid && !gh_rsp.job[TRK_TAG_W-1]) begin
+        gh_got_r[gh_rsp_slot] <= 1'b1;
+        hash_seen_r[gh_rsp_slot] <= gh_rsp.hash[BLOCK_W-1-:MAC_W];
+      end
+
+      // Clear a slot when it is allocated again
+      if (rd_fire) begin
+        rd_prot_r[rd_slot_r] <= !any_rd_line;
+        ctr_ok_r[rd_slot_r] <= 1'b0;
+        mac_got_r[rd_slot_r] <= 1'b0;
+        gh_got_r[rd_slot_r] <= 1'b0;
+        iv_ok_r[0][rd_slot_r] <= 1'b0;
+        iv_line_r[0][rd_slot_r] <= rd_alloc.line_addr;
+      end
+      if (wr_fire) begin
+        iv_ok_r[1][wr_slot_r] <= 1'b0;
+        iv_line_r[1][wr_slot_r] <= wr_alloc.line_addr;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Properties
   // -------------------------------------------------------------------------
 
@@ -424,7 +511,7 @@ module tracker_formal
       assert (wr_out_r <= ENTRIES);
 
       // A read fetches after the writes allocated before it have landed
-      if (dn_req_valid && !dn_busy_r && dn_ready_env && dn_req.cls == DN_DATA_RD) begin
+      if (!CHAIN_CHECK && dn_req_valid && !dn_busy_r && dn_ready_env && dn_req.cls == DN_DATA_RD) begin
         assert (wr_ack_count_r[dn_req.line_addr==LINE_PASS] == rd_snap_r[PTR_W'(dn_req.tag)]);
         if (dn_req.line_addr == LINE_PROT) begin
           assert (mac_write_count_r == rd_snap_r[PTR_W'(dn_req.tag)]);
@@ -436,7 +523,7 @@ module tracker_formal
         assert (rd_rsp_resp == RESP_OKAY);
         assert (rd_rsp_data == expect_r[exp_head_r]);
       end
-      if (wr_rsp_fire) begin
+      if (!CHAIN_CHECK && wr_rsp_fire) begin
         assert (wr_rsp_resp == RESP_OKAY);
       end
 
@@ -448,8 +535,27 @@ module tracker_formal
         assert (8'(now - wr_stamp_r[wr_head_r]) < AGE_LIMIT);
       end
 
-      cover (rd_rsp_fire && rd_rsp_data != '0 && !any_rd_line);
-      cover (rd_rsp_fire && rd_rsp_data != '0 && any_rd_line);
+      // Return protected data only behind a verified counter and an equal tag.
+      // The AES stand-in gives zero masks, so the tag is the hash itself.
+      if (CHAIN_CHECK && rd_rsp_fire && rd_prot_r[exp_head_r] && rd_rsp_resp == RESP_OKAY) begin
+        assert (ctr_ok_r[exp_head_r] && mac_got_r[exp_head_r] && gh_got_r[exp_head_r]);
+        assert (hash_seen_r[exp_head_r] == mac_seen_r[exp_head_r]);
+      end
+
+      // Encrypt only under the counter handed to the entry
+      if (CHAIN_CHECK && aes_fire) begin
+        assert (!aes_req.raw && !aes_req.key.tree);
+        assert (iv_ok_r[aes_write][aes_slot]);
+        assert (aes_req.data[BLOCK_W-1-:IV_FIELD_W] == iv_r[aes_write][aes_slot]);
+      end
+
+      if (CHAIN_CHECK) begin
+        cover (rd_rsp_fire && rd_prot_r[exp_head_r] && rd_rsp_resp == RESP_OKAY);
+        cover (rd_rsp_fire && rd_prot_r[exp_head_r] && rd_rsp_resp == RESP_SLVERR && ctr_ok_r[exp_head_r]);
+      end else begin
+        cover (rd_rsp_fire && rd_rsp_data != '0 && !any_rd_line);
+        cover (rd_rsp_fire && rd_rsp_data != '0 && any_rd_line);
+      end
     end
   end
 

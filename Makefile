@@ -14,7 +14,7 @@ RTL_SRCS := $(shell expand() { while read -r word path; do if [ "$$word" = -f ];
 UNIT_TOPS := $(filter-out ume_clock_gate,$(shell sed -n 's/^module \(ume_[a-z0-9_]*\).*/\1/p' $(filter-out rtl/ume_pkg.sv,$(RTL_SRCS))))
 CASE_GENS := $(wildcard dv/gen/*.py)
 
-.PHONY: all lint test elab cases model mutants synth pnr clean
+.PHONY: all lint test elab cases model mutants formal synth pnr clean
 
 all: lint test elab
 
@@ -55,6 +55,10 @@ mutants:
 
 model:
 	@$(MAKE) -C dv/model
+
+# Bounded and inductive proofs at small sizes
+formal:
+	@BUILD=$(BUILD)/formal JOBS=2 formal/run.sh $(PROOF_FILTER)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Run every proof of formal/proofs.txt and count the results.
-# A line of proofs.txt reads: folder task budget-seconds
-# A task passes only when SymbiYosys exits 0 and its status reads PASS.
+# Formal proof runner
 set -u
 build=${BUILD:-build/formal}
 jobs=${JOBS:-2}
@@ -40,15 +38,21 @@ run_one() {
   local dir=$build/$folder/$task
   local log=$build/$folder.$task.log
   local start=$SECONDS
+
+  # Fail a proof whose script is missing
   if [ ! -f "$here/$folder/$folder.sby" ]; then
     echo "FAIL $folder/$task MISSING: $folder/$folder.sby not found"
     return
   fi
+
+  # Run the task under its time limit
   rm -rf "$dir"
   mkdir -p "$(dirname "$dir")"
   (cd "$here/$folder" && timeout "$budget" sby -f "$folder.sby" -d "$dir" "$task") > "$log" 2>&1
   local rc=$?
   local status
+
+  # Pass only on exit 0 with a PASS status
   status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
   if [ $rc -eq 0 ] && [ "$status" = PASS ]; then
     echo "PASS $folder/$task ($((SECONDS - start)) s)"

@@ -113,6 +113,26 @@ module ume_ctr_cache_props
     end
   end
 
+  // Answer only open tags, each once
+  logic [TAGS-1:0] open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+    end else begin
+      if (rsp_fire) begin
+        open_r[o_rsp.tag] <= 1'b0;
+      end
+      if (i_req_valid && o_req_ready) begin
+        open_r[i_req.tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_rsp_tag_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> open_r[o_rsp.tag])
+  else $error("counter cache props: answer for a tag with no open request");
+
   // Counters handed out by increments only rise
   a_inc_rises :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -197,6 +197,31 @@ module ume_tracker_props
     end
   end
 
+  // Counter tags in use, for the counter cache's rule that a tag is reused
+  // only after its answer
+  logic [2**TRK_TAG_W-1:0] ctr_open_r;
+  logic ctr_req_fire;
+
+  assign ctr_req_fire = o_ctr_req_valid && i_ctr_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctr_open_r <= '0;
+    end else begin
+      if (i_ctr_rsp_valid) begin
+        ctr_open_r[i_ctr_rsp.tag] <= 1'b0;
+      end
+      if (ctr_req_fire) begin
+        ctr_open_r[o_ctr_req.tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_ctr_tag_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctr_req_fire |-> !ctr_open_r[o_ctr_req.tag] || (i_ctr_rsp_valid && i_ctr_rsp.tag == o_ctr_req.tag))
+  else $error("tracker props: counter tag sent again before its answer");
+
   // Nothing is duplicated
   a_rd_rsp_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_rsp_valid |-> rd_open_r != '0)

@@ -123,6 +123,29 @@ module ume_walker_props
     end
   end
 
+  // Answer each accepted walk once, under its tag and operation
+  logic [TAGS-1:0] any_open_r;
+  walk_op_e open_op_r[TAGS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      any_open_r <= '0;
+    end else begin
+      if (o_walk_rsp_valid && i_walk_rsp_ready) begin
+        any_open_r[o_walk_rsp.tag] <= 1'b0;
+      end
+      if (i_walk_req_valid && o_walk_req_ready) begin
+        any_open_r[i_walk_req.tag] <= 1'b1;
+        open_op_r[i_walk_req.tag] <= i_walk_req.op;
+      end
+    end
+  end
+
+  a_walk_rsp_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_rsp_valid |-> any_open_r[o_walk_rsp.tag] && open_op_r[o_walk_rsp.tag] == o_walk_rsp.op)
+  else $error("walker props: answer for a walk that is not open");
+
   // Every verify walk answers within the stated bound
   logic walk_late;
 

@@ -17,8 +17,9 @@ which every test passed except the twelve runs listed in
 in which every configuration that must pass passed and every earlier rule
 failed with its expected message. The two long configurations were not run. A
 model run named with "fails as expected" selects the rule before the fix and
-shows the failing case. The tracker proof is ``formal/tracker``, whose four
-tasks all pass at their stated depths.
+shows the failing case. Rows FV-01 to FV-05 state the properties that
+``make formal`` proves and that the bind checkers in ``dv/props`` assert in
+every test, with the results of the last ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -332,3 +333,57 @@ tasks all pass at their stated depths.
      - * ``top_overflow_stalled_counter`` passes.
        * Model run ``reenc`` passes with this timing. No test forces the two
          events into one cycle.
+   * - FV-01
+     - A tracker entry is completed twice, or a read allocated after a write
+       to its line returns the line's older data.
+     - critical
+     - The tracker completes in allocation order, and a read fetches only
+       after every older write to its line has landed with its tag.
+     - * Proof ``tracker/order``, ``tracker/data``, ``tracker/live`` and
+         ``tracker/reach`` in ``make formal``.
+       * ``a_rd_rsp_has_entry``, ``a_wr_rsp_has_entry``, ``a_open_bounded``
+         and ``a_read_after_write`` run in every test.
+   * - FV-02
+     - A counter handed out for a line is not above the last one, or an
+       overflow re-encrypts its page under a major other than the next one.
+     - critical
+     - The counter cache steps the minor from the block it holds, forwards
+       the block written by the last increment, and on overflow hands the old
+       block and the next major to re-encryption.
+     - * Proof ``ctr_cache/counter`` and ``ctr_cache/reach`` in ``make
+         formal``.
+       * ``a_inc_rises``, ``a_inc_step``, ``a_inc_from_last``,
+         ``a_read_last`` and ``a_reenc_major`` run in every test, and the
+         re-encryption checker's ``a_write_other_line``, ``a_store_once``
+         and ``a_done_all_lines`` check that exactly the other lines are
+         stored.
+   * - FV-03
+     - A pad is generated twice for one key and IV, across writes,
+       re-encryption, initialization and flush write-backs.
+     - critical
+     - Counters per line only rise, the high-water mark covers every major
+       handed out, and every pad request carries a counter handed out by an
+       increment, an overflow or initialization. The test plan gives the
+       decomposition.
+     - * Proofs ``ctr_cache/counter``, ``hwm/rise`` and ``tracker/chain`` in
+         ``make formal``.
+       * ``a_iv_from_counter``, ``a_hwm_covers``, ``a_hwm_rises``, and the
+         ``a_pad_counter`` assertions of re-encryption and initialization
+         run in every test.
+   * - FV-04
+     - A protected read returns OKAY data whose counter was not verified or
+       whose tag did not match.
+     - critical
+     - The tracker answers OKAY only for an entry whose counter came back
+       verified and whose hash equals its MAC under the tag mask.
+     - * Proof ``tracker/chain`` and ``tracker/chain_reach`` in ``make
+         formal``.
+       * ``a_verified_before_return`` runs in every test.
+   * - FV-05
+     - A tree walk does not finish within the walker's stated bound.
+     - major
+     - The walker states its bound in its source.
+     - * No proof. See the gaps in the test plan.
+       * ``a_walk_bound`` checks every verify walk in every test against
+         twice the stated bound, with the node read and tree MAC times
+         measured in the run.

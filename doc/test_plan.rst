@@ -492,60 +492,249 @@ is missed. The README gives the figures.
 Formal proofs
 -------------
 
-The tracker proof in ``formal/tracker`` runs a tracker of two read and two
-write entries on one protected and one passthrough line, with stand-ins for
-the counter cache, MAC cache, AES pool and GHASH unit that answer at once. It
-runs outside CI with ``sby -f formal/tracker/tracker.sby``. Every task passed
-on the committed design.
+``make formal`` runs every proof listed in ``formal/proofs.txt`` with
+SymbiYosys, two at a time, each under its own time limit. It prints one line
+per proof as it finishes and a closing count, and it fails on any failed,
+undecided, timed-out or missing proof. A proof whose counterexample shows a
+real fault stays in the list and is entered in ``dv/known_issues.txt`` as
+``formal_<folder>_<task>``. It then counts as a known issue, as a failing test
+does. A proof that times out or ends undecided always fails.
+
+Each proof reads its unit at a small size, with stand-ins for the units around
+it. Inputs are left free except where a stand-in follows an interface rule,
+and those rules are listed under the gaps below with the checker, if any,
+that asserts each on the unit that must keep it. Each proved property is also
+written as a concurrent assertion in the bind checkers below, which run in
+every simulation.
+
+Yosys' SystemVerilog reader takes immediate assertions and a clocked
+``assert property`` of one expression only. The harnesses are written that
+way. Where a unit carries multi-cycle assertions of its own, the proof reads
+the unit through a wrapper at proof size with its assertions ignored, and then
+reads the harness. The tracker's own assertions sit under ``ifndef
+SYNTHESIS``, which the reader defines. The units' own assertions are
+therefore not part of any proof. They run in simulation.
+
+Results
+~~~~~~~
+
+The time column gives the CPU time of each proof in the last ``make
+formal``, model build included, 385 seconds in all. That run shared the
+machine with other heavy jobs and took 10 minutes of wall-clock time on its
+two jobs. It has not been timed on idle cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 14 58 16
+   :widths: 18 14 50 10 8
 
-   * - Task
-     - Depth
+   * - Proof
+     - Engine, depth
      - Property
+     - Time
      - Result
-   * - ``order``
-     - BMC, 21
-     - No completion without an allocation, and a read fetches only after the
-       writes allocated before it have landed.
+   * - ``tracker/order``
+     - abc bmc3, 16
+     - No completion without an open entry, and a read fetches only after
+       every write allocated before it to its line has landed with its tag.
+     - 20 s
      - passes
-   * - ``data``
-     - BMC, 16
+   * - ``tracker/data``
+     - abc bmc3, 14
      - Reads return, in order, the data of the last write allocated before
        them (three reads and two writes).
+     - 31 s
      - passes
-   * - ``live``
-     - BMC, 36
-     - With a responsive environment the oldest read and the oldest write
-       leave within 32 cycles.
+   * - ``tracker/live``
+     - abc bmc3, 36
+     - With stand-ins that always answer, a read and a write to one line
+       each leave within 32 cycles of allocation.
+     - 47 s
      - passes
-   * - ``reach``
-     - cover, 20
+   * - ``tracker/reach``
+     - cover, 16
      - A protected and a passthrough read return written data.
+     - 23 s
+     - passes
+   * - ``tracker/chain``
+     - abc bmc3, 15
+     - With counter answers that fail and stored MACs that differ freely, a
+       protected read returns OKAY only after its counter came back verified
+       and its hash equalled its MAC, and every pad request carries the line
+       address and the counter answered for its entry.
+     - 22 s
+     - passes
+   * - ``tracker/chain_reach``
+     - cover, 16
+     - A protected read returns OKAY, and one returns SLVERR behind a
+       verified counter.
+     - 31 s
+     - passes
+   * - ``ctr_cache/counter``
+     - abc bmc3, 26
+     - For one watched line, every counter handed out by an increment is
+       above the last one of the line, where an overflow on the page gives
+       every line the new major with minor zero. An increment steps the
+       minor by one from the last counter, an overflow bumps the major from
+       the last one, and a read returns the last counter. Re-encryption gets
+       the next major, and the high-water mark covers an overflow's major
+       before its answer leaves.
+     - 120 s
+     - passes
+   * - ``ctr_cache/reach``
+     - cover, 30
+     - An increment and an overflow of the watched line, an overflow of
+       another line of its page, and a read of the watched line are
+       answered.
+     - 59 s
+     - passes
+   * - ``hwm/rise``
+     - k-induction, 2
+     - The high-water mark never falls outside a cold reset, and it is at
+       least every major raised to it.
+     - 32 s
      - passes
 
-The proofs below are planned. Each will also run as a concurrent assertion
-in simulation.
+Depths
+~~~~~~
+
+A bounded proof covers every input sequence from reset up to its depth. The
+depths were chosen as follows.
+
+* ``tracker/data`` runs to 14 cycles, the length of the shortest trace in
+  which a read returns data written before it (the first cover of
+  ``tracker/reach``). It therefore covers every exchange of writes and reads
+  that completes within 14 cycles of reset, and none that takes longer.
+  ``tracker/order`` runs two cycles further. These depths replace 21 and 16,
+  which together with the old ``live`` took about 30 minutes.
+* ``tracker/live`` keeps one read and one write, so that it can reach its
+  depth in CI. With the stand-ins a read behind a write to its line takes
+  more than 24 cycles (a limit of 24 fails) and less than 32 (this proof).
+  Depth 36 lets an allocation in any of the first four cycles run into the
+  limit.
+* ``tracker/chain`` runs to 15 cycles, where a protected read first
+  completes with either answer (``tracker/chain_reach``).
+* ``ctr_cache/counter`` runs to 26 cycles. A request that misses is first
+  answered after about 22 cycles (fetch, verify walk, install and replay),
+  so the depth covers a fill, the answers that follow it, an overflow and its
+  hand-off to re-encryption. Eviction, write-back and a second fetch of the
+  watched block take longer and are checked only in simulation, by
+  ``ume_ctr_cache_props``. A copy of the counter cache with its increment
+  forward path removed, so that two close increments read the same stale
+  block, fails this proof at step 25.
+* ``hwm/rise`` is an unbounded proof by induction.
+
+The tracker harness allocates tags to entries in ring order and completes
+reads and writes in allocation order, as the tracker's ports are specified
+today. Out-of-order completion will need the harness and the tracker checker
+to follow each completion's entry instead.
+
+No (key, IV) pair used twice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No single unit sees every pad, so the rule is split into parts that each
+unit owns.
+
+#. Per line, the counters that the counter cache hands out are strictly
+   increasing. An increment steps the minor by one from the last counter of
+   its line, and an overflow gives every line of the page the next major with
+   minor zero (``ctr_cache/counter``, ``a_inc_rises``, ``a_inc_from_last``).
+#. An overflow raises the high-water mark to its new major before its answer
+   leaves (``ctr_cache/counter``, ``a_hwm_covers``), and the mark never falls
+   outside a cold reset (``hwm/rise``, ``a_hwm_rises``).
+#. Initialization gives every line of its region the mark taken at its
+   command plus one, with minor zero, and raises the mark to it
+   (``a_pad_counter`` and ``a_hwm_raised`` of the initialization checker).
+   Because every major handed out so far is at most the mark, the new
+   counters are above every earlier counter of those lines.
+#. Every pad request of the tracker carries the line address and the counter
+   that the counter cache answered for its entry (``tracker/chain``,
+   ``a_iv_from_counter``). Every pad request of re-encryption carries the
+   line's old counter, to decrypt, or the new major with minor zero, to
+   encrypt (``a_pad_counter`` of the re-encryption checker).
+
+The parts rest on these assumptions. A key slot is reloaded only after its
+traffic has drained, as the specification requires. A counter block read from
+DRAM is the one last written back, which the integrity tree checks. A
+write-back that fails downstream locks the engine, so no later pad is used. A warm reset
+keeps the counter blocks in DRAM only after a clean quiesce. The tree MACs
+use the tree key, whose IV is covered by the deviation in the specification
+and not by this decomposition.
+
+Bind checkers
+~~~~~~~~~~~~~
+
+The checkers in ``dv/props`` are bound into their units with ``bind`` and are
+listed in every file list that compiles the unit, so they run in every unit
+and top-level test. They observe unit ports only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 68
+   :widths: 28 22 50
 
-   * - Run
-     - Property
-   * - ``formal_counter_overflow``
-     - Minors only increase, and an overflow bumps the major, clears the
-       minors and re-encrypts exactly the other lines.
-   * - ``formal_no_pad_reuse``
-     - No (key, IV) pair is used twice for encryption, initialization
-       included.
-   * - ``formal_verified_before_return``
-     - No data is returned unless its chain is verified to the on-chip
-       levels.
-   * - ``formal_walk_bound``
-     - Every walk finishes within a stated bound, given bounded DRAM latency.
+   * - Checker
+     - Bound into
+     - Assertions
+   * - ``ume_tracker_props``
+     - ``ume_tracker``
+     - ``a_rd_rsp_has_entry``, ``a_wr_rsp_has_entry``, ``a_open_bounded``,
+       ``a_read_after_write`` (until the first failed write),
+       ``a_verified_before_return``, ``a_iv_from_counter``,
+       ``a_ctr_tag_free``
+   * - ``ume_ctr_cache_props``
+     - ``ume_ctr_cache``
+     - ``a_rsp_tag_open``, ``a_inc_rises``, ``a_inc_step``,
+       ``a_inc_from_last``, ``a_read_last``, ``a_reenc_major``,
+       ``a_hwm_covers``. The history of
+       a region is dropped when the region is invalidated for initialization,
+       and all history is dropped at reset.
+   * - ``ume_reenc_props``
+     - ``ume_reenc``
+     - ``a_write_other_line``, ``a_store_once``, ``a_done_all_lines`` (unless
+       the page was stopped by an error, a failed MAC fill or the lock),
+       ``a_pad_counter``
+   * - ``ume_init_props``
+     - ``ume_init``
+     - ``a_pad_counter``, ``a_hwm_raised``
+   * - ``ume_tree_top_props``
+     - ``ume_tree_top``
+     - ``a_hwm_rises``, ``a_hwm_taken``
+   * - ``ume_walker_props``
+     - ``ume_walker``
+     - ``a_walk_rsp_open``, ``a_walk_bound``
+
+Gaps
+~~~~
+
+* No proof covers the walk bound. The walker states its bound in its
+  source, not yet in the specification. At the smallest size it is about 100
+  cycles with stand-ins that answer at once, which is beyond the depth that
+  bounded model checking of the walker reaches in CI's budget. A proof was
+  not attempted. ``a_walk_bound`` checks every verify walk in simulation
+  against twice the stated bound, with node read and tree MAC times measured
+  in the same run.
+* Re-encryption of a whole page (63 lines) and initialization are not proved
+  formally. Their checkers run in simulation only.
+* The counter cache proof ties off the invalidate command and leaves the
+  flush command free. The watched block starts in DRAM with a major below
+  2^54. Majors come from the high-water mark, which starts at 0 and rises by
+  one per initialization or overflow, so a major of all ones, which would
+  wrap to 0 on the next overflow, cannot occur in the product's life. Without
+  this rule the proof fails on exactly that wrap. The downstream stand-in
+  takes one request at a time, and its reads and writes take effect in
+  acceptance order.
+* The tracker proof uses one protected and one passthrough line, one key
+  slot, full strobes, AES stand-ins whose pads and masks are zero, and no
+  re-encryption or lock. Stand-ins answer at once unless stated. The counter
+  and MAC stand-ins answer each request once under its tag, and the MAC
+  stand-in returns the MAC last written, except in the chain tasks, where
+  counter answers and MACs are free.
+* The counter cache proof sends a tag again only after its answer, and its
+  walker stand-in answers each walk once under its tag. The tracker checker
+  asserts the first (``a_ctr_tag_free``) and the walker checker the second
+  (``a_walk_rsp_open``). The counter cache checker asserts that the cache
+  answers only open tags (``a_rsp_tag_open``), which the tracker proof's
+  counter stand-in assumes. The MAC cache's rule that it returns the MAC
+  last written, which the tracker's ``data`` task assumes, is not asserted.
 
 Protocol models
 ---------------

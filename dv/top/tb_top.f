@@ -6,3 +6,4 @@ dv/top/tb_apb_check.sv
 dv/top/tb_axi_master.sv
 dv/top/tb_dram.sv
 dv/top/tb_top.sv
+dv/top/tb_cover.sv

@@ -1,0 +1,392 @@
+// Test plan cover points
+
+// Built only for coverage runs. Probes below ports and the specification's
+// clock-gate paths name internal signals, so a unit that renames one must
+// update its macro here.
+`ifdef UME_TB_COVER
+
+`define COV_DUT tb_top.u_dut
+`define COV_FRONT `COV_DUT.u_front_end
+`define COV_TRACKER `COV_DUT.u_tracker
+`define COV_CTR `COV_DUT.u_ctr_cache
+`define COV_WALKER `COV_DUT.u_walker
+`define COV_ARB `COV_DUT.u_aes_pool.u_arb
+
+module tb_cover;
+  import ume_pkg::*;
+
+  localparam int unsigned LINE_SHIFT = 6;
+  localparam int unsigned RETRY_LIMIT = 4;
+  localparam int unsigned PENDING_AW = 64;
+  localparam int unsigned ONCHIP_LEVEL = 6;
+
+  // Walker encodings: slot and entry tags, the last DRAM level
+  localparam logic [1:0] WALKER_KIND_ENTRY = 2'd1;
+  localparam level_t WALKER_TOP_LEVEL = 3'd5;
+
+  typedef logic [ADDR_W-LINE_SHIFT-1:0] line_no_t;
+
+  typedef struct {
+    line_no_t first;
+    line_no_t last;
+    int unsigned beats;
+  } aw_wait_t;
+
+  logic clk;
+  logic ready;
+
+  assign clk = `COV_DUT.i_clk;
+  assign ready = `COV_DUT.i_rst_n && `COV_DUT.i_warm_rst_n;
+
+  // Events of one cycle
+  bit same_cycle_ar_aw;
+  bit read_before_wdata;
+  bit overlap_hold;
+  bit tracker_full;
+  bit ctr_merge;
+  bit walk_merge;
+  int unsigned walk_stop_level;
+  bit dirty_ctr_evict;
+  bit dirty_node_evict;
+  bit expected_overwrite;
+  int unsigned refetch_wait;
+  bit busy_retry;
+  bit owed_retry_order;
+  bit reenc_discard;
+  bit second_overflow_wait;
+  bit key_hold;
+  int unsigned refuse_reason;
+  int unsigned error_cause;
+  int unsigned retry_count;
+  bit mac_partial_wb;
+  bit dn_interleave;
+  bit aes_all_lanes;
+  bit aes_low_class_slot;
+  int unsigned quiesce;
+  int unsigned warm_clean;
+  bit idle_gated;
+
+  covergroup cg_plan;
+    cp_same_cycle_ar_aw: coverpoint same_cycle_ar_aw {bins hit = {1};}
+    cp_read_before_wdata: coverpoint read_before_wdata {bins hit = {1};}
+    cp_overlap_hold: coverpoint overlap_hold {bins hit = {1};}
+    cp_tracker_full: coverpoint tracker_full {bins hit = {1};}
+    cp_ctr_merge: coverpoint ctr_merge {bins hit = {1};}
+    cp_walk_merge: coverpoint walk_merge {bins hit = {1};}
+    cp_walk_stop_level: coverpoint walk_stop_level {bins level[] = {[1 : 6]};}
+    cp_dirty_ctr_evict: coverpoint dirty_ctr_evict {bins hit = {1};}
+    cp_dirty_node_evict: coverpoint dirty_node_evict {bins hit = {1};}
+    cp_expected_overwrite: coverpoint expected_overwrite {bins hit = {1};}
+    cp_refetch_wait: coverpoint refetch_wait {bins counter = {1}; bins node = {2};}
+    cp_busy_retry: coverpoint busy_retry {bins hit = {1};}
+    cp_owed_retry_order: coverpoint owed_retry_order {bins hit = {1};}
+    cp_reenc_discard: coverpoint reenc_discard {bins hit = {1};}
+    cp_second_overflow_wait: coverpoint second_overflow_wait {bins hit = {1};}
+    cp_key_hold: coverpoint key_hold {bins hit = {1};}
+    cp_refuse_reason: coverpoint refuse_reason {
+      bins locked = {REFUSE_LOCKED};
+      bins no_tree = {REFUSE_NO_TREE};
+      bins no_key = {REFUSE_NO_KEY};
+      bins key_mismatch = {REFUSE_KEY_MISMATCH};
+      bins init = {REFUSE_INIT};
+      bins meta = {REFUSE_META};
+      bins unsupported = {REFUSE_UNSUPPORTED};
+    }
+    cp_error_cause: coverpoint error_cause {
+      bins data_tag = {CAUSE_DATA_TAG * 8};
+      bins tree_mac[] = {[CAUSE_TREE_MAC * 8 + 1 : CAUSE_TREE_MAC * 8 + 6]};
+      bins reenc_tag = {CAUSE_REENC_TAG * 8};
+      bins dn_fatal = {CAUSE_DN_FATAL * 8};
+    }
+    cp_retry_count: coverpoint retry_count {
+      bins after[] = {[1 : RETRY_LIMIT]};
+      bins failed = {RETRY_LIMIT + 1};
+    }
+    cp_mac_partial_wb: coverpoint mac_partial_wb {bins hit = {1};}
+    cp_dn_interleave: coverpoint dn_interleave {bins hit = {1};}
+    cp_aes_all_lanes: coverpoint aes_all_lanes {bins hit = {1};}
+    cp_aes_low_class_slot: coverpoint aes_low_class_slot {bins hit = {1};}
+    cp_quiesce: coverpoint quiesce {bins granted = {1}; bins denied = {2}; bins locked = {3};}
+    cp_warm_clean: coverpoint warm_clean {bins clean = {1}; bins dirty = {2};}
+    cp_idle_gated: coverpoint idle_gated {bins hit = {1};}
+  endgroup
+
+  cg_plan plan = new();
+
+  // Port state kept across cycles
+  aw_wait_t aw_wait[$];
+  int unsigned w_early;
+  logic [M_ID_W-1:0] r_last_id;
+  bit r_mid_burst;
+  logic [ADDR_W-1:0] dn_rd_addr[logic [M_ID_W-1:0]];
+  logic [ADDR_W-1:0] dn_wr_addr[logic [M_ID_W-1:0]];
+  logic [1:0] dn_rd_resp[logic [M_ID_W-1:0]];
+  int unsigned dn_fails[logic [ADDR_W:0]];
+  bit qaccept_n_r;
+  bit qdeny_r;
+  bit warm_rst_n_r;
+  bit log_valid_r;
+  bit reenc_active_r;
+  page_idx_t reenc_page_r;
+
+  function automatic line_no_t line_of(input logic [ADDR_W-1:0] addr);
+    return addr[ADDR_W-1:LINE_SHIFT];
+  endfunction
+
+  function automatic line_no_t last_line_of(input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                                            input logic [2:0] size);
+    return line_of(addr + ((ADDR_W'(len) + 1) << size) - 1);
+  endfunction
+
+  // Count a downstream result against earlier failures of its address
+  function automatic int unsigned dn_result(input logic [ADDR_W:0] key, input logic [1:0] resp);
+    int unsigned fails;
+    fails = dn_fails.exists(key) ? dn_fails[key] : 0;
+    if (resp == 2'b00) begin
+      void'(dn_fails.delete(key));
+      return fails;
+    end
+    fails++;
+    if (fails > RETRY_LIMIT) begin
+      void'(dn_fails.delete(key));
+      return RETRY_LIMIT + 1;
+    end
+    dn_fails[key] = fails;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    same_cycle_ar_aw = 0;
+    read_before_wdata = 0;
+    overlap_hold = 0;
+    tracker_full = 0;
+    ctr_merge = 0;
+    walk_merge = 0;
+    walk_stop_level = 0;
+    dirty_ctr_evict = 0;
+    dirty_node_evict = 0;
+    expected_overwrite = 0;
+    refetch_wait = 0;
+    busy_retry = 0;
+    owed_retry_order = 0;
+    reenc_discard = 0;
+    second_overflow_wait = 0;
+    key_hold = 0;
+    refuse_reason = 0;
+    error_cause = 0;
+    retry_count = 0;
+    mac_partial_wb = 0;
+    dn_interleave = 0;
+    aes_all_lanes = 0;
+    aes_low_class_slot = 0;
+    quiesce = 0;
+    warm_clean = 0;
+    idle_gated = 0;
+
+    // Warm reset with the clean flag set or clear
+    if (`COV_DUT.i_rst_n && warm_rst_n_r && !`COV_DUT.i_warm_rst_n) begin
+      warm_clean = `COV_DUT.clean ? 1 : 2;
+    end
+    warm_rst_n_r = `COV_DUT.i_warm_rst_n;
+
+    if (!ready) begin
+      aw_wait.delete();
+      w_early = 0;
+      r_mid_burst = 0;
+      dn_rd_addr.delete();
+      dn_wr_addr.delete();
+      dn_rd_resp.delete();
+      dn_fails.delete();
+      qaccept_n_r = 1;
+      qdeny_r = 0;
+      log_valid_r = 0;
+      reenc_active_r = 0;
+    end else begin
+      sample_ports();
+      sample_units();
+    end
+    plan.sample();
+  end
+
+  // Events seen at the ports and on the clock-gate enables
+  task automatic sample_ports();
+    bit ar_fire;
+    bit aw_fire;
+    line_no_t ar_first;
+    line_no_t ar_last;
+    logic [ADDR_W:0] key;
+
+    ar_fire = `COV_DUT.i_s_arvalid && `COV_DUT.o_s_arready;
+    aw_fire = `COV_DUT.i_s_awvalid && `COV_DUT.o_s_awready;
+    ar_first = line_of(`COV_DUT.i_s_araddr);
+    ar_last = last_line_of(`COV_DUT.i_s_araddr, `COV_DUT.i_s_arlen, `COV_DUT.i_s_arsize);
+
+    // Same line on AR and AW in one cycle
+    if (ar_fire && aw_fire && ar_first == line_of(`COV_DUT.i_s_awaddr)) begin
+      same_cycle_ar_aw = 1;
+    end
+
+    // A read of a line whose older write still owes W beats
+    if (ar_fire) begin
+      foreach (aw_wait[i]) begin
+        if (aw_wait[i].beats != 0 && ar_first <= aw_wait[i].last && aw_wait[i].first <= ar_last) begin
+          read_before_wdata = 1;
+        end
+      end
+    end
+
+    // Track W beats against accepted AWs, in AW order
+    if (aw_fire && aw_wait.size() < PENDING_AW) begin
+      aw_wait.push_back('{
+          first: line_of(`COV_DUT.i_s_awaddr),
+          last: last_line_of(`COV_DUT.i_s_awaddr, `COV_DUT.i_s_awlen, `COV_DUT.i_s_awsize),
+          beats: int'(`COV_DUT.i_s_awlen) + 1
+      });
+    end
+    if (`COV_DUT.i_s_wvalid && `COV_DUT.o_s_wready) begin
+      w_early++;
+    end
+    while (w_early != 0 && aw_wait.size() != 0) begin
+      aw_wait[0].beats--;
+      w_early--;
+      if (aw_wait[0].beats == 0) void'(aw_wait.pop_front());
+    end
+
+    // Downstream R beats of two IDs interleaved
+    if (`COV_DUT.i_m_rvalid && `COV_DUT.o_m_rready) begin
+      if (r_mid_burst && `COV_DUT.i_m_rid != r_last_id) dn_interleave = 1;
+      r_last_id = `COV_DUT.i_m_rid;
+      r_mid_burst = !`COV_DUT.i_m_rlast;
+    end
+
+    // Downstream retries, counted by address
+    if (`COV_DUT.o_m_arvalid && `COV_DUT.i_m_arready) begin
+      dn_rd_addr[`COV_DUT.o_m_arid] = `COV_DUT.o_m_araddr;
+      dn_rd_resp[`COV_DUT.o_m_arid] = 2'b00;
+    end
+    if (`COV_DUT.o_m_awvalid && `COV_DUT.i_m_awready) begin
+      dn_wr_addr[`COV_DUT.o_m_awid] = `COV_DUT.o_m_awaddr;
+    end
+    if (`COV_DUT.i_m_rvalid && `COV_DUT.o_m_rready && dn_rd_addr.exists(`COV_DUT.i_m_rid)) begin
+      if (`COV_DUT.i_m_rresp != 2'b00) dn_rd_resp[`COV_DUT.i_m_rid] = `COV_DUT.i_m_rresp;
+      if (`COV_DUT.i_m_rlast) begin
+        key = {1'b0, dn_rd_addr[`COV_DUT.i_m_rid]};
+        retry_count = dn_result(key, dn_rd_resp[`COV_DUT.i_m_rid]);
+        void'(dn_rd_addr.delete(`COV_DUT.i_m_rid));
+      end
+    end
+    if (`COV_DUT.i_m_bvalid && `COV_DUT.o_m_bready && dn_wr_addr.exists(`COV_DUT.i_m_bid)) begin
+      key = {1'b1, dn_wr_addr[`COV_DUT.i_m_bid]};
+      if (retry_count == 0) retry_count = dn_result(key, `COV_DUT.i_m_bresp);
+      void'(dn_wr_addr.delete(`COV_DUT.i_m_bid));
+    end
+
+    // Q-channel outcome
+    if (qaccept_n_r && !`COV_DUT.o_qaccept_n) quiesce = `COV_DUT.locked ? 3 : 1;
+    if (!qdeny_r && `COV_DUT.o_qdeny) quiesce = 2;
+    qaccept_n_r = `COV_DUT.o_qaccept_n;
+    qdeny_r = `COV_DUT.o_qdeny;
+
+    // All three clock-gate enables low together
+    idle_gated = !(|`COV_DUT.u_aes_pool.o_lane_clk_en) && !`COV_DUT.u_ghash.o_clk_en &&
+        !`COV_DUT.u_walker.o_clk_en;
+  endtask
+
+  // Events inside the units
+  task automatic sample_units();
+    int unsigned waiting;
+
+    overlap_hold = (`COV_DUT.i_s_arvalid && `COV_FRONT.ar_conflict) ||
+        (`COV_DUT.i_s_awvalid && `COV_FRONT.aw_conflict);
+    tracker_full = (&`COV_TRACKER.rd_valid) || (&`COV_TRACKER.wr_valid);
+    key_hold = (`COV_DUT.i_s_arvalid && `COV_DUT.slot_hold[`COV_DUT.i_s_aruser]) ||
+        (`COV_DUT.i_s_awvalid && `COV_DUT.slot_hold[`COV_DUT.i_s_awuser]);
+
+    // Refusals from the front end and the tracker
+    if (`COV_DUT.rd_refuse_valid) refuse_reason = `COV_DUT.rd_refuse_reason;
+    else if (`COV_DUT.wr_refuse_valid) refuse_reason = `COV_DUT.wr_refuse_reason;
+    else if (`COV_DUT.trk_refuse_valid) refuse_reason = `COV_DUT.trk_refuse_reason;
+
+    // Logged cause, with the tree level of a tree MAC mismatch
+    if (`COV_DUT.log_valid && !log_valid_r) begin
+      error_cause = `COV_DUT.log_cause * 8 +
+          (`COV_DUT.log_cause == CAUSE_TREE_MAC ? `COV_DUT.log_level : 0);
+    end
+    log_valid_r = `COV_DUT.log_valid;
+
+    // Counter cache
+    ctr_merge = `COV_CTR.lk_do_merge;
+    dirty_ctr_evict = `COV_CTR.wb_alloc;
+    second_overflow_wait = `COV_CTR.ex_ovf_stall;
+    busy_retry = `COV_DUT.ctr_rsp_valid && `COV_DUT.ctr_rsp_ready &&
+        (`COV_DUT.ctr_rsp.status == CTR_ST_BUSY);
+    owed_retry_order = `COV_CTR.u_busy.i_go && `COV_CTR.u_busy.o_hit &&
+        !`COV_CTR.u_busy.busy_r[`COV_CTR.u_busy.idx] && !`COV_CTR.u_busy.o_turn;
+    mac_partial_wb = `COV_DUT.dn_req_valid[DN_SRC_MAC] && `COV_DUT.dn_req_ready[DN_SRC_MAC] &&
+        (`COV_DUT.dn_req[DN_SRC_MAC].cls == DN_META_WR) && !(&`COV_DUT.dn_req[DN_SRC_MAC].strb);
+
+    // A fetch held behind the write-back of its own block
+    for (int m = 0; m < $size(`COV_CTR.u_fill.state_r); m++) begin
+      // State 1 is M_WAIT_WB
+      if (`COV_CTR.u_fill.state_r[m] == 1 && `COV_CTR.u_fill.wb_blocked[m]) refetch_wait = 1;
+    end
+    if (`COV_WALKER.cache_rsp_valid && !`COV_WALKER.cache_rsp_hit && `COV_WALKER.miss_blocked &&
+        `COV_WALKER.rsp_kind <= WALKER_KIND_ENTRY) begin
+      refetch_wait = 2;
+    end
+
+    // Walker: where a walk stops, merges and evictions
+    if (`COV_WALKER.cache_rsp_valid && `COV_WALKER.rsp_kind <= WALKER_KIND_ENTRY) begin
+      if (`COV_WALKER.cache_rsp_hit) walk_stop_level = `COV_WALKER.miss_level;
+      else if (`COV_WALKER.miss_level == WALKER_TOP_LEVEL) walk_stop_level = ONCHIP_LEVEL;
+    end
+    dirty_node_evict = `COV_WALKER.wb_push;
+    for (int m = 0; m < $size(`COV_WALKER.entry_r); m++) begin
+      waiting = 0;
+      for (int s = 0; s < $size(`COV_WALKER.slot_r); s++) begin
+        if (`COV_WALKER.slot_r[s].linked && `COV_WALKER.slot_r[s].link == m) waiting++;
+      end
+      if (waiting > 1) walk_merge = 1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (`COV_WALKER.overwrite_valid[k]) begin
+        // Slot state 3 is SLOT_CHECK, entry parent state 4 is PARENT_EXP
+        for (int s = 0; s < $size(`COV_WALKER.slot_r); s++) begin
+          if (`COV_WALKER.overwrite_level[k] == 0 && `COV_WALKER.slot_r[s].state == 3 &&
+              `COV_WALKER.slot_r[s].expected_valid &&
+              `COV_WALKER.slot_r[s].index == `COV_WALKER.overwrite_index[k]) begin
+            expected_overwrite = 1;
+          end
+        end
+        for (int e = 0; e < $size(`COV_WALKER.entry_r); e++) begin
+          if (`COV_WALKER.entry_r[e].valid && `COV_WALKER.entry_r[e].parent == 4 &&
+              `COV_WALKER.entry_r[e].level == `COV_WALKER.overwrite_level[k] &&
+              page_idx_t'(`COV_WALKER.entry_r[e].index) == `COV_WALKER.overwrite_index[k]) begin
+            expected_overwrite = 1;
+          end
+        end
+      end
+    end
+
+    // Re-encryption ends with a read on the page that holds no counter copy
+    if (reenc_active_r && !`COV_DUT.reenc_trk_active) begin
+      for (int e = 0; e < $size(`COV_TRACKER.rd_valid); e++) begin
+        if (`COV_TRACKER.rd_valid[e] && `COV_TRACKER.rd_prot[e] && !`COV_TRACKER.rd_settled[e] &&
+            `COV_TRACKER.rd_page[e] == reenc_page_r && `COV_TRACKER.rd_cs[e] == TRK_CS_RETRY) begin
+          reenc_discard = 1;
+        end
+      end
+    end
+    reenc_active_r = `COV_DUT.reenc_trk_active;
+    reenc_page_r = `COV_DUT.reenc_trk_page;
+
+    // AES pool
+    aes_all_lanes = &(`COV_DUT.u_aes_pool.lane_in_valid & `COV_DUT.u_aes_pool.lane_in_ready);
+    aes_low_class_slot = `COV_ARB.i_take && `COV_ARB.use_low && `COV_ARB.i_request[0];
+  endtask
+
+endmodule
+
+bind tb_top tb_cover u_cover ();
+
+`endif

@@ -49,6 +49,11 @@ elab:
 test: cases
 	@SIM="$(SIM) $(SIM_FLAGS)" BUILD=$(BUILD)/test JOBS=$(JOBS) dv/run_tests.sh $(TEST_FILTER)
 
+# Line, branch and cover-point coverage under Verilator
+.PHONY: coverage
+coverage: cases
+	@BUILD=$(BUILD)/cov JOBS=$(JOBS) TEST_FILTER='$(TEST_FILTER)' $(PYTHON) dv/cov/run.py
+
 # Deliberate one-line faults applied to copies of the RTL
 mutants:
 	@SIM="$(SIM) $(SIM_FLAGS)" SIM_ELAB="$(SIM_ELAB)" BUILD=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh

@@ -2,6 +2,7 @@
 # Line, branch and cover-point coverage
 
 import concurrent.futures
+import fnmatch
 import hashlib
 import os
 import re
@@ -35,6 +36,7 @@ COVER_DEFINES = ["UME_TB_COVER", "UME_TB_GATE_PATHS"]
 start = time.monotonic()
 print_lock = threading.Lock()
 failures = []
+verdicts = {"passed": 0, "known": 0, "failed": 0}
 
 
 def say(text):
@@ -106,7 +108,7 @@ def collect_runs():
             if not words or words[0].startswith("#"):
                 continue
             name, top, flist, seeds = words[0], words[1], words[2], words[3:]
-            if FILTER and not Path(name).match(FILTER):
+            if FILTER and not fnmatch.fnmatchcase(name, FILTER):
                 continue
             sources, defines, plusargs = [], list(COVER_DEFINES), []
             expand(flist, sources, defines, plusargs)
@@ -119,7 +121,7 @@ def collect_runs():
     return runs
 
 
-# Compile the simulator's run-time library once for every testbench
+# Compile Verilator's run-time library once for every testbench
 def build_runtime(vlt):
     folder = BUILD / "obj" / "runtime"
     stub = BUILD / "runtime_stub.sv"
@@ -172,8 +174,10 @@ def run_one(run, binary):
         rc = "timeout"
     seconds = int(time.monotonic() - began)
     passed = rc == 0 and re.search(r"^TEST PASSED", log.read_text(errors="replace"), re.M)
-    # A stop on an error aborts the simulator; any other signal is a crash
+    # Verilator aborts on a stop after an error. Any other signal is a crash.
     crashed = rc == "timeout" or (isinstance(rc, int) and rc < 0 and rc != -signal.SIGABRT)
+    verdicts["passed" if passed and data.exists() else "known" if run["known"] and not crashed
+             else "failed"] += 1
     if passed and data.exists():
         say(f"PASS {run['name']} seed {run['seed']} ({seconds} s)")
     elif crashed:
@@ -279,8 +283,10 @@ def report_cover(merged):
 
 def report_end():
     say(f"finished in {int(time.monotonic() - start)} s with {len(failures)} failures")
+    print(f"coverage: {verdicts['known']} known-issue runs failed")
     for text in failures:
         print("coverage: FAIL " + text)
+    print(f"coverage: {verdicts['passed']} passed, {verdicts['failed']} failed")
     return 1 if failures else 0
 
 

@@ -20,8 +20,9 @@ module tb_cover;
   localparam int unsigned PENDING_AW = 64;
   localparam int unsigned ONCHIP_LEVEL = 6;
 
-  // Walker encodings: slot and entry tags, the last DRAM level
+  // Walker encodings: cache tag kinds, the last DRAM level
   localparam logic [1:0] WALKER_KIND_ENTRY = 2'd1;
+  localparam logic [1:0] WALKER_KIND_COMMIT = 2'd2;
   localparam level_t WALKER_TOP_LEVEL = 3'd5;
 
   typedef logic [ADDR_W-LINE_SHIFT-1:0] line_no_t;
@@ -340,7 +341,7 @@ module tb_cover;
       if (`COV_WALKER.cache_rsp_hit) walk_stop_level = `COV_WALKER.miss_level;
       else if (`COV_WALKER.miss_level == WALKER_TOP_LEVEL) walk_stop_level = ONCHIP_LEVEL;
     end
-    dirty_node_evict = `COV_WALKER.wb_push;
+    dirty_node_evict = `COV_WALKER.wb_push && `COV_WALKER.rsp_kind == WALKER_KIND_COMMIT;
     for (int m = 0; m < $size(`COV_WALKER.entry_r); m++) begin
       waiting = 0;
       for (int s = 0; s < $size(`COV_WALKER.slot_r); s++) begin

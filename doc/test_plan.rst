@@ -635,9 +635,75 @@ the equivalence proof.
 Coverage and cover points
 -------------------------
 
-Line and branch coverage is not run yet. The target is 90% of the RTL's lines
-and branches, with every exclusion given a reason, and every cover point below
-hit by at least one test. The cover points are planned.
+``make coverage`` builds every unit testbench and the top-level testbench under
+Verilator with line and branch coverage, runs every test and seed of the
+``tests.txt`` files as ``make test`` does, merges the coverage data with
+``verilator_coverage`` and prints the figures per module, per unit and in
+total. Each testbench is built once and its binary serves all its tests and
+seeds. The top-level tests share one build and differ only in their
+``+scenario=`` plusarg. Tests listed in ``dv/known_issues.txt`` are run, and
+their failure does not fail the target. The target fails when the total line
+or branch figure is under 90%, when a cover point below has a bin that was
+never hit, or when a build or run crashes, a test outside the known issues
+fails, or a part of the report is missing. You set the number of parallel
+builds and runs with ``JOBS``. You can limit the runs with ``TEST_FILTER`` for
+a quick look, but the figures are then partial and the cover points fail.
+
+A line counts as covered when any instance of its module executed it in any
+test, so the figures do not depend on how many testbenches hold a unit. The
+line figure comes from the line records of the merged info output, and the
+branch figure from the branch points (``if``, ``else`` and the arms of
+``?:``) of the merged database, counted once per source point. Note that
+Verilator's line coverage counts procedural code only, so continuous
+assignments are not part of either figure. You find the annotated sources in
+``build/cov/annotate``, where a line marked ``%000000`` was never executed.
+
+The coverage build adds the defines ``UME_TB_COVER``, which builds the
+cover points of ``dv/top/tb_cover.sv``, and ``UME_TB_GATE_PATHS``, so the
+top-level tests share the build of ``top_idle_gating``. Every top-level test
+therefore also runs the testbench's check that the clock-gate enables are
+high in reset. The C++ model is compiled at ``-O1``, its start-up code at
+``-O0``.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/cov/exclusions.txt`` with its reason. A line
+names a file pattern and either a whole file or the exact text of the
+excluded source lines. An entry that matches no line fails the target, so an
+exclusion cannot outlive the code it names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - ``dv/``
+     - Testbench code. Only the RTL is measured, and the cover points come
+       from covergroups, which stay in.
+   * - ``rtl/models/``
+     - Behavioural models of the PDK's RAM macros. They stand in for hard
+       macros and are not delivered RTL.
+   * - ``ume_aes_sbox.sv``
+     - The S-box is a constant table. Its 256 arms are table entries, not
+       control, and the AES vector tests check every entry that they use.
+   * - ``default`` arm of the key table's load state machine
+     - Unreachable. The state register is reset and only ever takes a named
+       state, and the arm only maps the unused encodings back to idle.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are the coverpoints of one covergroup in
+``dv/top/tb_cover.sv``, sampled once a cycle in top-level runs and read back
+from the merged database. A point is hit when every one of its bins is. The
+points at the ports and the clock-gate enables follow the specification. The
+others sample internal signals, which ``tb_cover.sv`` names through one macro
+per unit, so a unit that renames a signal must update its probe there. The
+downstream retry count is taken at the downstream port by address, so a
+passthrough error followed by a later read of the same address also counts as
+one retry.
 
 .. list-table::
    :header-rows: 1

@@ -761,12 +761,17 @@ module tb_reenc_env #(
 
     program_page(FIRST_CASE);
     if (TAMPER) begin
+      // Draw the bit first, because Verilator evaluates the index of a
+      // compound assignment twice and may then flip nothing
+      automatic int unsigned flip_bit;
       tamper_line = pick_line();
       if ($urandom_range(1)) begin
-        dram[case_line_addr(tamper_line)][$urandom_range(LINE_BITS-1)] ^= 1'b1;
+        flip_bit = $urandom_range(LINE_BITS - 1);
+        dram[case_line_addr(tamper_line)][flip_bit] ^= 1'b1;
         $display("%s: ciphertext of line %0d flipped", NAME, tamper_line);
       end else begin
-        mac_mem[case_win_line(tamper_line)][$urandom_range(MAC_W-1)] ^= 1'b1;
+        flip_bit = $urandom_range(MAC_W - 1);
+        mac_mem[case_win_line(tamper_line)][flip_bit] ^= 1'b1;
         $display("%s: tag of line %0d flipped", NAME, tamper_line);
       end
     end

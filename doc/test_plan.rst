@@ -707,67 +707,168 @@ one retry.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 28 50 22
 
    * - Cover point
      - Hit when
+     - Result
    * - ``cp_same_cycle_ar_aw``
      - AR and AW to one line are accepted in one cycle.
+     - missed: not reachable as written, see below
    * - ``cp_read_before_wdata``
      - A read waits for the W data of an older write to its line.
+     - hit
    * - ``cp_overlap_hold``
      - The front end holds an AR or AW for an unallocated overlap.
+     - hit
    * - ``cp_tracker_full``
      - All read entries, or all write entries, are in use.
+     - hit
    * - ``cp_ctr_merge``
      - A counter request joins an outstanding fill.
+     - hit
    * - ``cp_walk_merge``
      - Two walks wait on one node.
+     - hit
    * - ``cp_walk_stop_level``
      - A walk stops at a cached ancestor, for each level 1 to 5, and at the
        on-chip level 6.
+     - hit
    * - ``cp_dirty_ctr_evict``
      - A dirty counter block is evicted.
+     - hit
    * - ``cp_dirty_node_evict``
      - A dirty node is evicted.
+     - hit
    * - ``cp_expected_overwrite``
      - An update walk replaces a waiting slot's expected MAC.
+     - missed
    * - ``cp_refetch_wait``
      - A fetch waits for a write-back and its parent update.
+     - counter block hit, node missed
    * - ``cp_busy_retry``
      - An entry gets busy and retries.
+     - hit
    * - ``cp_owed_retry_order``
      - A request to a page that owes retries is answered busy behind the
        oldest owed retry.
+     - missed
    * - ``cp_reenc_discard``
      - An entry without a counter copy discards its fetch when re-encryption
        ends.
+     - hit
    * - ``cp_second_overflow_wait``
      - An overflow waits at the increment for the engine.
+     - hit
    * - ``cp_key_hold``
      - A request is held for a slot reload.
+     - hit
    * - ``cp_refuse_reason``
      - Each refusal reason occurs.
+     - all but ``REFUSE_INIT``
    * - ``cp_error_cause``
      - Each logged cause occurs, and each tree level 1 to 6.
+     - ``DATA_TAG``, ``DN_FATAL`` and ``TREE_MAC`` at level 1 hit, the rest missed
    * - ``cp_retry_count``
      - A downstream transaction succeeds after 1, 2, 3 and 4 retries, and
        fails after the last.
+     - hit
    * - ``cp_mac_partial_wb``
      - A MAC line is written back with partial strobes.
+     - missed
    * - ``cp_dn_interleave``
      - Downstream R beats of two IDs arrive interleaved.
+     - hit
    * - ``cp_aes_all_lanes``
      - All three AES lanes accept a block in one cycle.
+     - hit
    * - ``cp_aes_low_class_slot``
      - A lower AES client is served by its guaranteed slot while the tracker
        requests.
+     - hit
    * - ``cp_quiesce``
      - A quiesce is granted, denied, and granted while locked.
+     - denied hit, both grants missed
    * - ``cp_warm_clean``
      - A warm reset finds the clean flag set, and clear.
+     - clear hit, set missed
    * - ``cp_idle_gated``
      - All three clock-gate enables are low together.
+     - hit
+
+Note that the front end counts an AW that arrives in the same cycle as an
+older request and holds a same-line AR for one cycle, which the
+specification's same-line rule allows. An AR and an AW to one line are
+therefore never accepted in one cycle, and ``cp_same_cycle_ar_aw`` cannot be
+hit as written. ``top_same_cycle_ar_aw`` presents both in one cycle. The other
+misses are features not built yet (the Q-channel grant, initialization of part
+of the window, replays of node levels in ``top_replay_subtree_delayed``) or
+cases that no top-level test reaches yet (a tag mismatch during
+re-encryption, a node fetch behind its own write-back, an owed retry answered
+behind an older one, a MAC write-back with partial strobes, and an update
+that meets a waiting expected MAC, which the walker's unit test reaches).
+
+Results
+~~~~~~~
+
+The figures below come from the last ``make coverage`` on the committed
+design, with ``JOBS=6`` on a machine that other jobs loaded heavily. It took
+46 minutes, or 80 minutes of processor time, and ran all 169 runs. Every run
+passed except the known issues and four runs, which are described below. The
+unit ``top`` holds ``ume_top`` and ``rtl/top``. The per-module figures are in
+the output of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - crypto
+     - 302 of 303, 99.7%
+     - 138 of 138, 100%
+   * - dn
+     - 244 of 244, 100%
+     - 114 of 114, 100%
+   * - front
+     - 840 of 851, 98.7%
+     - 327 of 328, 99.7%
+   * - init
+     - 600 of 601, 99.8%
+     - 265 of 268, 98.9%
+   * - lib
+     - 28 of 28, 100%
+     - 16 of 16, 100%
+   * - meta
+     - 1241 of 1252, 99.1%
+     - 471 of 474, 99.4%
+   * - reenc
+     - 339 of 340, 99.7%
+     - 143 of 144, 99.3%
+   * - regs
+     - 183 of 183, 100%
+     - 52 of 54, 96.3%
+   * - top
+     - 77 of 77, 100%
+     - 22 of 22, 100%
+   * - tree
+     - 1049 of 1109, 94.6%
+     - 297 of 300, 99.0%
+   * - Total
+     - 4903 of 4988, 98.3%
+     - 1845 of 1858, 99.3%
+
+In that run three seeds of ``reenc_tamper`` failed because Verilator
+evaluated the random bit index of the testbench's compound assignment twice,
+so the tamper could flip nothing. The testbench now draws the bit first, and
+all four seeds pass under both simulators. Seed 1 of ``mac_stream`` fails
+under Verilator only, with one MAC line never written back, and is listed in
+``dv/known_issues.txt``. The run measured the key table's unreachable default
+before it was excluded. The lowest module figures are ``ume_walk_hash`` with
+83% of its lines and ``ume_tree_top`` with 87%. The rtl/front, rtl/meta,
+rtl/regs, rtl/init and rtl/tree units were being changed when this was
+measured, so their figures will move.
 
 Runs outside the tests
 ----------------------

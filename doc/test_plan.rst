@@ -808,8 +808,8 @@ re-encryption, a node fetch behind its own write-back, an owed retry answered
 behind an older one, a MAC write-back with partial strobes, and an update
 that meets a waiting expected MAC, which the walker's unit test reaches).
 
-Results
-~~~~~~~
+Coverage results
+~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage`` on the committed
 design, with ``JOBS=6`` on a machine that other jobs loaded heavily. It took

@@ -811,9 +811,11 @@ that meets a waiting expected MAC, which the walker's unit test reaches).
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from the last ``make coverage`` on the committed
-design, with ``JOBS=6`` on a machine that other jobs loaded heavily. It took
-46 minutes, or 80 minutes of processor time, and ran all 169 runs. Every run
+The figures below come from the last complete run of the script that
+``make coverage`` calls (``dv/cov/run.py``, started without regenerating the
+committed cases), with ``JOBS=6`` on a machine that other jobs loaded
+heavily. It took 46 minutes, or 80 minutes of processor time, and ran all 169
+runs. Every run
 passed except the known issues and four runs, which are described below. The
 unit ``top`` holds ``ume_top`` and ``rtl/top``. The per-module figures are in
 the output of ``make coverage``.

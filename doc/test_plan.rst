@@ -954,73 +954,242 @@ the equivalence proof.
 Coverage and cover points
 -------------------------
 
-Line and branch coverage is not run yet. The target is 90% of the RTL's lines
-and branches, with every exclusion given a reason, and every cover point below
-hit by at least one test. The cover points are planned.
+``make coverage`` builds every unit testbench and the top-level testbench under
+Verilator with line and branch coverage, runs every test and seed of the
+``tests.txt`` files as ``make test`` does, merges the coverage data with
+``verilator_coverage`` and prints the figures per module, per unit and in
+total. Each testbench is built once and its binary serves all its tests and
+seeds. The top-level tests share one build and differ only in their
+``+scenario=`` plusarg. Tests listed in ``dv/known_issues.txt`` are run, and
+their failure does not fail the target. The target fails when the total line
+or branch figure is under 90%, when a cover point below has a bin that was
+never hit, or when a build or run crashes, a test outside the known issues
+fails, or a part of the report is missing. You set the number of parallel
+builds and runs with ``JOBS``. You can limit the runs with ``TEST_FILTER`` for
+a quick look, but the figures are then partial and the cover points fail.
+
+A line counts as covered when any instance of its module executed it in any
+test, so the figures do not depend on how many testbenches hold a unit. The
+line figure comes from the line records of the merged info output, and the
+branch figure from the branch points (``if``, ``else`` and the arms of
+``?:``) of the merged database, counted once per source point. Note that
+Verilator's line coverage counts procedural code only, so continuous
+assignments are not part of either figure. You find the annotated sources in
+``build/cov/annotate``, where a line marked ``%000000`` was never executed.
+
+The coverage build adds the defines ``UME_TB_COVER``, which builds the
+cover points of ``dv/top/tb_cover.sv``, and ``UME_TB_GATE_PATHS``, so the
+top-level tests share the build of ``top_idle_gating``. Every top-level test
+therefore also runs the testbench's check that the clock-gate enables are
+high in reset. The C++ model is compiled at ``-O1``, its start-up code at
+``-O0``.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/cov/exclusions.txt`` with its reason. A line
+names a file pattern and either a whole file or the exact text of the
+excluded source lines. An entry that matches no line fails the target, so an
+exclusion cannot outlive the code it names.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - ``dv/``
+     - Testbench code. Only the RTL is measured, and the cover points come
+       from covergroups, which stay in.
+   * - ``rtl/models/``
+     - Behavioural models of the PDK's RAM macros. They stand in for hard
+       macros and are not delivered RTL.
+   * - ``ume_aes_sbox.sv``
+     - The S-box is a constant table. Its 256 arms are table entries, not
+       control, and the AES vector tests check every entry that they use.
+   * - ``default`` arm of the key table's load state machine
+     - Unreachable. The state register is reset and only ever takes a named
+       state, and the arm only maps the unused encodings back to idle.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are the coverpoints of one covergroup in
+``dv/top/tb_cover.sv``, sampled once a cycle in top-level runs and read back
+from the merged database. A point is hit when every one of its bins is. The
+points at the ports and the clock-gate enables follow the specification. The
+others sample internal signals, which ``tb_cover.sv`` names through one macro
+per unit, so a unit that renames a signal must update its probe there. The
+downstream retry count is taken at the downstream port by address, so a
+passthrough error followed by a later read of the same address also counts as
+one retry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
 
    * - Cover point
      - Hit when
+     - Result
    * - ``cp_same_cycle_ar_aw``
      - AR and AW to one line are accepted in one cycle.
+     - missed: not reachable as written, see below
    * - ``cp_read_before_wdata``
      - A read waits for the W data of an older write to its line.
+     - hit
    * - ``cp_overlap_hold``
      - The front end holds an AR or AW for an unallocated overlap.
+     - hit
    * - ``cp_tracker_full``
      - All read entries, or all write entries, are in use.
+     - hit
    * - ``cp_ctr_merge``
      - A counter request joins an outstanding fill.
+     - hit
    * - ``cp_walk_merge``
      - Two walks wait on one node.
+     - hit
    * - ``cp_walk_stop_level``
      - A walk stops at a cached ancestor, for each level 1 to 5, and at the
        on-chip level 6.
+     - hit
    * - ``cp_dirty_ctr_evict``
      - A dirty counter block is evicted.
+     - hit
    * - ``cp_dirty_node_evict``
      - A dirty node is evicted.
+     - hit
    * - ``cp_expected_overwrite``
      - An update walk replaces a waiting slot's expected MAC.
+     - missed
    * - ``cp_refetch_wait``
      - A fetch waits for a write-back and its parent update.
+     - counter block hit, node missed
    * - ``cp_busy_retry``
      - An entry gets busy and retries.
+     - hit
    * - ``cp_owed_retry_order``
      - A request to a page that owes retries is answered busy behind the
        oldest owed retry.
+     - missed
    * - ``cp_reenc_discard``
      - An entry without a counter copy discards its fetch when re-encryption
        ends.
+     - hit
    * - ``cp_second_overflow_wait``
      - An overflow waits at the increment for the engine.
+     - hit
    * - ``cp_key_hold``
      - A request is held for a slot reload.
+     - hit
    * - ``cp_refuse_reason``
      - Each refusal reason occurs.
+     - all but ``REFUSE_INIT``
    * - ``cp_error_cause``
      - Each logged cause occurs, and each tree level 1 to 6.
+     - ``DATA_TAG``, ``DN_FATAL`` and ``TREE_MAC`` at level 1 hit, the rest missed
    * - ``cp_retry_count``
      - A downstream transaction succeeds after 1, 2, 3 and 4 retries, and
        fails after the last.
+     - hit
    * - ``cp_mac_partial_wb``
      - A MAC line is written back with partial strobes.
+     - missed
    * - ``cp_dn_interleave``
      - Downstream R beats of two IDs arrive interleaved.
+     - hit
    * - ``cp_aes_all_lanes``
      - All three AES lanes accept a block in one cycle.
+     - hit
    * - ``cp_aes_low_class_slot``
      - A lower AES client is served by its guaranteed slot while the tracker
        requests.
+     - hit
    * - ``cp_quiesce``
      - A quiesce is granted, denied, and granted while locked.
+     - denied hit, both grants missed
    * - ``cp_warm_clean``
      - A warm reset finds the clean flag set, and clear.
+     - clear hit, set missed
    * - ``cp_idle_gated``
      - All three clock-gate enables are low together.
+     - hit
+
+Note that the front end counts an AW that arrives in the same cycle as an
+older request and holds a same-line AR for one cycle, which the
+specification's same-line rule allows. An AR and an AW to one line are
+therefore never accepted in one cycle, and ``cp_same_cycle_ar_aw`` cannot be
+hit as written. ``top_same_cycle_ar_aw`` presents both in one cycle. The other
+misses are features not built yet (the Q-channel grant, initialization of part
+of the window, replays of node levels in ``top_replay_subtree_delayed``) or
+cases that no top-level test reaches yet (a tag mismatch during
+re-encryption, a node fetch behind its own write-back, an owed retry answered
+behind an older one, a MAC write-back with partial strobes, and an update
+that meets a waiting expected MAC, which the walker's unit test reaches).
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from the last complete run of the script that
+``make coverage`` calls (``dv/cov/run.py``, started without regenerating the
+committed cases), with ``JOBS=6`` on a machine that other jobs loaded
+heavily. It took 46 minutes, or 80 minutes of processor time, and ran all 169
+runs. Every run
+passed except the known issues and four runs, which are described below. The
+unit ``top`` holds ``ume_top`` and ``rtl/top``. The per-module figures are in
+the output of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - crypto
+     - 302 of 303, 99.7%
+     - 138 of 138, 100%
+   * - dn
+     - 244 of 244, 100%
+     - 114 of 114, 100%
+   * - front
+     - 840 of 851, 98.7%
+     - 327 of 328, 99.7%
+   * - init
+     - 600 of 601, 99.8%
+     - 265 of 268, 98.9%
+   * - lib
+     - 28 of 28, 100%
+     - 16 of 16, 100%
+   * - meta
+     - 1241 of 1252, 99.1%
+     - 471 of 474, 99.4%
+   * - reenc
+     - 339 of 340, 99.7%
+     - 143 of 144, 99.3%
+   * - regs
+     - 183 of 183, 100%
+     - 52 of 54, 96.3%
+   * - top
+     - 77 of 77, 100%
+     - 22 of 22, 100%
+   * - tree
+     - 1049 of 1109, 94.6%
+     - 297 of 300, 99.0%
+   * - Total
+     - 4903 of 4988, 98.3%
+     - 1845 of 1858, 99.3%
+
+In that run three seeds of ``reenc_tamper`` failed because Verilator
+evaluated the random bit index of the testbench's compound assignment twice,
+so the tamper could flip nothing. The testbench now draws the bit first, and
+all four seeds pass under both simulators. Seed 1 of ``mac_stream`` fails
+under Verilator only, with one MAC line never written back, and is listed in
+``dv/known_issues.txt``. The run measured the key table's unreachable default
+before it was excluded. The lowest module figures are ``ume_walk_hash`` with
+83% of its lines and ``ume_tree_top`` with 87%. The rtl/front, rtl/meta,
+rtl/regs, rtl/init and rtl/tree units were being changed when this was
+measured, so their figures will move.
 
 Runs outside the tests
 ----------------------

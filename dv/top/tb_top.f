@@ -7,3 +7,4 @@ dv/top/tb_axi_master.sv
 dv/top/tb_dram.sv
 dv/top/tb_top.sv
 -f dv/props/props.f
+dv/top/tb_cover.sv

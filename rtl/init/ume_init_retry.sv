@@ -57,45 +57,32 @@ module ume_init_retry
     return index;
   endfunction
 
-  // Port choice
-  // A request shown and not taken keeps the port, so the payload and its
-  // tag stay stable until accepted.
-  logic held_r;
-  logic held_retry_r;
-  logic [SLOT_W-1:0] held_slot_r;
-  logic retry_valid_r;
-  logic [SLOT_W-1:0] retry_slot_r;
+  // Output stage
+  // The port is driven from flops. A request in the stage waits there until
+  // taken, and a retry read back from the buffer goes ahead of new writes.
+  // A stop swallows new writes, which have not been shown on the port yet.
+  logic out_valid_r;
+  dn_req_t out_req_r;
+  logic stage_load;
+  logic retry_first;
   logic [SLOT_W-1:0] new_slot;
-  logic show_retry;
-  logic show_new;
-  logic port_fire;
   logic new_fire;
   logic retry_fire;
+  logic retry_valid_r;
+  logic [SLOT_W-1:0] retry_slot_r;
 
-  assign new_slot = held_r ? held_slot_r : first_set(free_r);
-  assign show_retry = held_r ? held_retry_r : (retry_valid_r && !i_stop);
-  assign show_new = held_r ? !held_retry_r : (!retry_valid_r && i_req_valid && (|free_r));
-  assign o_dn_req_valid = show_retry || show_new;
-  assign port_fire = o_dn_req_valid && i_dn_req_ready;
-  assign new_fire = port_fire && show_new;
-  assign retry_fire = port_fire && show_retry;
-  assign o_req_ready = i_dn_req_ready && show_new;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= 1'b0;
-      held_retry_r <= 1'b0;
-      held_slot_r <= '0;
-    end else begin
-      held_r <= o_dn_req_valid && !i_dn_req_ready;
-      held_retry_r <= show_retry;
-      held_slot_r <= new_slot;
-    end
-  end
+  assign stage_load = !out_valid_r || i_dn_req_ready;
+  assign retry_first = retry_valid_r && !i_stop;
+  assign new_slot = first_set(free_r);
+  assign o_req_ready = i_stop || (stage_load && !retry_first && (|free_r));
+  assign new_fire = i_req_valid && o_req_ready && !i_stop;
+  assign retry_fire = stage_load && retry_first;
+  assign o_dn_req_valid = out_valid_r;
+  assign o_dn_req = out_req_r;
 
   // Payloads, read back only for a retry
-  // The RAM output holds until the next read, and only one retry is read at
-  // a time, so the resent line stays stable while it waits for the port.
+  // The RAM output holds until the next read, which waits until the retry
+  // has moved into the output stage.
   payload_t ram_wdata;
   payload_t ram_rdata;
   logic retry_read;
@@ -119,15 +106,25 @@ module ume_init_retry
       .o_rdata(ram_rdata)
   );
 
-  always_comb begin
-    o_dn_req = i_req;
-    o_dn_req.tag = JOB_W'(new_slot);
-    if (show_retry) begin
-      o_dn_req.cls = cls_r[retry_slot_r];
-      o_dn_req.tag = JOB_W'(retry_slot_r);
-      o_dn_req.line_addr = line_r[retry_slot_r];
-      o_dn_req.data = ram_rdata.data;
-      o_dn_req.strb = ram_rdata.strb;
+  // Load the stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (stage_load) begin
+      out_valid_r <= retry_fire || new_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (retry_fire) begin
+      out_req_r.cls <= cls_r[retry_slot_r];
+      out_req_r.tag <= JOB_W'(retry_slot_r);
+      out_req_r.line_addr <= line_r[retry_slot_r];
+      out_req_r.data <= ram_rdata.data;
+      out_req_r.strb <= ram_rdata.strb;
+    end else if (new_fire) begin
+      out_req_r <= i_req;
+      out_req_r.tag <= JOB_W'(new_slot);
     end
   end
 
@@ -149,13 +146,13 @@ module ume_init_retry
   assign o_fatal   = rsp_error && !i_stop && (tries_r[rsp_slot] == TRY_W'(RETRIES));
 
   // Slot state
-  // A stop drops every retry that has not been shown on the port yet,
+  // A stop drops every retry that has not reached the output stage yet,
   // because a locked engine gets no new writes downstream.
   logic [SLOTS-1:0] free_nxt;
   logic [SLOTS-1:0] pending_nxt;
   logic retry_drop;
 
-  assign retry_drop = i_stop && retry_valid_r && !show_retry;
+  assign retry_drop = i_stop && retry_valid_r;
 
   always_comb begin
     free_nxt = free_r;
@@ -233,6 +230,9 @@ module ume_init_retry
   a_rsp_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dn_rsp_valid |-> i_dn_rsp.write && !free_r[rsp_slot] && !pending_r[rsp_slot]);
+  a_out_slot_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r |-> !free_r[SLOT_W'(out_req_r.tag)]);
   a_new_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_fire |-> free_r[new_slot]);
   a_retry_slot_busy :

@@ -193,7 +193,7 @@ module ume_init_stream
   logic mid_hashed_r;
   logic mid_written_r;
   logic issue_want;
-  logic mid_ready;
+  logic mid_ready_r;
   logic mid_hash_want;
   logic mid_write_want;
   logic mid_hash_fire;
@@ -205,14 +205,47 @@ module ume_init_stream
   assign running = i_run;
   assign total_lines = LINE_CNT_W'(i_pages) << LINE_IN_PAGE_W;
   assign issue_want = running && !slot_busy_r[tail_r] && (issue_count_r != total_lines);
-  assign mid_ready = slot_busy_r[mid_r] && (got_r[mid_r] == ALL_BLOCKS);
-  assign mid_hash_want = mid_ready && !mid_hashed_r && !tag_busy_r[tag_tail_r];
-  assign mid_write_want = mid_ready && !mid_written_r;
+  assign mid_hash_want = mid_ready_r && !mid_hashed_r && !tag_busy_r[tag_tail_r];
+  assign mid_write_want = mid_ready_r && !mid_written_r;
   assign mid_hash_fire = gh_fire && (gh_sel == SEL_DATA);
   assign mid_write_fire = dn_fire && (dn_sel == SEL_DATA);
-  assign mid_advance = mid_ready && (mid_hashed_r || mid_hash_fire) &&
+  assign mid_advance = mid_ready_r && (mid_hashed_r || mid_hash_fire) &&
       (mid_written_r || mid_write_fire);
   assign mid_line = blocks_to_line(pad_r[mid_r]);
+
+  // Prefetch whether the next line is complete
+  // The flag for the current slot and for the one after it are both formed
+  // from this cycle's AES results, so the late advance only picks one.
+  logic [SLOT_W-1:0] mid_next;
+  logic mid_full_now;
+  logic mid_full_next;
+
+  function automatic logic slot_full(
+      input logic [SLOT_W-1:0] slot, input logic [DATA_SLOTS-1:0] busy,
+      input logic [DATA_SLOTS-1:0][BLOCKS_PER_LINE:0] got, input logic [AES_LANES-1:0] rsp_valid,
+      input aes_rsp_t [AES_LANES-1:0] rsp);
+    logic [BLOCKS_PER_LINE:0] blocks;
+    blocks = got[slot];
+    for (int lane = 0; lane < AES_LANES; lane++) begin
+      if (rsp_valid[lane] && (rsp[lane].job[JOB_W-1-:2] == KIND_DATA) &&
+          (SLOT_W'(rsp[lane].job) == slot)) begin
+        blocks[rsp[lane].counter-1'b1] = 1'b1;
+      end
+    end
+    return busy[slot] && (blocks == ALL_BLOCKS);
+  endfunction
+
+  assign mid_next = mid_r + 1'b1;
+  assign mid_full_now = slot_full(mid_r, slot_busy_r, got_r, i_aes_rsp_valid, i_aes_rsp);
+  assign mid_full_next = slot_full(mid_next, slot_busy_r, got_r, i_aes_rsp_valid, i_aes_rsp);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      mid_ready_r <= 1'b0;
+    end else begin
+      mid_ready_r <= mid_advance ? mid_full_next : mid_full_now;
+    end
+  end
 
   // Slot pointers and flags
   logic issue_fire;
@@ -247,7 +280,7 @@ module ume_init_stream
       end
       if (mid_advance) begin
         slot_busy_r[mid_r] <= 1'b0;
-        mid_r <= mid_r + 1'b1;
+        mid_r <= mid_next;
         tag_tail_r <= tag_tail_r + 1'b1;
         mid_hashed_r <= 1'b0;
         mid_written_r <= 1'b0;
@@ -625,6 +658,9 @@ module ume_init_stream
   ));
 
   // Results only for jobs in flight
+  a_mid_ready_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mid_ready_r == (slot_busy_r[mid_r] && (got_r[mid_r] == ALL_BLOCKS)));
   a_gh_data_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_gh_rsp_valid && (i_gh_rsp.job[JOB_W-1-:2] == KIND_DATA) |->

@@ -171,7 +171,9 @@ module ume_init_stream
   // Data lines
   // A pad slot is freed once its line has been hashed and written. The tag
   // slot taken at the hash keeps only the mask until the tag is retired in
-  // line order, so the wide pad storage turns over quickly.
+  // line order, so the wide pad storage turns over quickly. The slot
+  // advances the cycle after both flags are set, so the port handshakes
+  // reach only the two flags and not the wide pointer logic.
   logic running;
   logic [LINE_CNT_W-1:0] total_lines;
   logic [LINE_CNT_W-1:0] issue_count_r;
@@ -209,8 +211,7 @@ module ume_init_stream
   assign mid_write_want = mid_ready_r && !mid_written_r;
   assign mid_hash_fire = gh_fire && (gh_sel == SEL_DATA);
   assign mid_write_fire = dn_fire && (dn_sel == SEL_DATA);
-  assign mid_advance = mid_ready_r && (mid_hashed_r || mid_hash_fire) &&
-      (mid_written_r || mid_write_fire);
+  assign mid_advance = mid_ready_r && mid_hashed_r && mid_written_r;
   assign mid_line = blocks_to_line(pad_r[mid_r]);
 
   // Prefetch whether the next line is complete

@@ -6,6 +6,7 @@ module tracker_formal
     parameter bit FAIR = 1'b0,
     parameter bit DATA_CHECK = 1'b1,
     parameter bit CHAIN_CHECK = 1'b0,
+    parameter bit TWO_IDS = 1'b1,
     parameter int unsigned AGE_LIMIT = 28,
     parameter int unsigned MAX_READS = 4,
     parameter int unsigned MAX_WRITES = 3
@@ -13,8 +14,10 @@ module tracker_formal
     input logic clk,
     input logic any_rd_valid,
     input logic any_rd_line,
+    input logic any_rd_id,
     input logic any_wr_valid,
     input logic any_wr_line,
+    input logic any_wr_id,
     input logic [7:0] any_wr_byte,
     input logic any_dn_ready,
     input logic any_dn_answer,
@@ -27,6 +30,8 @@ module tracker_formal
 
   localparam int unsigned ENTRIES = 2;
   localparam int unsigned PTR_W = 1;
+  localparam logic [ID_W-1:0] ID_A = ID_W'(3);
+  localparam logic [ID_W-1:0] ID_B = ID_W'(12);
   localparam line_addr_t LINE_PROT = {28'h100, 6'd5};
   localparam line_addr_t LINE_PASS = {28'h020, 6'd5};
 
@@ -74,8 +79,17 @@ module tracker_formal
 
   logic rd_alloc_ready;
   trk_alloc_t rd_alloc;
+  logic [ID_W-1:0] rd_id;
+  logic [PTR_W-1:0] rd_alloc_idx;
   logic wr_alloc_ready;
   trk_alloc_t wr_alloc;
+  logic [ID_W-1:0] wr_id;
+  logic [PTR_W-1:0] wr_alloc_idx;
+  logic wr_data_valid_r;
+  logic [PTR_W-1:0] wr_data_idx_r;
+  line_t wr_data_r;
+  logic [PTR_W-1:0] rd_rsp_idx;
+  logic [PTR_W-1:0] wr_rsp_idx;
   logic rd_rsp_valid;
   line_t rd_rsp_data;
   axi_resp_e rd_rsp_resp;
@@ -145,6 +159,8 @@ module tracker_formal
           line: 6'd5,
           key_id: '0
       };
+  assign rd_id = (TWO_IDS && any_rd_id) ? ID_B : ID_A;
+  assign wr_id = (TWO_IDS && any_wr_id) ? ID_B : ID_A;
   assign wr_alloc = '{
           cls: any_wr_line ? TRK_PASS : TRK_PROT,
           line_addr: any_wr_line ? LINE_PASS : LINE_PROT,
@@ -164,17 +180,26 @@ module tracker_formal
       .i_rd_alloc_valid(rd_valid),
       .o_rd_alloc_ready(rd_alloc_ready),
       .i_rd_alloc      (rd_alloc),
+      .i_rd_alloc_id   (rd_id),
+      .i_rd_alloc_last (1'b1),
+      .o_rd_alloc_idx  (rd_alloc_idx),
       .i_wr_alloc_valid(wr_valid),
       .o_wr_alloc_ready(wr_alloc_ready),
       .i_wr_alloc      (wr_alloc),
-      .i_wr_data       (any_wr_data),
+      .i_wr_alloc_id   (wr_id),
+      .o_wr_alloc_idx  (wr_alloc_idx),
+      .i_wr_data_valid (wr_data_valid_r),
+      .i_wr_data_idx   (wr_data_idx_r),
+      .i_wr_data       (wr_data_r),
       .i_wr_strb       ('1),
       .o_rd_rsp_valid  (rd_rsp_valid),
       .i_rd_rsp_ready  (rsp_ready_env),
+      .o_rd_rsp_idx    (rd_rsp_idx),
       .o_rd_rsp_data   (rd_rsp_data),
       .o_rd_rsp_resp   (rd_rsp_resp),
       .o_wr_rsp_valid  (wr_rsp_valid),
       .i_wr_rsp_ready  (rsp_ready_env),
+      .o_wr_rsp_idx    (wr_rsp_idx),
       .o_wr_rsp_resp   (wr_rsp_resp),
       .o_ctr_req_valid (ctr_req_valid),
       .i_ctr_req_ready (!ctr_busy_r && ctr_ready_env),
@@ -215,6 +240,17 @@ module tracker_formal
       .o_reenc_hold    (),
       .o_busy          ()
   );
+
+  // Send the write data one cycle after its allocation, by entry index
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_data_valid_r <= 1'b0;
+    end else begin
+      wr_data_valid_r <= wr_valid && wr_alloc_ready;
+      wr_data_idx_r <= wr_alloc_idx;
+      wr_data_r <= any_wr_data;
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Stand-ins, one request at a time each. Pads and masks are zero and the
@@ -334,12 +370,14 @@ module tracker_formal
   line_t expect_r[ENTRIES];
   logic [7:0] stamp_r[ENTRIES];
   logic [7:0] wr_stamp_r[ENTRIES];
-  logic [PTR_W-1:0] wr_head_r;
-  logic [PTR_W-1:0] wr_tail_r;
-  logic [PTR_W-1:0] exp_head_r;
-  logic [PTR_W-1:0] exp_tail_r;
-  logic [PTR_W:0] rd_out_r;
-  logic [PTR_W:0] wr_out_r;
+  logic [ENTRIES-1:0] rd_open_r;
+  logic [ENTRIES-1:0] wr_open_r;
+  logic [ENTRIES-1:0][ENTRIES-1:0] rd_older_r;
+  logic [ENTRIES-1:0][ENTRIES-1:0] wr_older_r;
+  logic [ENTRIES-1:0][ID_W-1:0] rd_id_r;
+  logic [ENTRIES-1:0][ID_W-1:0] wr_id_r;
+  logic rd_order_ok;
+  logic wr_order_ok;
   line_t expected_now;
 
   assign rd_fire = rd_valid && rd_alloc_ready;
@@ -349,37 +387,56 @@ module tracker_formal
   assign expected_now = (wr_fire && (any_wr_line == any_rd_line)) ? any_wr_data :
       shadow_r[any_rd_line];
 
+  // Find an open entry of the same ID older than the one completing
+  always_comb begin
+    rd_order_ok = 1'b1;
+    wr_order_ok = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (rd_open_r[e] && rd_older_r[e][rd_rsp_idx] && (rd_id_r[e] == rd_id_r[rd_rsp_idx])) begin
+        rd_order_ok = 1'b0;
+      end
+      if (wr_open_r[e] && wr_older_r[e][wr_rsp_idx] && (wr_id_r[e] == wr_id_r[wr_rsp_idx])) begin
+        wr_order_ok = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_r[0] <= '0;
       shadow_r[1] <= '0;
-      exp_head_r <= '0;
-      exp_tail_r <= '0;
-      wr_head_r <= '0;
-      wr_tail_r <= '0;
-      rd_out_r <= '0;
-      wr_out_r <= '0;
+      rd_open_r <= '0;
+      wr_open_r <= '0;
     end else begin
-      if (wr_fire) begin
-        shadow_r[any_wr_line] <= any_wr_data;
-      end
-      if (rd_fire) begin
-        expect_r[exp_tail_r] <= expected_now;
-        stamp_r[exp_tail_r] <= now;
-        exp_tail_r <= exp_tail_r + 1'b1;
-      end
+      // Close completed entries
       if (rd_rsp_fire) begin
-        exp_head_r <= exp_head_r + 1'b1;
-      end
-      if (wr_fire) begin
-        wr_stamp_r[wr_tail_r] <= now;
-        wr_tail_r <= wr_tail_r + 1'b1;
+        rd_open_r[rd_rsp_idx] <= 1'b0;
       end
       if (wr_rsp_fire) begin
-        wr_head_r <= wr_head_r + 1'b1;
+        wr_open_r[wr_rsp_idx] <= 1'b0;
       end
-      rd_out_r <= rd_out_r + (PTR_W + 1)'(rd_fire) - (PTR_W + 1)'(rd_rsp_fire);
-      wr_out_r <= wr_out_r + (PTR_W + 1)'(wr_fire) - (PTR_W + 1)'(wr_rsp_fire);
+
+      // Open new entries behind every open one
+      if (wr_fire) begin
+        shadow_r[any_wr_line] <= any_wr_data;
+        wr_open_r[wr_alloc_idx] <= 1'b1;
+        wr_id_r[wr_alloc_idx] <= wr_id;
+        wr_stamp_r[wr_alloc_idx] <= now;
+        for (int e = 0; e < ENTRIES; e++) begin
+          wr_older_r[e][wr_alloc_idx] <= wr_open_r[e];
+          wr_older_r[wr_alloc_idx][e] <= 1'b0;
+        end
+      end
+      if (rd_fire) begin
+        expect_r[rd_alloc_idx] <= expected_now;
+        stamp_r[rd_alloc_idx] <= now;
+        rd_open_r[rd_alloc_idx] <= 1'b1;
+        rd_id_r[rd_alloc_idx] <= rd_id;
+        for (int e = 0; e < ENTRIES; e++) begin
+          rd_older_r[e][rd_alloc_idx] <= rd_open_r[e];
+          rd_older_r[rd_alloc_idx][e] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -389,7 +446,6 @@ module tracker_formal
   logic [3:0] wr_ack_count_r[2];
   logic [3:0] mac_write_count_r;
   logic [3:0] rd_snap_r[ENTRIES];
-  logic [PTR_W-1:0] rd_slot_r;
   logic dn_wr_ack;
   logic dn_wr_line;
 
@@ -403,7 +459,6 @@ module tracker_formal
       wr_ack_count_r[0] <= '0;
       wr_ack_count_r[1] <= '0;
       mac_write_count_r <= '0;
-      rd_slot_r <= '0;
     end else begin
       if (wr_fire) begin
         wr_alloc_count_r[any_wr_line] <= wr_alloc_count_r[any_wr_line] + 1'b1;
@@ -415,9 +470,8 @@ module tracker_formal
         mac_write_count_r <= mac_write_count_r + 1'b1;
       end
       if (rd_fire) begin
-        rd_snap_r[rd_slot_r] <= wr_alloc_count_r[any_rd_line] +
+        rd_snap_r[rd_alloc_idx] <= wr_alloc_count_r[any_rd_line] +
             4'(wr_fire && (any_wr_line == any_rd_line));
-        rd_slot_r <= rd_slot_r + 1'b1;
       end
     end
   end
@@ -437,7 +491,6 @@ module tracker_formal
   line_addr_t [1:0][ENTRIES-1:0] iv_line_r;
   logic [1:0][ENTRIES-1:0] iv_ok_r;
   logic [IV_FIELD_W-1:0] iv_r[2][ENTRIES];
-  logic [PTR_W-1:0] wr_slot_r;
   logic ctr_rsp_write;
   logic [PTR_W-1:0] ctr_rsp_slot;
   logic [PTR_W-1:0] mac_rsp_slot;
@@ -456,13 +509,8 @@ module tracker_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_slot_r <= '0;
       iv_ok_r <= '0;
     end else begin
-      if (wr_fire) begin
-        wr_slot_r <= wr_slot_r + 1'b1;
-      end
-
       // Record each answer against the slot its tag names
       if (ctr_rsp_valid) begin
         iv_ok_r[ctr_rsp_write][ctr_rsp_slot] <= (ctr_rsp.status == CTR_ST_OK);
@@ -482,18 +530,18 @@ module tracker_formal
         hash_seen_r[gh_rsp_slot] <= gh_rsp.hash[BLOCK_W-1-:MAC_W];
       end
 
-      // Clear a slot when it is allocated again
+      // Clear an entry when it is allocated again
       if (rd_fire) begin
-        rd_prot_r[rd_slot_r] <= !any_rd_line;
-        ctr_ok_r[rd_slot_r] <= 1'b0;
-        mac_got_r[rd_slot_r] <= 1'b0;
-        gh_got_r[rd_slot_r] <= 1'b0;
-        iv_ok_r[0][rd_slot_r] <= 1'b0;
-        iv_line_r[0][rd_slot_r] <= rd_alloc.line_addr;
+        rd_prot_r[rd_alloc_idx] <= !any_rd_line;
+        ctr_ok_r[rd_alloc_idx] <= 1'b0;
+        mac_got_r[rd_alloc_idx] <= 1'b0;
+        gh_got_r[rd_alloc_idx] <= 1'b0;
+        iv_ok_r[0][rd_alloc_idx] <= 1'b0;
+        iv_line_r[0][rd_alloc_idx] <= rd_alloc.line_addr;
       end
       if (wr_fire) begin
-        iv_ok_r[1][wr_slot_r] <= 1'b0;
-        iv_line_r[1][wr_slot_r] <= wr_alloc.line_addr;
+        iv_ok_r[1][wr_alloc_idx] <= 1'b0;
+        iv_line_r[1][wr_alloc_idx] <= wr_alloc.line_addr;
       end
     end
   end
@@ -504,11 +552,15 @@ module tracker_formal
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      // Nothing is duplicated: a completion always has an allocation behind it
-      assert (!rd_rsp_valid || rd_out_r != '0);
-      assert (!wr_rsp_valid || wr_out_r != '0);
-      assert (rd_out_r <= ENTRIES);
-      assert (wr_out_r <= ENTRIES);
+      // Nothing is duplicated: entries are taken free and leave once
+      assert (!rd_fire || !rd_open_r[rd_alloc_idx]);
+      assert (!wr_fire || !wr_open_r[wr_alloc_idx]);
+      assert (!rd_rsp_valid || rd_open_r[rd_rsp_idx]);
+      assert (!wr_rsp_valid || wr_open_r[wr_rsp_idx]);
+
+      // Completions leave in allocation order per ID
+      assert (!rd_rsp_valid || rd_order_ok);
+      assert (!wr_rsp_valid || wr_order_ok);
 
       // A read fetches after the writes allocated before it have landed
       if (!CHAIN_CHECK && dn_req_valid && !dn_busy_r && dn_ready_env && dn_req.cls == DN_DATA_RD) begin
@@ -518,28 +570,30 @@ module tracker_formal
         end
       end
 
-      // Reads return, in order, the data of the last write allocated before them
+      // Reads return the data of the last write allocated before them
       if (DATA_CHECK && rd_rsp_fire) begin
         assert (rd_rsp_resp == RESP_OKAY);
-        assert (rd_rsp_data == expect_r[exp_head_r]);
+        assert (rd_rsp_data == expect_r[rd_rsp_idx]);
       end
       if (!CHAIN_CHECK && wr_rsp_fire) begin
         assert (wr_rsp_resp == RESP_OKAY);
       end
 
-      // Nothing is lost: with a responsive environment the oldest read leaves in time
-      if (FAIR && rd_out_r != '0) begin
-        assert (8'(now - stamp_r[exp_head_r]) < AGE_LIMIT);
-      end
-      if (FAIR && wr_out_r != '0) begin
-        assert (8'(now - wr_stamp_r[wr_head_r]) < AGE_LIMIT);
+      // Nothing is lost: with a responsive environment every entry leaves in time
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (FAIR && rd_open_r[e]) begin
+          assert (8'(now - stamp_r[e]) < AGE_LIMIT);
+        end
+        if (FAIR && wr_open_r[e]) begin
+          assert (8'(now - wr_stamp_r[e]) < AGE_LIMIT);
+        end
       end
 
       // Return protected data only behind a verified counter and an equal tag.
       // The AES stand-in gives zero masks, so the tag is the hash itself.
-      if (CHAIN_CHECK && rd_rsp_fire && rd_prot_r[exp_head_r] && rd_rsp_resp == RESP_OKAY) begin
-        assert (ctr_ok_r[exp_head_r] && mac_got_r[exp_head_r] && gh_got_r[exp_head_r]);
-        assert (hash_seen_r[exp_head_r] == mac_seen_r[exp_head_r]);
+      if (CHAIN_CHECK && rd_rsp_fire && rd_prot_r[rd_rsp_idx] && rd_rsp_resp == RESP_OKAY) begin
+        assert (ctr_ok_r[rd_rsp_idx] && mac_got_r[rd_rsp_idx] && gh_got_r[rd_rsp_idx]);
+        assert (hash_seen_r[rd_rsp_idx] == mac_seen_r[rd_rsp_idx]);
       end
 
       // Encrypt only under the counter handed to the entry
@@ -550,8 +604,8 @@ module tracker_formal
       end
 
       if (CHAIN_CHECK) begin
-        cover (rd_rsp_fire && rd_prot_r[exp_head_r] && rd_rsp_resp == RESP_OKAY);
-        cover (rd_rsp_fire && rd_prot_r[exp_head_r] && rd_rsp_resp == RESP_SLVERR && ctr_ok_r[exp_head_r]);
+        cover (rd_rsp_fire && rd_prot_r[rd_rsp_idx] && rd_rsp_resp == RESP_OKAY);
+        cover (rd_rsp_fire && rd_prot_r[rd_rsp_idx] && rd_rsp_resp == RESP_SLVERR && ctr_ok_r[rd_rsp_idx]);
       end else begin
         cover (rd_rsp_fire && rd_rsp_data != '0 && !any_rd_line);
         cover (rd_rsp_fire && rd_rsp_data != '0 && any_rd_line);

@@ -335,12 +335,15 @@ every test, with the results of the last ``make formal``.
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.
      - critical
-     - The tracker completes in allocation order, and a read fetches only
-       after every older write to its line has landed with its tag.
+     - The tracker allocates only free entries, completes in allocation
+       order per ID, and a read fetches only after every older write to its
+       line has landed with its tag.
      - * Proof ``tracker/order``, ``tracker/data``, ``tracker/live`` and
-         ``tracker/reach`` in ``make formal``.
-       * ``a_rd_rsp_has_entry``, ``a_wr_rsp_has_entry``, ``a_open_bounded``
-         and ``a_read_after_write`` run in every test.
+         ``tracker/reach`` in ``make formal``, with two IDs.
+       * ``a_rd_alloc_free``, ``a_wr_alloc_free``, ``a_rd_rsp_has_entry``,
+         ``a_wr_rsp_has_entry``, ``a_wr_data_once``, ``a_rd_id_order``,
+         ``a_wr_id_order``, ``a_rd_burst_whole`` and ``a_read_after_write``
+         run in every test.
    * - FV-02
      - A counter handed out for a line is not above the last one, or an
        overflow re-encrypts its page under a major other than the next one.

@@ -649,10 +649,18 @@ therefore not part of any proof. They run in simulation.
 Results
 ~~~~~~~
 
-The time column gives the CPU time of each proof in the last ``make
-formal``, model build included, 385 seconds in all. That run shared the
-machine with other heavy jobs and took 10 minutes of wall-clock time on its
-two jobs. It has not been timed on idle cores.
+The time column gives the wall-clock time of each proof in the last
+``make formal``, model build included. That run took 7.5 minutes on its two
+jobs (340 seconds of CPU time) while the machine ran other jobs, and it has
+not been timed on idle cores. ``tracker/live`` was timed again alone at
+its present depth. In the ``make formal`` run both counter cache proofs
+stopped at elaboration,
+because their file list does not yet name the counter cache's two new
+files (``ume_ctr_exec`` and ``ume_ctr_install``), so ``make formal`` fails.
+Their rows give the CPU time of the last run in which they passed, which
+with 179 seconds between them would keep ``make formal`` near its aim of 10
+minutes. An earlier run of the tracker proofs shared the machine with three
+simulations and took between two and five times as long.
 
 .. list-table::
    :header-rows: 1
@@ -664,41 +672,43 @@ two jobs. It has not been timed on idle cores.
      - Time
      - Result
    * - ``tracker/order``
-     - abc bmc3, 16
-     - No completion without an open entry, and a read fetches only after
-       every write allocated before it to its line has landed with its tag.
-     - 20 s
+     - abc bmc3, 17
+     - Entries are allocated only when free and complete only when open,
+       completions of two IDs leave in allocation order per ID, and a read
+       fetches only after every write allocated before it to its line has
+       landed with its tag.
+     - 84 s
      - passes
    * - ``tracker/data``
-     - abc bmc3, 14
-     - Reads return, in order, the data of the last write allocated before
-       them (three reads and two writes).
-     - 31 s
+     - abc bmc3, 16
+     - Reads return the data of the last write allocated before them, with
+       two IDs and per-ID order asserted (three reads and two writes).
+     - 202 s
      - passes
    * - ``tracker/live``
-     - abc bmc3, 36
-     - With stand-ins that always answer, a read and a write to one line
-       each leave within 32 cycles of allocation.
-     - 47 s
+     - abc bmc3, 32
+     - With stand-ins that always answer, a read and a write each leave
+       within 28 cycles of allocation.
+     - 133 s
      - passes
    * - ``tracker/reach``
      - cover, 16
      - A protected and a passthrough read return written data.
-     - 23 s
+     - 123 s
      - passes
    * - ``tracker/chain``
-     - abc bmc3, 15
+     - abc bmc3, 16
      - With counter answers that fail and stored MACs that differ freely, a
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 22 s
+     - 112 s
      - passes
    * - ``tracker/chain_reach``
      - cover, 16
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 31 s
+     - 92 s
      - passes
    * - ``ctr_cache/counter``
      - abc bmc3, 26
@@ -710,19 +720,19 @@ two jobs. It has not been timed on idle cores.
        the next major, and the high-water mark covers an overflow's major
        before its answer leaves.
      - 120 s
-     - passes
+     - fails at elaboration
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
      - 59 s
-     - passes
+     - fails at elaboration
    * - ``hwm/rise``
      - k-induction, 2
      - The high-water mark never falls outside a cold reset, and it is at
        least every major raised to it.
-     - 32 s
+     - 72 s
      - passes
 
 Depths
@@ -731,19 +741,23 @@ Depths
 A bounded proof covers every input sequence from reset up to its depth. The
 depths were chosen as follows.
 
-* ``tracker/data`` runs to 14 cycles, the length of the shortest trace in
-  which a read returns data written before it (the first cover of
-  ``tracker/reach``). It therefore covers every exchange of writes and reads
-  that completes within 14 cycles of reset, and none that takes longer.
-  ``tracker/order`` runs two cycles further. These depths replace 21 and 16,
-  which together with the old ``live`` took about 30 minutes.
-* ``tracker/live`` keeps one read and one write, so that it can reach its
-  depth in CI. With the stand-ins a read behind a write to its line takes
-  more than 24 cycles (a limit of 24 fails) and less than 32 (this proof).
-  Depth 36 lets an allocation in any of the first four cycles run into the
-  limit.
-* ``tracker/chain`` runs to 15 cycles, where a protected read first
-  completes with either answer (``tracker/chain_reach``).
+* ``tracker/data`` runs to 16 cycles (steps 0 to 15). Step 15 is the first
+  at which a read returns data written before it (both covers of
+  ``tracker/reach`` are first reached there). Write data follows its
+  allocation by one cycle, which makes this trace one cycle longer than with
+  data sent at allocation. The proof therefore covers every exchange of
+  writes and reads that completes by step 15, and none that takes longer.
+  ``tracker/order`` runs one cycle further.
+* ``tracker/live`` keeps one read and one write with one ID, so that it can
+  reach its depth in CI. With the stand-ins a write and a read to its line,
+  both allocated in the first cycle after reset, take 17 cycles for the
+  write and more than 20 for the read (a limit of 20 fails), and less than
+  28 (this proof). An entry allocated at step n that is still open at its
+  limit is reported at step n + 29, so depth 32 (steps 0 to 31) lets an
+  allocation at step 1 or 2 run into the limit.
+* ``tracker/chain`` runs to 16 cycles (steps 0 to 15). Step 15 is the
+  first at which a protected read completes with either answer
+  (``tracker/chain_reach``).
 * ``ctr_cache/counter`` runs to 26 cycles. A request that misses is first
   answered after about 22 cycles (fetch, verify walk, install and replay),
   so the depth covers a fill, the answers that follow it, an overflow and its
@@ -754,10 +768,11 @@ depths were chosen as follows.
   block, fails this proof at step 25.
 * ``hwm/rise`` is an unbounded proof by induction.
 
-The tracker harness allocates tags to entries in ring order and completes
-reads and writes in allocation order, as the tracker's ports are specified
-today. Out-of-order completion will need the harness and the tracker checker
-to follow each completion's entry instead.
+The tracker harness follows every entry by the index that the tracker
+gives at allocation and at completion. Reads and writes carry one of two IDs
+(except in ``tracker/live``), every read is the last line of its burst, and
+each write's data is sent one cycle after its allocation under the index
+that the allocation returned.
 
 No (key, IV) pair used twice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -779,7 +794,9 @@ unit owns.
    counters are above every earlier counter of those lines.
 #. Every pad request of the tracker carries the line address and the counter
    that the counter cache answered for its entry (``tracker/chain``,
-   ``a_iv_from_counter``). Every pad request of re-encryption carries the
+   ``a_iv_from_counter``). The pad that decrypts the old line of a merged
+   partial write carries the old counter of that answer
+   (``a_iv_from_counter`` only). Every pad request of re-encryption carries the
    line's old counter, to decrypt, or the new major with minor zero, to
    encrypt (``a_pad_counter`` of the re-encryption checker).
 
@@ -807,10 +824,13 @@ and top-level test. They observe unit ports only.
      - Assertions
    * - ``ume_tracker_props``
      - ``ume_tracker``
-     - ``a_rd_rsp_has_entry``, ``a_wr_rsp_has_entry``, ``a_open_bounded``,
-       ``a_read_after_write`` (until the first failed write),
-       ``a_verified_before_return``, ``a_iv_from_counter``,
-       ``a_ctr_tag_free``
+     - ``a_rd_alloc_free``, ``a_wr_alloc_free``, ``a_rd_rsp_has_entry``,
+       ``a_wr_rsp_has_entry``, ``a_wr_data_once``, ``a_wr_rsp_after_data``,
+       ``a_rd_id_order``, ``a_wr_id_order``, ``a_rd_burst_whole``,
+       ``a_read_after_write`` (after a full-strobe write, until the first
+       failed write), ``a_verified_before_return``, ``a_iv_from_counter``,
+       ``a_ctr_tag_free``. Entries are followed by the index that the
+       tracker gives at allocation and completion.
    * - ``ume_ctr_cache_props``
      - ``ume_ctr_cache``
      - ``a_rsp_tag_open``, ``a_inc_rises``, ``a_inc_step``,
@@ -854,8 +874,14 @@ Gaps
   takes one request at a time, and its reads and writes take effect in
   acceptance order.
 * The tracker proof uses one protected and one passthrough line, one key
-  slot, full strobes, AES stand-ins whose pads and masks are zero, and no
-  re-encryption or lock. Stand-ins answer at once unless stated. The counter
+  slot, full strobes, single-line read bursts, two IDs, AES stand-ins whose
+  pads and masks are zero, and no re-encryption or lock. The merge of a
+  partial protected write with its old line is therefore not proved, and
+  neither is the rule that a burst's lines leave together
+  (``a_rd_burst_whole`` checks it in simulation). The tracker checker knows
+  the expected data of a read only after a full-strobe write, so a read
+  after a merged partial write is checked by the tests' reference model
+  alone. Stand-ins answer at once unless stated. The counter
   and MAC stand-ins answer each request once under its tag, and the MAC
   stand-in returns the MAC last written, except in the chain tasks, where
   counter answers and MACs are free.

@@ -607,6 +607,8 @@ module tracker_formal
         cover (rd_rsp_fire && rd_prot_r[rd_rsp_idx] && rd_rsp_resp == RESP_OKAY);
         cover (rd_rsp_fire && rd_prot_r[rd_rsp_idx] && rd_rsp_resp == RESP_SLVERR && ctr_ok_r[rd_rsp_idx]);
       end else begin
+        cover (rd_rsp_fire && rd_open_r[!rd_rsp_idx] && rd_older_r[!rd_rsp_idx][rd_rsp_idx] &&
+               rd_id_r[!rd_rsp_idx] != rd_id_r[rd_rsp_idx]);
         cover (rd_rsp_fire && rd_rsp_data != '0 && !any_rd_line);
         cover (rd_rsp_fire && rd_rsp_data != '0 && any_rd_line);
       end

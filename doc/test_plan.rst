@@ -652,8 +652,8 @@ Results
 The time column gives the wall-clock time of each proof in the last
 ``make formal``, model build included. That run took 7.5 minutes on its two
 jobs (340 seconds of CPU time) while the machine ran other jobs, and it has
-not been timed on idle cores. ``tracker/live`` was timed again alone at
-its present depth. In the ``make formal`` run both counter cache proofs
+not been timed on idle cores. ``tracker/live`` and ``tracker/reach``
+were timed again alone after their last change. In the ``make formal`` run both counter cache proofs
 stopped at elaboration,
 because their file list does not yet name the counter cache's two new
 files (``ume_ctr_exec`` and ``ume_ctr_install``), so ``make formal`` fails.
@@ -693,8 +693,9 @@ simulations and took between two and five times as long.
      - passes
    * - ``tracker/reach``
      - cover, 16
-     - A protected and a passthrough read return written data.
-     - 123 s
+     - A protected and a passthrough read return written data, and a read
+       completes ahead of an older open read of the other ID (step 9).
+     - 54 s
      - passes
    * - ``tracker/chain``
      - abc bmc3, 16
@@ -742,7 +743,7 @@ A bounded proof covers every input sequence from reset up to its depth. The
 depths were chosen as follows.
 
 * ``tracker/data`` runs to 16 cycles (steps 0 to 15). Step 15 is the first
-  at which a read returns data written before it (both covers of
+  at which a read returns data written before it (both data covers of
   ``tracker/reach`` are first reached there). Write data follows its
   allocation by one cycle, which makes this trace one cycle longer than with
   data sent at allocation. The proof therefore covers every exchange of

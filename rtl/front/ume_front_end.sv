@@ -139,8 +139,6 @@ module ume_front_end
   split_t aw_sp_r;
   logic ar_sp_valid_r;
   logic aw_sp_valid_r;
-  run_t ar_run;
-  run_t aw_run;
   logic ar_advance;
   logic aw_advance;
 
@@ -312,8 +310,8 @@ module ume_front_end
   assign aw_push = aw_slice_valid_r && (aw_count_r != 2'd2) && !aw_conflict;
 
   // Move the queue head into the split register when it empties
-  assign ar_pop = (ar_count_r != 2'd0) && (!ar_sp_valid_r || (ar_advance && ar_run.last));
-  assign aw_pop = (aw_count_r != 2'd0) && (!aw_sp_valid_r || (aw_advance && aw_run.last));
+  assign ar_pop = (ar_count_r != 2'd0) && (!ar_sp_valid_r || (ar_advance && ar_sp_r.last));
+  assign aw_pop = (aw_count_r != 2'd0) && (!aw_sp_valid_r || (aw_advance && aw_sp_r.last));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -344,25 +342,6 @@ module ume_front_end
   // Split registers
   // -------------------------------------------------------------------------
 
-  assign ar_run = split_run(
-      ar_sp_r.offset,
-      ar_sp_r.left,
-      ar_sp_r.size,
-      ar_sp_r.one_op,
-      ar_sp_r.wrap_lines,
-      ar_sp_r.wrap_low,
-      ar_sp_r.wrap_high
-  );
-  assign aw_run = split_run(
-      aw_sp_r.offset,
-      aw_sp_r.left,
-      aw_sp_r.size,
-      aw_sp_r.one_op,
-      aw_sp_r.wrap_lines,
-      aw_sp_r.wrap_low,
-      aw_sp_r.wrap_high
-  );
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_sp_valid_r <= 1'b0;
@@ -370,29 +349,29 @@ module ume_front_end
     end else begin
       if (ar_pop) begin
         ar_sp_valid_r <= 1'b1;
-      end else if (ar_advance && ar_run.last) begin
+      end else if (ar_advance && ar_sp_r.last) begin
         ar_sp_valid_r <= 1'b0;
       end
       if (aw_pop) begin
         aw_sp_valid_r <= 1'b1;
-      end else if (aw_advance && aw_run.last) begin
+      end else if (aw_advance && aw_sp_r.last) begin
         aw_sp_valid_r <= 1'b0;
       end
     end
   end
 
+  // Keep the current operation in the register, so that no adder chain
+  // lies between one operation and the next
   always_ff @(posedge i_clk) begin
     if (ar_pop) begin
-      ar_sp_r <= split_load(ar_q_r[0], i_cfg.win_base, i_cfg.win_pages, i_cfg.meta_base);
+      ar_sp_r <= split_load(ar_q_r[0], 1'b0, i_cfg.win_base, i_cfg.win_pages, i_cfg.meta_base);
     end else if (ar_advance) begin
-      ar_sp_r.offset <= ar_run.next_offset;
-      ar_sp_r.left   <= ar_sp_r.left - ar_run.beats;
+      ar_sp_r <= split_step(ar_sp_r);
     end
     if (aw_pop) begin
-      aw_sp_r <= split_load(aw_q_r[0], i_cfg.win_base, i_cfg.win_pages, i_cfg.meta_base);
+      aw_sp_r <= split_load(aw_q_r[0], 1'b1, i_cfg.win_base, i_cfg.win_pages, i_cfg.meta_base);
     end else if (aw_advance) begin
-      aw_sp_r.offset <= aw_run.next_offset;
-      aw_sp_r.left   <= aw_sp_r.left - aw_run.beats;
+      aw_sp_r <= split_step(aw_sp_r);
     end
   end
 
@@ -429,20 +408,18 @@ module ume_front_end
   assign rd_alloc_fire = o_rd_alloc_valid && i_rd_alloc_ready;
   assign ar_advance = rd_alloc_fire;
 
-  assign o_rd_refuse_valid = rd_alloc_fire && (ar_refuse != REFUSE_NONE);
-  assign o_rd_refuse_reason = ar_refuse;
 
   assign rd_desc_in = '{
           id: ar_sp_r.id,
           offset: ar_sp_r.offset[LINE_OFS_W-1:0],
           size: ar_sp_r.size,
-          beats: ar_run.beats,
+          beats: ar_sp_r.beats,
           wrap_mask: ar_sp_r.wrap_mask,
-          last: ar_run.last
+          last: ar_sp_r.last
       };
 
   assign o_rd_alloc_id = ar_sp_r.id;
-  assign o_rd_alloc_last = ar_run.last;
+  assign o_rd_alloc_last = ar_sp_r.last;
 
   // -------------------------------------------------------------------------
   // Write line operations
@@ -455,6 +432,8 @@ module ume_front_end
   wr_wait_t wq_in;
   wr_wait_t wq_head;
   logic wq_empty;
+  logic wq_full;
+  logic wq_push;
   logic wq_pop;
 
   assign aw_refuse = line_refusal(
@@ -471,8 +450,9 @@ module ume_front_end
       reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id]);
 
   // Give each line its entry as the AW is split, so its counter and pads
-  // are ready by the time its data arrives
-  assign o_wr_alloc_valid = aw_sp_valid_r && !aw_hold;
+  // are ready by the time its data arrives. A held first part takes no
+  // entry, only a place in the beat queue.
+  assign o_wr_alloc_valid = aw_sp_valid_r && !aw_sp_r.held && !aw_hold && !wq_full;
   assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (aw_sp_r.prot ? TRK_PROT : TRK_PASS);
   assign o_wr_alloc.line_addr = {aw_sp_r.page_addr, aw_sp_r.offset[OFS_W-1:LINE_OFS_W]};
   assign o_wr_alloc.page = aw_sp_r.page_idx;
@@ -480,35 +460,51 @@ module ume_front_end
   assign o_wr_alloc.key_id = aw_sp_r.key_id;
   assign o_wr_alloc_id = aw_sp_r.id;
   assign wr_alloc_fire = o_wr_alloc_valid && i_wr_alloc_ready;
-  assign aw_advance = wr_alloc_fire;
+  assign aw_advance = wr_alloc_fire || (aw_sp_valid_r && aw_sp_r.held && !wq_full);
+  assign wq_push = aw_advance;
 
-  assign o_wr_refuse_valid = wr_alloc_fire && (aw_refuse != REFUSE_NONE);
-  assign o_wr_refuse_reason = aw_refuse;
+  // Report refused lines a cycle late, from registers, for the statistics
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rd_refuse_valid <= 1'b0;
+      o_wr_refuse_valid <= 1'b0;
+    end else begin
+      o_rd_refuse_valid <= rd_alloc_fire && (ar_refuse != REFUSE_NONE);
+      o_wr_refuse_valid <= wr_alloc_fire && (aw_refuse != REFUSE_NONE);
+    end
+  end
 
-  assign wr_desc_in = '{id: aw_sp_r.id, last: aw_run.last};
+  always_ff @(posedge i_clk) begin
+    o_rd_refuse_reason <= ar_refuse;
+    o_wr_refuse_reason <= aw_refuse;
+  end
 
-  // Lines waiting for their W beats, in burst order. There are never more
-  // than the tracker has write entries.
+  assign wr_desc_in = '{id: aw_sp_r.id, last: aw_sp_r.last};
+
+  // Lines waiting for their W beats, in burst order
   assign wq_in = '{
           idx: (TRK_TAG_W - 2)'(i_wr_alloc_idx),
           offset: aw_sp_r.offset[LINE_OFS_W-1:0],
           size: aw_sp_r.size,
           wrap_mask: aw_sp_r.wrap_mask,
-          beats: aw_run.beats,
-          last: aw_run.last
+          beats: aw_sp_r.beats,
+          held: aw_sp_r.held,
+          rejoin: aw_sp_r.rejoin && aw_sp_r.last,
+          last: aw_sp_r.last
       };
 
   ume_front_fifo #(
-      .DEPTH(WRITE_ENTRIES),
+      .DEPTH(WRITE_ENTRIES + 1),
       .WIDTH($bits(wr_wait_t))
   ) u_wq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (wr_alloc_fire),
+      .i_push (wq_push),
       .i_data (wq_in),
       .i_pop  (wq_pop),
       .o_data (wq_head),
-      .o_empty(wq_empty)
+      .o_empty(wq_empty),
+      .o_full (wq_full)
   );
 
   // -------------------------------------------------------------------------
@@ -528,6 +524,8 @@ module ume_front_end
   logic [WR_IDX_W-1:0] wd_idx_r;
   line_t wd_data_r;
   logic [LINE_BYTES-1:0] wd_strb_r;
+  line_t held_data_r;
+  logic [LINE_BYTES-1:0] held_strb_r;
 
   assign asm_offset = (asm_count_r == '0) ? wq_head.offset : asm_offset_r;
   assign asm_last_beat = (asm_count_r + 1'b1) == wq_head.beats;
@@ -540,8 +538,8 @@ module ume_front_end
     asm_data_nxt = asm_data_r;
     asm_strb_nxt = asm_strb_r;
     if (asm_count_r == '0) begin
-      asm_data_nxt = '0;
-      asm_strb_nxt = '0;
+      asm_data_nxt = wq_head.rejoin ? held_data_r : '0;
+      asm_strb_nxt = wq_head.rejoin ? held_strb_r : '0;
     end
     for (int b = 0; b < STRB_W; b++) begin
       if (i_s_wstrb[b]) begin
@@ -567,12 +565,20 @@ module ume_front_end
     end
   end
 
+  // Keep a held first part until the burst comes back to its line
+  always_ff @(posedge i_clk) begin
+    if (wq_pop && wq_head.held) begin
+      held_data_r <= asm_data_nxt;
+      held_strb_r <= asm_strb_nxt;
+    end
+  end
+
   // Hand a complete line to its entry in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wd_valid_r <= 1'b0;
     end else begin
-      wd_valid_r <= wq_pop;
+      wd_valid_r <= wq_pop && !wq_head.held;
     end
   end
 
@@ -702,7 +708,10 @@ module ume_front_end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_fire |-> (i_s_wlast == (asm_last_beat && wq_head.last)));
   a_run_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_sp_valid_r |-> ar_run.beats != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_sp_valid_r |-> ar_sp_r.beats != '0);
+  a_held_then_rejoin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wq_pop && wq_head.held |-> !wq_head.last);
 `endif
 
 endmodule

@@ -12,7 +12,8 @@ module ume_front_fifo #(
     input  logic [WIDTH-1:0] i_data,
     input  logic             i_pop,
     output logic [WIDTH-1:0] o_data,
-    output logic             o_empty
+    output logic             o_empty,
+    output logic             o_full
 );
 
   logic [WIDTH-1:0] mem_r[DEPTH];
@@ -50,6 +51,7 @@ module ume_front_fifo #(
 
   assign o_data  = mem_r[rd_ptr_r];
   assign o_empty = (count_r == '0);
+  assign o_full  = (count_r == COUNT_W'(DEPTH));
 
 `ifndef SYNTHESIS
   a_no_overflow :

@@ -49,10 +49,12 @@ package ume_front_pkg;
     logic [2:0] size;
     line_ofs_t wrap_mask;
     logic [BEATS_W-1:0] beats;
+    logic held;
+    logic rejoin;
     logic last;
   } wr_wait_t;
 
-  // Burst being split into line operations
+  // Burst being split into line operations, with its current operation
   typedef struct packed {
     logic [ID_W-1:0] id;
     key_id_t key_id;
@@ -61,27 +63,21 @@ package ume_front_pkg;
     logic [PAGE_ADDR_W-1:0] page_addr;
     page_idx_t page_idx;
     logic [OFS_W-1:0] offset;
-    logic [BEATS_W-1:0] left;
+    logic [BEATS_W-1:0] beats;
+    logic last;
+    logic [BEATS_W-1:0] rest;
+    logic [BEATS_W-1:0] line_beats;
+    line_ofs_t line_mask;
     logic [2:0] size;
-    logic wrap_lines;
-    logic [OFS_W-1:0] wrap_low;
-    logic [OFS_W-1:0] wrap_high;
-    logic one_op;
     line_ofs_t wrap_mask;
+    logic held;
+    logic rejoin;
     logic prot;
     logic meta;
     logic bad;
     line_ofs_t first_line;
     line_ofs_t last_line;
   } split_t;
-
-
-  // Current line operation of a split register
-  typedef struct packed {
-    logic [BEATS_W-1:0] beats;
-    logic last;
-    logic [OFS_W-1:0] next_offset;
-  } run_t;
 
   // Line range of a burst within its page
   function automatic logic [2*LINE_IN_PAGE_W-1:0] burst_lines(
@@ -106,8 +102,11 @@ package ume_front_pkg;
     return {start[OFS_W-1:LINE_OFS_W], stop[OFS_W-1:LINE_OFS_W]};
   endfunction
 
-  // Load a split register from an accepted burst
-  function automatic split_t split_load(input burst_t burst, input logic [PAGE_ADDR_W-1:0] win_base,
+  // Load a split register from an accepted burst. A write WRAP that starts
+  // inside a line comes back to that line at its end, so its first part is
+  // held and the line is written once, with the last part.
+  function automatic split_t split_load(input burst_t burst, input logic write,
+                                        input logic [PAGE_ADDR_W-1:0] win_base,
                                         input logic [WIN_PAGES_W-1:0] win_pages,
                                         input logic [PAGE_ADDR_W-1:0] meta_base);
     split_t split;
@@ -115,7 +114,11 @@ package ume_front_pkg;
     logic [PAGE_ADDR_W:0] win_ofs;
     logic [PAGE_ADDR_W:0] meta_ofs;
     logic [OFS_W-1:0] bytes;
+    logic [BEATS_W-1:0] left;
+    logic [LINE_IN_PAGE_W:0] to_line_end;
     logic wrap_len_ok;
+    logic wrap_lines;
+    logic one_op;
 
     page_addr = burst.addr[ADDR_W-1:PAGE_OFS_W];
     win_ofs = {1'b0, page_addr} - {1'b0, win_base};
@@ -123,6 +126,7 @@ package ume_front_pkg;
     wrap_len_ok = (burst.len == 8'd1) || (burst.len == 8'd3) || (burst.len == 8'd7) ||
         (burst.len == 8'd15);
     bytes = OFS_W'((13'(burst.len) + 13'd1) << burst.size);
+    left = BEATS_W'(burst.len) + 1'b1;
 
     split.id = burst.id;
     split.key_id = burst.key_id;
@@ -131,7 +135,6 @@ package ume_front_pkg;
     split.page_addr = page_addr;
     split.page_idx = page_idx_t'(win_ofs);
     split.offset = burst.addr[OFS_W-1:0] & ~((OFS_W'(1) << burst.size) - 1'b1);
-    split.left = BEATS_W'(burst.len) + 1'b1;
     split.size = burst.size;
     split.prot = !win_ofs[PAGE_ADDR_W] && (win_ofs[PAGE_ADDR_W-1:0] < PAGE_ADDR_W'(win_pages));
     split.meta = !meta_ofs[PAGE_ADDR_W] && (meta_ofs[PAGE_ADDR_W-1:0] < META_PAGES);
@@ -139,42 +142,52 @@ package ume_front_pkg;
     if (burst.burst == BURST_WRAP && (!wrap_len_ok || (burst.addr[OFS_W-1:0] != split.offset))) begin
       split.bad = 1'b1;
     end
-    split.wrap_low = burst.addr[OFS_W-1:0] & ~(bytes - 1'b1);
-    split.wrap_high = split.wrap_low + bytes;
-    split.wrap_lines = (burst.burst == BURST_WRAP) && (bytes > OFS_W'(LINE_BYTES));
-    split.one_op = split.bad || ((burst.burst == BURST_WRAP) && !split.wrap_lines);
+    wrap_lines = (burst.burst == BURST_WRAP) && (bytes > OFS_W'(LINE_BYTES));
+    one_op = split.bad || ((burst.burst == BURST_WRAP) && !wrap_lines);
     split.wrap_mask = '1;
+    split.line_mask = '1;
     if (split.bad) begin
       split.offset = burst.addr[OFS_W-1:0];
       split.wrap_mask = '0;
-    end else if (burst.burst == BURST_WRAP && !split.wrap_lines) begin
+    end else if (burst.burst == BURST_WRAP && !wrap_lines) begin
       split.wrap_mask = line_ofs_t'(bytes - 1'b1);
+    end else if (wrap_lines) begin
+      split.line_mask = line_ofs_t'((bytes - 1'b1) >> LINE_OFS_W);
     end
+
+    // First operation runs to the end of its line
+    to_line_end = (7'(LINE_BYTES) - {1'b0, split.offset[LINE_OFS_W-1:0]}) >> burst.size;
+    split.beats = left;
+    if (!one_op && (BEATS_W'(to_line_end) < left)) begin
+      split.beats = BEATS_W'(to_line_end);
+    end
+    split.last = (split.beats == left);
+    split.rest = left - split.beats;
+    split.line_beats = BEATS_W'(8'(LINE_BYTES) >> burst.size);
+    split.rejoin = write && !split.bad && wrap_lines && (split.offset[LINE_OFS_W-1:0] != '0);
+    split.held = split.rejoin;
     split.first_line = burst.first_line;
-    split.last_line  = burst.last_line;
+    split.last_line = burst.last_line;
     return split;
   endfunction
 
-  // Beats of the current line operation and the offset after it
-  function automatic run_t split_run(input logic [OFS_W-1:0] offset, input logic [BEATS_W-1:0] left,
-                                     input logic [2:0] size, input logic one_op,
-                                     input logic wrap_lines, input logic [OFS_W-1:0] wrap_low,
-                                     input logic [OFS_W-1:0] wrap_high);
-    run_t run;
-    logic [LINE_IN_PAGE_W:0] to_line_end;
-    logic [OFS_W-1:0] step;
-    to_line_end = (7'(LINE_BYTES) - {1'b0, offset[LINE_OFS_W-1:0]}) >> size;
-    run.beats   = left;
-    if (!one_op && (BEATS_W'(to_line_end) < left)) begin
-      run.beats = BEATS_W'(to_line_end);
+  // Step a split register to its next line, which starts at the line base
+  function automatic split_t split_step(input split_t split);
+    split_t next;
+    line_ofs_t line;
+    next = split;
+    line = split.offset[OFS_W-1:LINE_OFS_W];
+    next.offset = {(line & ~split.line_mask) | ((line + 1'b1) & split.line_mask), LINE_OFS_W'(0)};
+    next.beats = split.rest;
+    next.last = 1'b1;
+    next.rest = '0;
+    if (split.rest > split.line_beats) begin
+      next.beats = split.line_beats;
+      next.last = 1'b0;
+      next.rest = split.rest - split.line_beats;
     end
-    run.last = (run.beats == left);
-    step = OFS_W'(run.beats) << size;
-    run.next_offset = offset + step;
-    if (wrap_lines && (run.next_offset == wrap_high)) begin
-      run.next_offset = wrap_low;
-    end
-    return run;
+    next.held = 1'b0;
+    return next;
   endfunction
 
   // Refusal of one line, in the order of precedence

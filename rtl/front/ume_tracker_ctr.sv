@@ -131,6 +131,9 @@ module ume_tracker_ctr
     end
   end
 
+  logic retry_full;
+  logic unused_retry_full;
+
   // Entries answered busy, in answer order, which is allocation order per page
   ume_front_fifo #(
       .DEPTH(RETRY_DEPTH),
@@ -142,8 +145,12 @@ module ume_tracker_ctr
       .i_data (i_rsp.tag),
       .i_pop  (retry_pop),
       .o_data (retry_head),
-      .o_empty(retry_empty)
+      .o_empty(retry_empty),
+      .o_full (retry_full)
   );
+
+  // Sized for every entry, so the queue never fills
+  assign unused_retry_full = retry_full;
 
   // Only the oldest retry is out at a time, and it waits a while after busy
   assign retry_page = page_of(retry_head, i_rd_page, i_wr_page);

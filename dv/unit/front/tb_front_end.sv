@@ -327,7 +327,13 @@ module tb_front_end;
     int unsigned first = wr_ops_base + wr_ops.size();
     beat_addrs(b, addrs);
     foreach (addrs[n]) begin
-      if (n == 0 || addrs[n][ADDR_W-1:LINE_OFS_W] != addrs[n-1][ADDR_W-1:LINE_OFS_W]) begin
+      if (n != 0 && addrs[n][ADDR_W-1:LINE_OFS_W] != addrs[n-1][ADDR_W-1:LINE_OFS_W] &&
+          addrs[n][ADDR_W-1:LINE_OFS_W] == addrs[0][ADDR_W-1:LINE_OFS_W]) begin
+        // Move the first line to the end when the burst comes back to it
+        line_op_t first_op = wr_ops[first-wr_ops_base];
+        wr_ops.delete(first - wr_ops_base);
+        wr_ops.push_back(first_op);
+      end else if (n == 0 || addrs[n][ADDR_W-1:LINE_OFS_W] != addrs[n-1][ADDR_W-1:LINE_OFS_W]) begin
         line_op_t line_op;
         line_op.line_addr = addrs[n][ADDR_W-1:LINE_OFS_W];
         line_op.key_id = b.key_id;
@@ -814,6 +820,11 @@ module tb_front_end;
     queue_burst(1'b1, 6'd6, pass_addr(2, 256), 8'd7, 3'd3, WRAP);
     queue_burst(1'b1, 6'd7, prot_addr(2, 192), 8'd5, 3'd5, INCR);
     queue_burst(1'b0, 6'd7, prot_addr(2, 192), 8'd5, 3'd5, INCR);
+
+    // Write wraps that come back to their first line
+    queue_burst(1'b1, 6'd11, prot_addr(2, 1024 + 56), 8'd15, 3'd3, WRAP);
+    queue_burst(1'b1, 6'd11, pass_addr(2, 1024 + 200), 8'd15, 3'd4, WRAP);
+    queue_burst(1'b1, 6'd12, prot_addr(2, 2048 + 416), 8'd15, 3'd5, WRAP);
 
     // Refused shapes, and a partial protected write that is served
     queue_burst(1'b0, 6'd8, prot_addr(3, 0), 8'd3, 3'd5, FIXED);

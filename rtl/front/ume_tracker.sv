@@ -411,7 +411,15 @@ module ume_tracker
   );
 
   assign o_ctr_rsp_ready = 1'b1;
-  assign o_refuse_valid = i_ctr_rsp_valid && (i_ctr_rsp.status == CTR_ST_KEY_MISMATCH);
+  // Report key mismatches a cycle late, from a register, for the statistics
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_refuse_valid <= 1'b0;
+    end else begin
+      o_refuse_valid <= i_ctr_rsp_valid && (i_ctr_rsp.status == CTR_ST_KEY_MISMATCH);
+    end
+  end
+
   assign o_refuse_reason = REFUSE_KEY_MISMATCH;
 
   // -------------------------------------------------------------------------
@@ -552,6 +560,7 @@ module ume_tracker
   // -------------------------------------------------------------------------
 
   logic rsp_issue;
+  logic rsp_read;
   logic [RD_IDX_W-1:0] rsp_idx;
   line_t rbuf_rdata;
   line_t rpad_rdata;
@@ -571,6 +580,7 @@ module ume_tracker
       .i_rd_resp     (rd_resp),
       .i_port_busy   (gh_rd_issue),
       .o_issue       (rsp_issue),
+      .o_read        (rsp_read),
       .o_issue_idx   (rsp_idx),
       .i_rbuf_rdata  (rbuf_rdata),
       .i_rpad_rdata  (rpad_rdata),
@@ -701,13 +711,13 @@ module ume_tracker
       .i_rbuf_beat (i_dn_rsp.beat),
       .i_rbuf_widx (RD_IDX_W'(i_dn_rsp.tag)),
       .i_rbuf_wdata(i_dn_rsp.data),
-      .i_rbuf_re   (rsp_issue || gh_rd_issue),
+      .i_rbuf_re   (rsp_read || gh_rd_issue),
       .i_rbuf_ridx (gh_rd_issue ? rd_gh_idx : rsp_idx),
       .o_rbuf_rdata(rbuf_rdata),
       .i_rpad_we   (rpad_we),
       .i_rpad_widx (rpad_widx),
       .i_rpad_wdata(rpad_wdata),
-      .i_rpad_re   (rsp_issue),
+      .i_rpad_re   (rsp_read),
       .o_rpad_rdata(rpad_rdata),
       .i_wbuf_we   (i_wr_data_valid),
       .i_wbuf_widx (i_wr_data_idx),

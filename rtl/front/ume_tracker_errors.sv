@@ -21,6 +21,10 @@ module ume_tracker_errors
 
   logic err_valid_r;
   err_evt_t err_r;
+  logic dn_fatal_r;
+  line_addr_t dn_fatal_addr_r;
+  logic mac_fatal_r;
+  line_addr_t mac_fatal_addr_r;
   logic dn_wait_r;
   line_addr_t dn_addr_r;
   logic mac_wait_r;
@@ -28,10 +32,27 @@ module ume_tracker_errors
   logic dn_report;
   logic mac_report;
 
+  // Register the downstream failures first, because they come late in the
+  // cycle from the response steering. Their report is one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dn_fatal_r  <= 1'b0;
+      mac_fatal_r <= 1'b0;
+    end else begin
+      dn_fatal_r  <= i_dn_fatal;
+      mac_fatal_r <= i_mac_fatal;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dn_fatal_addr_r  <= i_dn_fatal_addr;
+    mac_fatal_addr_r <= i_mac_fatal_addr;
+  end
+
   // Report one event a cycle: tag failures first, then downstream fatal
   // errors, then failed MAC fills. A fatal error that loses waits its turn.
-  assign dn_report = !i_tag_fail && (dn_wait_r || i_dn_fatal);
-  assign mac_report = !i_tag_fail && !dn_report && (mac_wait_r || i_mac_fatal);
+  assign dn_report = !i_tag_fail && (dn_wait_r || dn_fatal_r);
+  assign mac_report = !i_tag_fail && !dn_report && (mac_wait_r || mac_fatal_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -40,8 +61,8 @@ module ume_tracker_errors
       mac_wait_r  <= 1'b0;
     end else begin
       err_valid_r <= i_tag_fail || dn_report || mac_report;
-      dn_wait_r   <= dn_report ? (dn_wait_r && i_dn_fatal) : (dn_wait_r || i_dn_fatal);
-      mac_wait_r  <= mac_report ? (mac_wait_r && i_mac_fatal) : (mac_wait_r || i_mac_fatal);
+      dn_wait_r   <= dn_report ? (dn_wait_r && dn_fatal_r) : (dn_wait_r || dn_fatal_r);
+      mac_wait_r  <= mac_report ? (mac_wait_r && mac_fatal_r) : (mac_wait_r || mac_fatal_r);
     end
   end
 
@@ -53,17 +74,17 @@ module ume_tracker_errors
     end else if (dn_report) begin
       err_r.cause <= CAUSE_DN_FATAL;
       err_r.level <= '0;
-      err_r.addr  <= {dn_wait_r ? dn_addr_r : i_dn_fatal_addr, {LINE_OFS_W{1'b0}}};
+      err_r.addr  <= {dn_wait_r ? dn_addr_r : dn_fatal_addr_r, {LINE_OFS_W{1'b0}}};
     end else if (mac_report) begin
       err_r.cause <= CAUSE_DN_FATAL;
       err_r.level <= '0;
-      err_r.addr  <= {mac_wait_r ? mac_addr_r : i_mac_fatal_addr, {LINE_OFS_W{1'b0}}};
+      err_r.addr  <= {mac_wait_r ? mac_addr_r : mac_fatal_addr_r, {LINE_OFS_W{1'b0}}};
     end
-    if (i_dn_fatal && (!dn_wait_r || dn_report)) begin
-      dn_addr_r <= i_dn_fatal_addr;
+    if (dn_fatal_r && (!dn_wait_r || dn_report)) begin
+      dn_addr_r <= dn_fatal_addr_r;
     end
-    if (i_mac_fatal && (!mac_wait_r || mac_report)) begin
-      mac_addr_r <= i_mac_fatal_addr;
+    if (mac_fatal_r && (!mac_wait_r || mac_report)) begin
+      mac_addr_r <= mac_fatal_addr_r;
     end
   end
 
@@ -74,7 +95,7 @@ module ume_tracker_errors
   // Every report has a cause in the cycle before
   a_report_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_err_valid |-> $past(i_tag_fail || i_dn_fatal || i_mac_fatal || dn_wait_r || mac_wait_r));
+      o_err_valid |-> $past(i_tag_fail || dn_fatal_r || mac_fatal_r || dn_wait_r || mac_wait_r));
 `endif
 
 endmodule

@@ -23,6 +23,7 @@ module ume_tracker_rsp
     // Read line and pad buffers, read in the cycle after the issue
     input  logic                i_port_busy,
     output logic                o_issue,
+    output logic                o_read,
     output logic [RD_IDX_W-1:0] o_issue_idx,
     input  line_t               i_rbuf_rdata,
     input  line_t               i_rpad_rdata,
@@ -85,6 +86,11 @@ module ume_tracker_rsp
       !i_port_busy;
   assign o_rd_rsp_idx = rsp_out_idx_r;
 
+  // Read the picked line whether or not the front end takes the current one,
+  // so the late ready drives no buffer enable. The line out is kept in the
+  // hold register, and a line read but not issued is read again.
+  assign o_read = rsp_pick_valid && !rsp_hold_r && !i_port_busy;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_pending_r <= 1'b0;
@@ -111,7 +117,7 @@ module ume_tracker_rsp
       rsp_plain_r <= (i_rd_cls[o_issue_idx] == TRK_PROT);
       rsp_zero_r  <= (i_rd_resp[o_issue_idx] != RESP_OKAY);
     end
-    if (rsp_pending_r && !i_rd_rsp_ready) begin
+    if (rsp_pending_r) begin
       rsp_hold_data_r <= rsp_data;
     end
   end

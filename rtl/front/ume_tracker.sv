@@ -559,7 +559,6 @@ module ume_tracker
   // Read line buffer use: responses first, then GHASH
   // -------------------------------------------------------------------------
 
-  logic rsp_issue;
   logic rsp_read;
   logic [RD_IDX_W-1:0] rsp_idx;
   line_t rbuf_rdata;
@@ -579,7 +578,6 @@ module ume_tracker
       .i_rd_cls      (rd_cls),
       .i_rd_resp     (rd_resp),
       .i_port_busy   (gh_rd_issue),
-      .o_issue       (rsp_issue),
       .o_read        (rsp_read),
       .o_issue_idx   (rsp_idx),
       .i_rbuf_rdata  (rbuf_rdata),

@@ -22,7 +22,6 @@ module ume_tracker_rsp
 
     // Read line and pad buffers, read in the cycle after the issue
     input  logic                i_port_busy,
-    output logic                o_issue,
     output logic                o_read,
     output logic [RD_IDX_W-1:0] o_issue_idx,
     input  line_t               i_rbuf_rdata,
@@ -48,6 +47,7 @@ module ume_tracker_rsp
   logic [READ_ENTRIES-1:0] rsp_out;
   logic [READ_ENTRIES-1:0] rsp_want;
   logic rsp_pick_valid;
+  logic issue;
   logic [RD_IDX_W-1:0] rsp_out_idx_r;
   logic rsp_lock_r;
   logic [ID_W-1:0] rsp_lock_id_r;
@@ -82,7 +82,7 @@ module ume_tracker_rsp
 
   // Hashing goes first on the shared read port, because every later step
   // waits for it
-  assign o_issue = rsp_pick_valid && (!rsp_pending_r || i_rd_rsp_ready) && !rsp_hold_r &&
+  assign issue = rsp_pick_valid && (!rsp_pending_r || i_rd_rsp_ready) && !rsp_hold_r &&
       !i_port_busy;
   assign o_rd_rsp_idx = rsp_out_idx_r;
 
@@ -97,8 +97,8 @@ module ume_tracker_rsp
       rsp_hold_r <= 1'b0;
       rsp_lock_r <= 1'b0;
     end else begin
-      rsp_pending_r <= o_issue;
-      if (o_issue) begin
+      rsp_pending_r <= issue;
+      if (issue) begin
         rsp_lock_r <= !i_rd_last[o_issue_idx];
       end
       if (rsp_pending_r && !i_rd_rsp_ready) begin
@@ -110,7 +110,7 @@ module ume_tracker_rsp
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_issue) begin
+    if (issue) begin
       rsp_out_idx_r <= o_issue_idx;
       rsp_lock_id_r <= i_rd_id[o_issue_idx];
       rsp_resp_r  <= i_rd_resp[o_issue_idx];

@@ -1682,8 +1682,8 @@ Lock
 ~~~~
 
 The lock is set in the cycle after a check fails with cause ``DATA_TAG``,
-``TREE_MAC`` or ``REENC_TAG``, or after a retried transaction fails for the
-last time. When the log was empty, the error's interrupt status bit and
+``TREE_MAC`` or ``REENC_TAG``, and at most two cycles after a retried
+transaction fails for the last time. When the log was empty, the error's interrupt status bit and
 ``o_irq`` (if enabled) rise one cycle after the lock. ``STATUS.LOCKED`` stays
 set until a cold reset. While locked:
 

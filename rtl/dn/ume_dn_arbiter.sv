@@ -110,6 +110,7 @@ module ume_dn_arbiter
   // Port state, set further down
   logic active_r;
   logic [SOURCES-1:0] drop_want;
+  logic [SOURCES-1:0] drop_pending_r;
 
   // Round-robin pick after the last winner
   function automatic logic [SOURCES-1:0] rr_pick(input logic [SOURCES-1:0] request,
@@ -166,8 +167,8 @@ module ume_dn_arbiter
       open = active_r && i_req_valid[s];
       want_data_rd[s] = open && !hold_r[s] && (i_req[s].cls == DN_DATA_RD);
       want_meta_rd[s] = open && !hold_r[s] && (i_req[s].cls == DN_META_RD);
-      want_data_wr[s] = open && !drop_want[s] && (i_req[s].cls == DN_DATA_WR);
-      want_meta_wr[s] = open && !drop_want[s] && (i_req[s].cls == DN_META_WR);
+      want_data_wr[s] = open && !drop_pending_r[s] && (i_req[s].cls == DN_DATA_WR);
+      want_meta_wr[s] = open && !drop_pending_r[s] && (i_req[s].cls == DN_META_WR);
     end
   end
 
@@ -216,6 +217,7 @@ module ume_dn_arbiter
   logic aw_full;
   aw_entry_t aw_in;
   aw_entry_t aw_head;
+  logic w_load;
   logic w_pop;
   logic w_valid;
   logic w_full;
@@ -269,13 +271,16 @@ module ume_dn_arbiter
   assign rd_grant_src = onehot_index(rd_grant);
 
   // Write grant needs an ID, an AW slot and room for the line
+  // The pick ignores the lock's address check, which only cancels the grant
+  // afterwards. This keeps the window compare off the wide data select.
   logic wr_ok;
   logic [SOURCES-1:0] wr_data_cand;
   logic [SOURCES-1:0] wr_meta_cand;
   logic wr_pick_meta;
+  logic [SOURCES-1:0] wr_pick;
   logic [SOURCES-1:0] wr_grant;
   logic [SOURCES-1:0] drop_grant;
-  logic [SRC_W-1:0] wr_grant_src;
+  logic [SRC_W-1:0] wr_pick_src;
   logic [SRC_W-1:0] wr_last_data_r;
   logic [SRC_W-1:0] wr_last_meta_r;
   logic wr_turn_meta_r;
@@ -292,13 +297,14 @@ module ume_dn_arbiter
       wr_pick_meta = |wr_meta_cand;
     end
     if (wr_pick_meta) begin
-      wr_grant = rr_pick(wr_meta_cand, wr_last_meta_r);
+      wr_pick = rr_pick(wr_meta_cand, wr_last_meta_r);
     end else begin
-      wr_grant = rr_pick(wr_data_cand, wr_last_data_r);
+      wr_pick = rr_pick(wr_data_cand, wr_last_data_r);
     end
   end
 
-  assign wr_grant_src = onehot_index(wr_grant);
+  assign wr_grant = wr_pick & ~drop_want;
+  assign wr_pick_src = onehot_index(wr_pick);
 
   // Weighted share between data and metadata
   logic rd_contended;
@@ -339,9 +345,9 @@ module ume_dn_arbiter
       end
       if (|wr_grant) begin
         if (wr_pick_meta) begin
-          wr_last_meta_r <= wr_grant_src;
+          wr_last_meta_r <= wr_pick_src;
         end else begin
-          wr_last_data_r <= wr_grant_src;
+          wr_last_data_r <= wr_pick_src;
         end
       end
       if (wr_contended) begin
@@ -368,8 +374,8 @@ module ume_dn_arbiter
       rd_tag_r[rd_alloc_id] <= i_req[rd_grant_src].tag;
     end
     if (|wr_grant) begin
-      wr_src_r[wr_alloc_id] <= wr_grant_src;
-      wr_tag_r[wr_alloc_id] <= i_req[wr_grant_src].tag;
+      wr_src_r[wr_alloc_id] <= wr_pick_src;
+      wr_tag_r[wr_alloc_id] <= i_req[wr_pick_src].tag;
     end
   end
 
@@ -409,8 +415,17 @@ module ume_dn_arbiter
   assign ar_push = |rd_grant;
   assign ar_in = '{id: rd_alloc_id, line_addr: i_req[rd_grant_src].line_addr};
   assign aw_push = |wr_grant;
-  assign aw_in = '{id: wr_alloc_id, line_addr: i_req[wr_grant_src].line_addr};
-  assign w_in = '{data: i_req[wr_grant_src].data, strb: i_req[wr_grant_src].strb};
+  assign aw_in = '{id: wr_alloc_id, line_addr: i_req[wr_pick_src].line_addr};
+  assign w_in = '{data: i_req[wr_pick_src].data, strb: i_req[wr_pick_src].strb};
+
+  // Load the W tail slot whenever a write is offered
+  always_comb begin
+    w_load = 1'b0;
+    for (int s = 0; s < SOURCES; s++) begin
+      w_load |= active_r && i_req_valid[s] &&
+          ((i_req[s].cls == DN_DATA_WR) || (i_req[s].cls == DN_META_WR));
+    end
+  end
 
   ume_dn_fifo #(
       .WIDTH($bits(ar_entry_t)),
@@ -419,6 +434,7 @@ module ume_dn_arbiter
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (ar_push),
+      .i_load (ar_push),
       .i_data (ar_in),
       .i_pop  (ar_pop),
       .o_valid(ar_valid),
@@ -433,6 +449,7 @@ module ume_dn_arbiter
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (aw_push),
+      .i_load (aw_push),
       .i_data (aw_in),
       .i_pop  (aw_pop),
       .o_valid(aw_valid),
@@ -447,6 +464,7 @@ module ume_dn_arbiter
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (aw_push),
+      .i_load (w_load),
       .i_data (w_in),
       .i_pop  (w_pop),
       .o_valid(w_valid),
@@ -554,8 +572,11 @@ module ume_dn_arbiter
   logic b_full;
   b_queue_t b_push;
   b_queue_t b_head;
+  logic b_out_valid_r;
+  b_queue_t b_out_r;
   logic [SRC_W-1:0] b_src;
   logic b_blocked;
+  logic b_send;
   logic b_pop;
 
   // Look up owner and tag on entry, because the ID stays allocated until its pop
@@ -568,6 +589,7 @@ module ume_dn_arbiter
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (b_valid_r),
+      .i_load (b_valid_r),
       .i_data (b_push),
       .i_pop  (b_pop),
       .o_valid(b_head_valid),
@@ -575,11 +597,30 @@ module ume_dn_arbiter
       .o_data (b_head)
   );
 
-  assign b_src = b_head.src;
+  // Move the head into the output register, so responses leave from flops
+  // The ID is freed on this move, because the register carries its source and tag.
+  assign b_src = b_out_r.src;
   assign b_blocked = r_valid_r && (r_src == b_src);
-  assign b_pop = b_head_valid && !b_blocked;
+  assign b_send = b_out_valid_r && !b_blocked;
+  assign b_pop = b_head_valid && (!b_out_valid_r || b_send);
   assign wr_release = b_pop;
   assign wr_release_id = b_head.entry.id;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_out_valid_r <= 1'b0;
+    end else if (b_pop) begin
+      b_out_valid_r <= 1'b1;
+    end else if (b_send) begin
+      b_out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_pop) begin
+      b_out_r <= b_head;
+    end
+  end
 
   // Stop new reads of a source whose write response is stuck behind its read beats
   always_ff @(posedge i_clk) begin
@@ -587,7 +628,7 @@ module ume_dn_arbiter
       hold_r <= '0;
     end else begin
       hold_r <= '0;
-      if (b_head_valid && b_blocked) begin
+      if (b_out_valid_r && b_blocked) begin
         hold_r[b_src] <= 1'b1;
       end
     end
@@ -600,7 +641,6 @@ module ume_dn_arbiter
   logic [PAGE_ADDR_W-1:0] win_end_r;
   logic [PAGE_ADDR_W-1:0] meta_end_r;
   logic regions_on_r;
-  logic [SOURCES-1:0] drop_pending_r;
   logic [SOURCES-1:0][JOB_W-1:0] drop_tag_r;
   logic [SOURCES-1:0] drop_sent;
 
@@ -647,11 +687,11 @@ module ume_dn_arbiter
     for (int s = 0; s < SOURCES; s++) begin
       o_rsp_valid[s] = 1'b0;
       o_rsp[s] = '{
-          tag: b_head.tag,
+          tag: b_out_r.tag,
           write: 1'b1,
           beat: 1'b0,
           data: r_data_r,
-          resp: b_head.entry.resp
+          resp: b_out_r.entry.resp
       };
       if (r_valid_r && (r_src == SRC_W'(s))) begin
         o_rsp_valid[s] = 1'b1;
@@ -662,7 +702,7 @@ module ume_dn_arbiter
             data: r_data_r,
             resp: r_resp_r
         };
-      end else if (b_pop && (b_src == SRC_W'(s))) begin
+      end else if (b_send && (b_src == SRC_W'(s))) begin
         o_rsp_valid[s] = 1'b1;
       end else if (drop_pending_r[s]) begin
         o_rsp_valid[s] = 1'b1;
@@ -670,7 +710,7 @@ module ume_dn_arbiter
         o_rsp[s].resp  = RESP_SLVERR;
       end
       drop_sent[s] = drop_pending_r[s] && !(r_valid_r && (r_src == SRC_W'(s))) &&
-          !(b_pop && (b_src == SRC_W'(s)));
+          !(b_send && (b_src == SRC_W'(s)));
     end
   end
 
@@ -679,7 +719,7 @@ module ume_dn_arbiter
   logic wr_line_error;
 
   assign rd_line_error = rd_release && (r_error || rd_err_r[r_id_r]);
-  assign wr_line_error = b_pop && (b_head.entry.resp != RESP_OKAY);
+  assign wr_line_error = b_send && (b_out_r.entry.resp != RESP_OKAY);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -748,6 +788,11 @@ module ume_dn_arbiter
       rd_free_count_r > RD_COUNT_W'(meta_credits_r));
   a_b_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !b_full || b_pop);
+  a_b_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_out_valid_r && !b_send |=> b_out_valid_r && $stable(
+      b_out_r
+  ));
   a_no_write_while_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_grant & drop_want) == '0);
   a_grant_while_valid :

@@ -8,6 +8,7 @@ module ume_dn_fifo #(
     input  logic             i_clk,
     input  logic             i_rst_n,
     input  logic             i_push,
+    input  logic             i_load,
     input  logic [WIDTH-1:0] i_data,
     input  logic             i_pop,
     output logic             o_valid,
@@ -48,8 +49,10 @@ module ume_dn_fifo #(
   end
 
   // Storage
+  // The tail slot may be loaded without a push, because only a push moves the
+  // write pointer. This keeps a late push off the wide data enables.
   always_ff @(posedge i_clk) begin
-    if (i_push) begin
+    if (i_load && (!o_full || i_pop)) begin
       mem_r[wr_ptr_r] <= i_data;
     end
   end
@@ -63,5 +66,7 @@ module ume_dn_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (!o_full || i_pop));
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+  a_push_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> i_load);
 
 endmodule

@@ -660,6 +660,24 @@ module ume_walker
   logic accept;
   logic [SLOT_W-1:0] accept_slot;
 
+  // Pick the lowest entry waiting on an on-chip parent
+  // The pick stays one-hot and selects by AND-OR, because an encoded index
+  // put a decode behind a mux on the path into the expected MACs.
+  logic [MSHRS-1:0] top_wait;
+  logic [MSHRS-1:0] top_pick;
+  logic [NODE_IDX_W-1:0] top_index;
+
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      top_wait[e] = entry_r[e].valid && (entry_r[e].parent == PARENT_TOP) && (entry_r[e].result == RESULT_NONE);
+    end
+    top_pick  = top_wait & (~top_wait + 1'b1);
+    top_index = '0;
+    for (int e = 0; e < MSHRS; e++) begin
+      top_index |= top_pick[e] ? entry_r[e].index : '0;
+    end
+  end
+
   always_comb begin
     logic picked;
     logic retry;
@@ -903,18 +921,13 @@ module ume_walker
         overwrite_mac[1] = slot_r[slot_id].mac;
       end
     end else begin
-      for (int e = MSHRS - 1; e >= 0; e--) begin
-        if (entry_r[e].valid && (entry_r[e].parent == PARENT_TOP) && (entry_r[e].result == RESULT_NONE)) begin
-          picked   = 1'b1;
-          entry_id = MSHR_W'(e);
+      o_top_rd_level = 3'd6;
+      o_top_rd_index = TOP_IDX_W'(top_index >> 3);
+      for (int e = 0; e < MSHRS; e++) begin
+        if (top_pick[e]) begin
+          entry_nxt[e].expected = lanes_to_mac(i_top_rd_node.entry[top_index[2:0]]);
+          entry_nxt[e].parent   = PARENT_EXP;
         end
-      end
-      if (picked) begin
-        o_top_rd_level = 3'd6;
-        o_top_rd_index = TOP_IDX_W'(entry_r[entry_id].index >> 3);
-        entry_nxt[entry_id].expected =
-            lanes_to_mac(i_top_rd_node.entry[entry_r[entry_id].index[2:0]]);
-        entry_nxt[entry_id].parent = PARENT_EXP;
       end
     end
     picked = 1'b0;

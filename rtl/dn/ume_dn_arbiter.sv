@@ -520,7 +520,7 @@ module ume_dn_arbiter
   logic [DATA_W-1:0] r_data_r;
   axi_resp_e r_resp_r;
   logic r_last_r;
-  logic [SRC_W-1:0] r_src_r;
+  logic [SOURCES-1:0] r_hit_r;
   logic [JOB_W-1:0] r_tag_r;
   logic b_valid_r;
   b_entry_t b_in_r;
@@ -528,9 +528,11 @@ module ume_dn_arbiter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_valid_r <= 1'b0;
+      r_hit_r   <= '0;
       b_valid_r <= 1'b0;
     end else begin
       r_valid_r <= i_m_rvalid;
+      r_hit_r   <= i_m_rvalid ? SOURCES'(1) << rd_src_r[RD_ID_W'(i_m_rid)] : '0;
       b_valid_r <= i_m_bvalid;
     end
   end
@@ -539,7 +541,6 @@ module ume_dn_arbiter
   always_ff @(posedge i_clk) begin
     if (i_m_rvalid) begin
       r_id_r   <= RD_ID_W'(i_m_rid);
-      r_src_r  <= rd_src_r[RD_ID_W'(i_m_rid)];
       r_tag_r  <= rd_tag_r[RD_ID_W'(i_m_rid)];
       r_data_r <= i_m_rdata;
       r_resp_r <= axi_resp_e'(i_m_rresp);
@@ -551,10 +552,8 @@ module ume_dn_arbiter
   end
 
   // Read beats go straight back to their source
-  logic [SRC_W-1:0] r_src;
   logic r_error;
 
-  assign r_src = r_src_r;
   assign r_error = (r_resp_r != RESP_OKAY);
   assign rd_release = r_valid_r && r_last_r;
   assign rd_release_id = r_id_r;
@@ -573,8 +572,8 @@ module ume_dn_arbiter
   b_queue_t b_push;
   b_queue_t b_head;
   logic b_out_valid_r;
+  logic [SOURCES-1:0] b_out_hit_r;
   b_queue_t b_out_r;
-  logic [SRC_W-1:0] b_src;
   logic b_blocked;
   logic b_send;
   logic b_pop;
@@ -599,8 +598,7 @@ module ume_dn_arbiter
 
   // Move the head into the output register, so responses leave from flops
   // The ID is freed on this move, because the register carries its source and tag.
-  assign b_src = b_out_r.src;
-  assign b_blocked = r_valid_r && (r_src == b_src);
+  assign b_blocked = |(r_hit_r & b_out_hit_r);
   assign b_send = b_out_valid_r && !b_blocked;
   assign b_pop = b_head_valid && (!b_out_valid_r || b_send);
   assign wr_release = b_pop;
@@ -609,10 +607,13 @@ module ume_dn_arbiter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_out_valid_r <= 1'b0;
+      b_out_hit_r   <= '0;
     end else if (b_pop) begin
       b_out_valid_r <= 1'b1;
+      b_out_hit_r   <= SOURCES'(1) << b_head.src;
     end else if (b_send) begin
       b_out_valid_r <= 1'b0;
+      b_out_hit_r   <= '0;
     end
   end
 
@@ -627,10 +628,7 @@ module ume_dn_arbiter
     if (!i_rst_n) begin
       hold_r <= '0;
     end else begin
-      hold_r <= '0;
-      if (b_out_valid_r && b_blocked) begin
-        hold_r[b_src] <= 1'b1;
-      end
+      hold_r <= b_blocked ? b_out_hit_r : '0;
     end
   end
 
@@ -693,7 +691,7 @@ module ume_dn_arbiter
           data: r_data_r,
           resp: b_out_r.entry.resp
       };
-      if (r_valid_r && (r_src == SRC_W'(s))) begin
+      if (r_hit_r[s]) begin
         o_rsp_valid[s] = 1'b1;
         o_rsp[s] = '{
             tag: r_tag_r,
@@ -702,15 +700,14 @@ module ume_dn_arbiter
             data: r_data_r,
             resp: r_resp_r
         };
-      end else if (b_send && (b_src == SRC_W'(s))) begin
+      end else if (b_out_hit_r[s]) begin
         o_rsp_valid[s] = 1'b1;
       end else if (drop_pending_r[s]) begin
         o_rsp_valid[s] = 1'b1;
         o_rsp[s].tag   = drop_tag_r[s];
         o_rsp[s].resp  = RESP_SLVERR;
       end
-      drop_sent[s] = drop_pending_r[s] && !(r_valid_r && (r_src == SRC_W'(s))) &&
-          !(b_send && (b_src == SRC_W'(s)));
+      drop_sent[s] = drop_pending_r[s] && !r_hit_r[s] && !b_out_hit_r[s];
     end
   end
 
@@ -788,6 +785,13 @@ module ume_dn_arbiter
       rd_free_count_r > RD_COUNT_W'(meta_credits_r));
   a_b_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !b_full || b_pop);
+  a_r_hit_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      r_hit_r
+  ) && (r_valid_r == (|r_hit_r)));
+  a_b_out_hit_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (b_out_hit_r == (b_out_valid_r ? SOURCES'(1) << b_out_r.src : '0)));
   a_b_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_out_valid_r && !b_send |=> b_out_valid_r && $stable(

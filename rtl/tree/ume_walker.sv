@@ -661,20 +661,42 @@ module ume_walker
   logic [SLOT_W-1:0] accept_slot;
 
   // Pick the lowest entry waiting on an on-chip parent
-  // The pick stays one-hot and selects by AND-OR, because an encoded index
-  // put a decode behind a mux on the path into the expected MACs.
+  // The pick is registered a cycle ahead of the read, because picking, reading
+  // the on-chip level and writing the expected MAC did not fit in one cycle.
+  // A read whose entry has since moved on or changed node writes nothing.
   logic [MSHRS-1:0] top_wait;
   logic [MSHRS-1:0] top_pick;
   logic [NODE_IDX_W-1:0] top_index;
+  logic top_read_valid_r;
+  logic [MSHRS-1:0] top_read_entry_r;
+  logic [NODE_IDX_W-1:0] top_read_index_r;
+  logic top_read_go;
+  logic [MSHRS-1:0] top_read_hit;
 
   always_comb begin
     for (int e = 0; e < MSHRS; e++) begin
-      top_wait[e] = entry_r[e].valid && (entry_r[e].parent == PARENT_TOP) && (entry_r[e].result == RESULT_NONE);
+      top_wait[e] = entry_r[e].valid && (entry_r[e].parent == PARENT_TOP) && (entry_r[e].result == RESULT_NONE) &&
+          !top_read_entry_r[e];
+      top_read_hit[e] = top_read_entry_r[e] && entry_r[e].valid && (entry_r[e].parent == PARENT_TOP) &&
+          (entry_r[e].result == RESULT_NONE) && (entry_r[e].index == top_read_index_r);
     end
     top_pick  = top_wait & (~top_wait + 1'b1);
     top_index = '0;
     for (int e = 0; e < MSHRS; e++) begin
       top_index |= top_pick[e] ? entry_r[e].index : '0;
+    end
+  end
+
+  // Load the next pick once the port has taken the last one
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      top_read_valid_r <= 1'b0;
+      top_read_entry_r <= '0;
+      top_read_index_r <= '0;
+    end else if (!top_read_valid_r || top_read_go) begin
+      top_read_valid_r <= |top_pick;
+      top_read_entry_r <= top_pick;
+      top_read_index_r <= top_index;
     end
   end
 
@@ -701,6 +723,7 @@ module ume_walker
     stat_miss_nxt = 1'b0;
     o_top_rd_level = 3'd6;
     o_top_rd_index = '0;
+    top_read_go = 1'b0;
     o_top_wr_valid = 1'b0;
     o_top_wr_level = '0;
     o_top_wr_index = '0;
@@ -921,11 +944,12 @@ module ume_walker
         overwrite_mac[1] = slot_r[slot_id].mac;
       end
     end else begin
+      top_read_go = top_read_valid_r;
       o_top_rd_level = 3'd6;
-      o_top_rd_index = TOP_IDX_W'(top_index >> 3);
+      o_top_rd_index = TOP_IDX_W'(top_read_index_r >> 3);
       for (int e = 0; e < MSHRS; e++) begin
-        if (top_pick[e]) begin
-          entry_nxt[e].expected = lanes_to_mac(i_top_rd_node.entry[top_index[2:0]]);
+        if (top_read_valid_r && top_read_hit[e]) begin
+          entry_nxt[e].expected = lanes_to_mac(i_top_rd_node.entry[top_read_index_r[2:0]]);
           entry_nxt[e].parent   = PARENT_EXP;
         end
       end
@@ -1331,5 +1355,11 @@ module ume_walker
   endproperty
   a_entry_overwrite_unreached :
   assert property (p_entry_overwrite_unreached);
+
+  // One on-chip parent read in flight
+  a_top_read_onehot :
+  assert property (@(posedge gclk) disable iff (!i_rst_n) $onehot0(
+      top_read_entry_r
+  ) && (top_read_valid_r == (|top_read_entry_r)));
 
 endmodule

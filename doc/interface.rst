@@ -1175,7 +1175,9 @@ Statistics (0x080 to 0x0B4)
 
 Register ``0x080 + 4 * s`` holds the 32-bit counter for ``stat_e`` value s.
 Each counter saturates at 0xFFFF_FFFF. A write of any value clears it, and an
-event in the same cycle as the write is lost.
+event in the same cycle as the write is lost. A counter takes an event two cycles
+after it, so a read whose setup phase falls in the cycle of the event or the
+next one does not count it yet.
 
 .. list-table::
    :header-rows: 1

@@ -1234,7 +1234,6 @@ module ume_top
       .i_key_load_busy (key_load_busy),
       .i_reenc_busy    (reenc_busy),
       .i_slot_valid    (slot_valid),
-      .i_slot_hold     (slot_hold),
       .o_init_valid    (init_cmd_valid),
       .i_init_ready    (init_cmd_ready),
       .o_init_page     (init_cmd_page),

@@ -38,7 +38,6 @@ module ume_regs
     input logic i_key_load_busy,
     input logic i_reenc_busy,
     input logic [NUM_KEYS-1:0] i_slot_valid,
-    input logic [NUM_KEYS-1:0] i_slot_hold,
 
     // Initialization command
     output logic                        o_init_valid,
@@ -297,7 +296,7 @@ module ume_regs
   assign start_key_id = i_pstrb[1] ? i_pwdata[8+:KEY_ID_W] : init_key_id_r;
   assign init_end = (WIN_PAGES_W + 1)'(init_page_r) + (WIN_PAGES_W + 1)'(init_pages_r);
   assign init_start_ok = !i_locked && qreq_n_sync && i_tree_key_valid &&
-      i_slot_valid[start_key_id] && !i_slot_hold[start_key_id] && (init_pages_r != '0) &&
+      i_slot_valid[start_key_id] && (init_pages_r != '0) &&
       (init_end <= (WIN_PAGES_W + 1)'(win_pages_ret_r)) &&
       (i_tree_valid || ((init_page_r == '0) && (init_pages_r == win_pages_ret_r)));
   assign init_start = write && (decode == DEC_INIT_CMD) && i_pstrb[0] && i_pwdata[0];
@@ -380,20 +379,32 @@ module ume_regs
   end
 
   // Statistics counters, cleared byte by byte by a write
+  // Events are registered before the add to cut the path from the units. A
+  // clearing write drops the held event as well as the one in its own cycle.
   logic [STATS-1:0][STAT_W-1:0] stat_r;
+  logic [STATS-1:0][STAT_INC_W-1:0] stat_event_r;
+  logic [STATS-1:0] stat_clear;
   logic [STAT_W-1:0] stat_keep;
 
   assign stat_keep = ~STAT_W'(byte_mask);
 
+  always_comb begin
+    for (int s = 0; s < STATS; s++) begin
+      stat_clear[s] = write && (decode == DEC_STAT) && (stat_index == $clog2(STATS)'(s));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      stat_event_r <= '0;
       stat_r <= '0;
     end else begin
       for (int s = 0; s < STATS; s++) begin
-        if (write && (decode == DEC_STAT) && (stat_index == $clog2(STATS)'(s))) begin
+        stat_event_r[s] <= stat_clear[s] ? '0 : i_stat_event[s];
+        if (stat_clear[s]) begin
           stat_r[s] <= stat_r[s] & stat_keep;
         end else begin
-          stat_r[s] <= stat_r[s] + STAT_W'(i_stat_event[s]);
+          stat_r[s] <= stat_r[s] + STAT_W'(stat_event_r[s]);
         end
       end
     end
@@ -474,13 +485,14 @@ module ume_regs
       end else if (i_psel && i_penable) begin
         taken_r <= 1'b0;
         write_ok_r <= 1'b0;
+        pslverr_r <= 1'b0;
       end
     end
   end
 
   assign o_pready  = taken_r;
   assign o_prdata  = prdata_r;
-  assign o_pslverr = i_psel && i_penable && pslverr_r;
+  assign o_pslverr = pslverr_r;
 
   // APB protocol
   a_access_after_setup :
@@ -500,6 +512,8 @@ module ume_regs
   ));
   a_ready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+  a_error_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
   a_init_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_init_valid && !i_init_ready |=> o_init_valid && $stable(

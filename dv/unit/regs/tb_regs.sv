@@ -25,7 +25,7 @@ module tb_regs;
   logic [WIN_PAGES_W-1:0] init_pages;
   key_id_t init_key_id;
   logic err_clear;
-  logic [NUM_KEYS-1:0] slot_valid, slot_hold;
+  logic [NUM_KEYS-1:0] slot_valid;
   cause_e err_cause;
   level_t err_level;
   logic [ADDR_W-1:0] err_addr;
@@ -56,7 +56,6 @@ module tb_regs;
       .i_key_load_busy (key_load_busy),
       .i_reenc_busy    (reenc_busy),
       .i_slot_valid    (slot_valid),
-      .i_slot_hold     (slot_hold),
       .o_init_valid    (init_valid),
       .i_init_ready    (init_ready),
       .o_init_page     (init_page),
@@ -123,7 +122,6 @@ module tb_regs;
       .i_key_load_busy (key_load_busy),
       .i_reenc_busy    (reenc_busy),
       .i_slot_valid    (slot_valid),
-      .i_slot_hold     (slot_hold),
       .o_init_valid    (),
       .i_init_ready    (init_ready),
       .o_init_page     (),
@@ -243,7 +241,6 @@ module tb_regs;
     {tree_valid, locked, clean, tree_key_valid, key_load_busy, reenc_busy} = '0;
     {init_ready, init_busy, init_done, init_refused, init_failed} = '0;
     slot_valid = '0;
-    slot_hold = '0;
     err_cause = CAUSE_NONE;
     err_level = '0;
     err_addr = '0;
@@ -445,10 +442,6 @@ module tb_regs;
     write_reg(REG_INIT_CMD, 32'h0000_2501);
     check_reg(REG_INIT_CMD, 32'h0000_2504);
     slot_valid[6'h25] = 1'b1;
-    slot_hold[6'h25]  = 1'b1;
-    write_reg(REG_INIT_CMD, 32'h0000_2501);
-    check_reg(REG_INIT_CMD, 32'h0000_2504);
-    slot_hold = '0;
     locked = 1'b1;
     write_reg(REG_INIT_CMD, 32'h0000_2501);
     check_reg(REG_INIT_CMD, 32'h0000_2504);
@@ -493,10 +486,21 @@ module tb_regs;
     write_reg(REG_INIT_CMD, 32'h0000_0101);
     if (init_valid) fail("start while busy offered to the engine");
     check_reg(REG_INIT_CMD, 32'h0000_2501);
-    init_busy = 1'b0;
-    init_done = 1'b1;
-    @(negedge clk);
-    init_done = 1'b0;
+    check_reg(REG_INT_STATUS, 32'h0000_0000);
+
+    // End the command in the access phase of a start set up while busy
+    fork
+      write_reg(REG_INIT_CMD, 32'h0000_1201);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        init_busy = 1'b0;
+        init_done = 1'b1;
+        @(negedge clk);
+        init_done = 1'b0;
+      end
+    join
+    if (init_valid) fail("start in the last busy cycle offered to the engine");
     check_reg(REG_INIT_CMD, 32'h0000_2502);
     check_reg(REG_INT_STATUS, 32'h0000_0004);
 
@@ -544,6 +548,22 @@ module tb_regs;
     write_reg(stat_addr(STAT_META_RD_LINES), 32'h0);
     check_reg(stat_addr(STAT_META_RD_LINES), 32'd0);
     check_reg(stat_addr(STAT_META_WR_LINES), 32'd2);
+
+    // Clear a counter while events arrive in setup, access and the cycle after
+    fork
+      write_reg(stat_addr(STAT_OVERFLOWS), 32'h0);
+      begin
+        @(negedge clk);
+        stat_event[STAT_OVERFLOWS] = 2'd1;
+        @(negedge clk);
+        stat_event[STAT_OVERFLOWS] = 2'd2;
+        @(negedge clk);
+        stat_event[STAT_OVERFLOWS] = 2'd3;
+        @(negedge clk);
+        stat_event = '0;
+      end
+    join
+    check_reg(stat_addr(STAT_OVERFLOWS), 32'd3);
 
     $display("tb_regs: quiesced status");
     quiesced = 1'b1;

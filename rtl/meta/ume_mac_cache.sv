@@ -75,6 +75,12 @@ module ume_mac_cache
     mac_req_t req;
   } entry_t;
 
+  // Queue entry with its set decoded on the way in
+  typedef struct packed {
+    logic [SETS-1:0] set_sel;
+    entry_t entry;
+  } head_t;
+
   // Take nothing on any port during reset or in the cycle after it
   logic live_r;
   logic live;
@@ -121,8 +127,11 @@ module ume_mac_cache
   logic pick_re;
   logic prefer_re_r;
   entry_t inq_in;
+  head_t inq_head_in;
   logic lk_valid;
+  head_t lk_head;
   entry_t lk_entry;
+  logic [SETS-1:0] lk_set_sel;
   logic lk_go;
 
   assign pick_re = i_re_req_valid && (!i_trk_req_valid || prefer_re_r);
@@ -131,6 +140,10 @@ module ume_mac_cache
   assign inq_push = (i_trk_req_valid && o_trk_req_ready) || (i_re_req_valid && o_re_req_ready);
   assign inq_in.re = pick_re;
   assign inq_in.req = pick_re ? i_re_req : i_trk_req;
+
+  // Decode the set before the queue to keep the decoder off the lookup path
+  assign inq_head_in.entry = inq_in;
+  assign inq_head_in.set_sel = SETS'(1) << inq_in.req.line[WORD_W+:SET_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,17 +154,20 @@ module ume_mac_cache
   end
 
   ume_meta_queue #(
-      .WIDTH($bits(entry_t))
+      .WIDTH($bits(head_t))
   ) u_inq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (inq_push),
-      .i_data (inq_in),
+      .i_data (inq_head_in),
       .o_full (inq_full),
       .i_pop  (lk_go),
       .o_valid(lk_valid),
-      .o_data (lk_entry)
+      .o_data (lk_head)
   );
+
+  assign lk_entry   = lk_head.entry;
+  assign lk_set_sel = lk_head.set_sel;
 
   // Shared pipeline state
   logic inst_busy;
@@ -203,16 +219,36 @@ module ume_mac_cache
   assign lk_word  = lk_entry.req.line[WORD_W-1:0];
   assign lk_set   = lk_mline[SET_W-1:0];
 
+  // Read the set through its one-hot select
+  logic [WAYS-1:0][TAGB_W-1:0] lk_row_tag;
+  logic [WAYS-1:0] lk_row_valid;
+  words_t [WAYS-1:0] lk_row_words;
+
   always_comb begin
+    lk_row_tag   = '0;
+    lk_row_valid = '0;
+    lk_row_words = '0;
+    for (int s = 0; s < SETS; s++) begin
+      if (lk_set_sel[s]) begin
+        lk_row_tag   = lk_row_tag | tag_r[s];
+        lk_row_valid = lk_row_valid | line_valid_r[s];
+        lk_row_words = lk_row_words | word_valid_r[s];
+      end
+    end
+  end
+
+  // Tags hit in at most one way, so the word check needs no way index
+  always_comb begin
+    lk_word_ok = 1'b0;
     for (int w = 0; w < WAYS; w++) begin
-      lk_hit_vec[w] = line_valid_r[lk_set][w] && (tag_r[lk_set][w] == lk_mline[MLINE_W-1:SET_W]);
+      lk_hit_vec[w] = lk_row_valid[w] && (lk_row_tag[w] == lk_mline[MLINE_W-1:SET_W]);
+      lk_word_ok = lk_word_ok | (lk_hit_vec[w] && lk_row_words[w][lk_word]);
     end
     lk_hit = |lk_hit_vec;
     lk_way = '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (lk_hit_vec[w]) lk_way = WAY_W'(w);
     end
-    lk_word_ok = word_valid_r[lk_set][lk_way][lk_word];
     for (int m = 0; m < MSHRS; m++) begin
       lk_mshr_vec[m] = mshr_valid[m] && (mshr_mline[m] == lk_mline);
     end
@@ -231,7 +267,7 @@ module ume_mac_cache
   // Hold a re-encryption request off a fill that failed for the tracker, so it fetches again
   logic lk_hold_re;
 
-  assign lk_hold_re = lk_entry.re && mshr_error[lk_mshr_idx] && !mshr_retry[lk_mshr_idx];
+  assign lk_hold_re = lk_entry.re && (|(lk_mshr_vec & mshr_error & ~mshr_retry));
 
   always_comb begin
     lk_go = 1'b0;
@@ -738,6 +774,9 @@ module ume_mac_cache
       lk_mshr_vec
   ))
   else $error("mac_cache: line cached or tracked twice");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lk_valid |-> lk_set_sel == (SETS'(1) << lk_set))
+  else $error("mac_cache: queued set select differs from the set");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_en && ram_we |-> !(rp_go && !rp_err_r) && !lk_do_hit)
   else $error("mac_cache: data RAM read and write in one cycle");

@@ -204,9 +204,18 @@ module ume_ctr_fill
   end
 
   // Fetch request register
+  // Block addresses are summed per MSHR, so the adder runs beside the pick and
+  // not after it. Its inputs change only on allocation.
   logic fetch_valid_r;
   dn_req_t fetch_r;
   logic fetch_load;
+  line_addr_t [MSHRS-1:0] block_line_addr;
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      block_line_addr[m] = line_addr_t'(ctr_block_addr(i_meta_base, page_r[m]) >> LINE_OFS_W);
+    end
+  end
 
   assign fetch_load = fetch_any && (!fetch_valid_r || i_fetch_ready);
 
@@ -224,9 +233,7 @@ module ume_ctr_fill
     if (fetch_load) begin
       fetch_r.cls <= DN_META_RD;
       fetch_r.tag <= {1'b0, (JOB_W - 1)'(fetch_pick)};
-      fetch_r.line_addr <= line_addr_t'(ctr_block_addr(
-          i_meta_base, page_r[fetch_pick]
-      ) >> LINE_OFS_W);
+      fetch_r.line_addr <= block_line_addr[fetch_pick];
       fetch_r.data <= '0;
       fetch_r.strb <= '0;
     end

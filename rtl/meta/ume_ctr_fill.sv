@@ -145,23 +145,26 @@ module ume_ctr_fill
   assign o_fill_data = {fb_hi_rdata, fb_lo_rdata};
 
   // Pick MSHRs for fetch, verify and install
-  logic fetch_any;
-  logic [MSHR_W-1:0] fetch_pick;
+  logic fetch_next_any;
+  logic [MSHR_W-1:0] fetch_next_pick;
+  logic fetch_any_r;
+  logic [MSHR_W-1:0] fetch_pick_r;
+  logic fetch_load;
   logic verify_any;
   logic [MSHR_W-1:0] verify_pick;
   logic [MSHR_W-1:0] install_ptr_r;
 
   always_comb begin
-    fetch_any = 1'b0;
-    fetch_pick = '0;
+    fetch_next_any = 1'b0;
+    fetch_next_pick = '0;
     verify_any = 1'b0;
     verify_pick = '0;
     o_install_any = 1'b0;
     o_install_pick = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (state_r[m] == M_FETCH) begin
-        fetch_any  = 1'b1;
-        fetch_pick = MSHR_W'(m);
+      if ((state_r[m] == M_FETCH) && !(fetch_load && fetch_pick_r == MSHR_W'(m))) begin
+        fetch_next_any  = 1'b1;
+        fetch_next_pick = MSHR_W'(m);
       end
       if (state_r[m] == M_VERIFY) begin
         verify_any  = 1'b1;
@@ -177,6 +180,19 @@ module ume_ctr_fill
         o_install_any  = 1'b1;
         o_install_pick = m;
       end
+    end
+  end
+
+  // Register the fetch pick, so the address adder starts from a flop. An MSHR
+  // leaves M_FETCH only when it is loaded, so a pick made a cycle earlier and
+  // not loaded since is still waiting.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_any_r  <= 1'b0;
+      fetch_pick_r <= '0;
+    end else begin
+      fetch_any_r  <= fetch_next_any;
+      fetch_pick_r <= fetch_next_pick;
     end
   end
 
@@ -204,20 +220,10 @@ module ume_ctr_fill
   end
 
   // Fetch request register
-  // Block addresses are summed per MSHR, so the adder runs beside the pick and
-  // not after it. Its inputs change only on allocation.
   logic fetch_valid_r;
   dn_req_t fetch_r;
-  logic fetch_load;
-  line_addr_t [MSHRS-1:0] block_line_addr;
 
-  always_comb begin
-    for (int m = 0; m < MSHRS; m++) begin
-      block_line_addr[m] = line_addr_t'(ctr_block_addr(i_meta_base, page_r[m]) >> LINE_OFS_W);
-    end
-  end
-
-  assign fetch_load = fetch_any && (!fetch_valid_r || i_fetch_ready);
+  assign fetch_load = fetch_any_r && (!fetch_valid_r || i_fetch_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,8 +238,10 @@ module ume_ctr_fill
   always_ff @(posedge i_clk) begin
     if (fetch_load) begin
       fetch_r.cls <= DN_META_RD;
-      fetch_r.tag <= {1'b0, (JOB_W - 1)'(fetch_pick)};
-      fetch_r.line_addr <= block_line_addr[fetch_pick];
+      fetch_r.tag <= {1'b0, (JOB_W - 1)'(fetch_pick_r)};
+      fetch_r.line_addr <= line_addr_t'(ctr_block_addr(
+          i_meta_base, page_r[fetch_pick_r]
+      ) >> LINE_OFS_W);
       fetch_r.data <= '0;
       fetch_r.strb <= '0;
     end
@@ -315,7 +323,7 @@ module ume_ctr_fill
             end
           end
           M_FETCH: begin
-            if (fetch_load && fetch_pick == MSHR_W'(m)) begin
+            if (fetch_load && fetch_pick_r == MSHR_W'(m)) begin
               state_r[m] <= M_READ;
               beats_r[m] <= '0;
               err_r[m]   <= 1'b0;
@@ -371,6 +379,9 @@ module ume_ctr_fill
   end
 
   // Assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_any_r |-> state_r[fetch_pick_r] == M_FETCH)
+  else $error("ctr_fill: registered fetch pick left M_FETCH");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
       o_fetch
   ))

@@ -378,12 +378,13 @@ module ume_regs
     end
   end
 
-  // Statistics counters, cleared byte by byte by a write
+  // Saturating statistics counters, cleared byte by byte by a write
   // Events are registered before the add to cut the path from the units. A
   // clearing write drops the held event as well as the one in its own cycle.
   logic [STATS-1:0][STAT_W-1:0] stat_r;
   logic [STATS-1:0][STAT_INC_W-1:0] stat_event_r;
   logic [STATS-1:0] stat_clear;
+  logic [STATS-1:0][STAT_W:0] stat_sum;
   logic [STAT_W-1:0] stat_keep;
 
   assign stat_keep = ~STAT_W'(byte_mask);
@@ -391,6 +392,7 @@ module ume_regs
   always_comb begin
     for (int s = 0; s < STATS; s++) begin
       stat_clear[s] = write && (decode == DEC_STAT) && (stat_index == $clog2(STATS)'(s));
+      stat_sum[s] = (STAT_W + 1)'(stat_r[s]) + (STAT_W + 1)'(stat_event_r[s]);
     end
   end
 
@@ -404,7 +406,7 @@ module ume_regs
         if (stat_clear[s]) begin
           stat_r[s] <= stat_r[s] & stat_keep;
         end else begin
-          stat_r[s] <= stat_r[s] + STAT_W'(stat_event_r[s]);
+          stat_r[s] <= stat_sum[s][STAT_W] ? '1 : stat_sum[s][STAT_W-1:0];
         end
       end
     end

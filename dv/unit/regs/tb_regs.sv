@@ -542,7 +542,7 @@ module tb_regs;
     pulse_stats(STAT_META_RD_LINES, 300);
     check_reg(stat_addr(STAT_META_RD_LINES), 32'd301);
     read_small(stat_addr(STAT_META_RD_LINES), value);
-    if (value != 32'd45) fail($sformatf("narrow counter did not wrap: %0d", value));
+    if (value != 32'd255) fail($sformatf("narrow counter did not saturate: %0d", value));
     write_reg(stat_addr(STAT_META_RD_LINES), 32'h0, 4'b0001);
     check_reg(stat_addr(STAT_META_RD_LINES), 32'h100);
     write_reg(stat_addr(STAT_META_RD_LINES), 32'h0);

@@ -392,7 +392,7 @@ module ume_regs
   always_comb begin
     for (int s = 0; s < STATS; s++) begin
       stat_clear[s] = write && (decode == DEC_STAT) && (stat_index == $clog2(STATS)'(s));
-      stat_sum[s] = (STAT_W + 1)'(stat_r[s]) + (STAT_W + 1)'(stat_event_r[s]);
+      stat_sum[s]   = (STAT_W + 1)'(stat_r[s]) + (STAT_W + 1)'(stat_event_r[s]);
     end
   end
 

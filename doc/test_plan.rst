@@ -180,8 +180,10 @@ most of them reset the unit in the middle of traffic.
    * - ``regs``
      - regs
      - Reset values, access rules, status and error log view, configuration
-       kept by the warm reset, interrupts, the initialization command,
-       statistics, the quiesced status bit, reset in the middle of an access.
+       kept by the warm reset, interrupts, the initialization command with
+       starts while busy and in the last busy cycle, statistics with
+       saturation and events around a clearing write, the quiesced status bit,
+       reset in the middle of an access.
      - passes
    * - ``qchannel``
      - regs

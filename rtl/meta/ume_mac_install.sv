@@ -87,6 +87,7 @@ module ume_mac_install
 
   inst_state_e inst_state_r;
   set_t inst_set_r;
+  logic [SETS-1:0] inst_set_sel_r;
   way_t inst_way_r;
   logic inst_evict_r;
   logic inst_present_r;
@@ -227,11 +228,26 @@ module ume_mac_install
     end
   end
 
+  // Read the victim's tag row through a one-hot set select, so no set decoder
+  // stands before the address adder
+  logic [WAYS-1:0][TAGB_W-1:0] victim_row;
+
+  always_comb begin
+    victim_row = '0;
+    for (int s = 0; s < SETS; s++) begin
+      if (inst_set_sel_r[s]) begin
+        victim_row = victim_row | i_tag[s];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (inst_start) begin
       inst_evict_only_r <= !i_install_any;
       inst_mshr_r <= i_install_pick;
       inst_set_r <= i_install_any ? i_mshr_mline[i_install_pick][SET_W-1:0] : flush_set;
+      inst_set_sel_r <= SETS'(1) << (i_install_any ? i_mshr_mline[i_install_pick][SET_W-1:0] :
+          flush_set);
     end
     if (inst_state_r == I_DRAIN && inst_drained) begin
       inst_way_r <= inst_victim;
@@ -240,7 +256,7 @@ module ume_mac_install
     end
 
     if (inst_state_r == I_READ) begin
-      inst_victim_addr_r <= mline_addr(i_meta_base, {i_tag[inst_set_r][inst_way_r], inst_set_r});
+      inst_victim_addr_r <= mline_addr(i_meta_base, {victim_row[inst_way_r], inst_set_r});
     end
 
     // Keep local tags and take fetched ones for the rest
@@ -291,6 +307,10 @@ module ume_mac_install
   assign o_victim_addr = inst_victim_addr_r;
 
   // Installer invariants
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inst_state_r == I_READ |-> inst_set_sel_r == (SETS'(1) << inst_set_r))
+  else $error("mac_install: set select differs from the set");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inst_state_r == I_WRITE |-> !touch_valid_r)
   else $error("mac_install: answer and install touch the replacement state together");
 

@@ -49,10 +49,12 @@ module ume_walker_props
   longint unsigned aes_sent[TAGS];
   longint unsigned gh_sent[TAGS];
   longint unsigned node_read_max;
+  longint unsigned node_read_bound;
   longint unsigned aes_max;
   longint unsigned gh_max;
   longint unsigned walk_start[TAGS];
   logic [TAGS-1:0] walk_open;
+  logic [TAGS-1:0] read_open;
   logic dn_wait;
   logic aes_wait;
   logic gh_wait;
@@ -61,7 +63,7 @@ module ume_walker_props
   // times measured in this run, doubled for one hazard wait
   function automatic longint unsigned bound();
     longint unsigned one;
-    one = 5 * (PICK + 5) + (DN_RETRIES + 1) * node_read_max + aes_max + gh_max + 8 * MSHRS + 12;
+    one = 5 * (PICK + 5) + (DN_RETRIES + 1) * node_read_bound + aes_max + gh_max + 8 * MSHRS + 12;
     return 2 * one;
   endfunction
 
@@ -72,6 +74,7 @@ module ume_walker_props
       aes_wait <= 1'b0;
       gh_wait <= 1'b0;
       node_read_max <= 0;
+      read_open <= '0;
       aes_max <= 0;
       gh_max <= 0;
       walk_open <= '0;
@@ -93,6 +96,14 @@ module ume_walker_props
       end
       if (o_gh_req_valid && i_gh_req_ready) begin
         gh_sent[o_gh_req.job] <= gh_wait ? gh_start : now;
+      end
+
+      // Track node reads in flight
+      if (i_dn_rsp_valid && !i_dn_rsp.write && i_dn_rsp.beat) begin
+        read_open[i_dn_rsp.tag] <= 1'b0;
+      end
+      if (o_dn_req_valid && i_dn_req_ready && o_dn_req.cls == DN_META_RD) begin
+        read_open[o_dn_req.tag] <= 1'b1;
       end
 
       // Keep the longest node read and tree MAC parts
@@ -145,6 +156,21 @@ module ume_walker_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_walk_rsp_valid |-> any_open_r[o_walk_rsp.tag] && open_op_r[o_walk_rsp.tag] == o_walk_rsp.op)
   else $error("walker props: answer for a walk that is not open");
+
+  // Count node reads still in flight in R, because a walk can stay open on
+  // the longest read of the run before that read has answered
+  always_comb begin
+    node_read_bound = node_read_max;
+    if (dn_wait && o_dn_req_valid && o_dn_req.cls == DN_META_RD &&
+        now - dn_start > node_read_bound) begin
+      node_read_bound = now - dn_start;
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      if (read_open[t] && now - dn_sent[t] > node_read_bound) begin
+        node_read_bound = now - dn_sent[t];
+      end
+    end
+  end
 
   // Every verify walk answers within the stated bound
   logic walk_late;

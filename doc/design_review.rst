@@ -133,8 +133,7 @@ every test, with the results of the last ``make formal``.
        * ``tree_top``, ``regs`` and ``key_table_load`` pass, so the units keep
          their retained state.
        * ``top_warm_reset_dirty``, ``top_warm_reset_first_access`` and
-         ``top_quiesce_replay_warm`` fail and are listed as known issues, for
-         the same reason and because quiesce is always denied.
+         ``top_quiesce_replay_warm`` pass.
    * - DR-10
      - The read line buffer and the pad buffer, built as single register
        files, need up to two reads per cycle, and two AES lanes can write one
@@ -268,8 +267,7 @@ every test, with the results of the last ``make formal``.
      - * ``top_reenc_dn_error`` passes.
        * ``reenc_dn_retry``, ``reenc_read_fatal`` and ``reenc_write_fatal``
          pass.
-       * ``top_partial_write_dn_error`` fails and is listed as a known issue,
-         because read-modify-write is not built.
+       * ``top_partial_write_dn_error`` passes.
        * Model run ``line_errors`` passes, and ``line_errors_skip`` and
          ``partial_errors_skip`` fail as expected.
    * - DR-21

@@ -38,8 +38,8 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, in which every run passed except the known issues of
-``dv/known_issues.txt``, each with its reason. A test passes only when it
+committed design, in which every run passed and ``dv/known_issues.txt``
+listed no test. A test passes only when it
 passes on every seed. A test marked planned does not exist yet.
 
 Unit tests
@@ -268,41 +268,41 @@ Normal operation
    * - ``top_partial_write``
      - Read-modify-write of partial and narrow protected writes, and a
        partial write over a tampered line.
-     - fails, known issue
+     - passes
    * - ``top_init_partial``
      - Initialization of a sub-region for another key ID with traffic
        outside the region.
-     - fails, known issue
+     - passes
    * - ``top_partial_merge``
      - Partial lines of every narrow size, unaligned INCR starts, the first
        and last lines of INCR and WRAP bursts and sparse strobes merged into
        the old data, read back at once, stored under the next minor, and
        their tags compared in DRAM once the MAC lines are evicted. Then a
        one-byte write over a tampered line fails, logs and locks.
-     - fails, known issue
+     - passes
    * - ``top_partial_after_write``
      - Partial and narrow writes behind a full write of the same line, with
        its B or the write data held, behind a refused write, and a full
        write behind a partial one.
-     - fails, known issue
+     - passes
    * - ``top_partial_overflow``
      - A partial write that overflows its page's minor counter, with reads
        of every line of the page in flight before and after it.
-     - fails, known issue
+     - passes
    * - ``top_partial_tree_fail``
      - A line, its MAC line and its counter block replayed after they have
        left the caches, then a partial write of the line. It fails at
        level 1 with ``TREE_MAC``, locks, and writes nothing to the line.
-     - fails, known issue
+     - passes
    * - ``top_wrap_first_line_twice``
      - WRAP bursts whose last beats come back to their first line, which is
        written once, as a full line when every strobe is set.
-     - fails, known issue
+     - passes
    * - ``top_random_partial``
      - As ``top_random``, with protected write bursts of every size and
        kind and random strobes. WRAP bursts over several lines start at a
        line, so none comes back to its first line.
-     - fails, known issue
+     - passes
    * - ``top_random_latency``
      - The traffic of ``top_random`` with a random latency for every DRAM
        read (4 to 300 cycles) and write response (2 to 150 cycles), drawn
@@ -313,7 +313,7 @@ Normal operation
        finish ahead of an older request of another ID that walks a cold
        counter block and cold level-1 and level-2 nodes. The log gives how
        long the cached requests waited.
-     - fails, known issue
+     - passes
    * - ``top_write_latency``
      - Prints the cycles from the last W beat to B of single-line writes
        with counter and MAC hits, split at the memory. The requirements set
@@ -401,7 +401,7 @@ traffic drains).
      - Transient and permanent errors on the old line and MAC fill of partial
        writes.
      - DR-20
-     - fails, known issue
+     - passes
    * - ``top_evict_walk_race``
      - A fill that evicts a dirty counter block races a walk of a sibling
        page to their parent.
@@ -495,7 +495,7 @@ traffic drains).
        middle of write traffic then drops the tree with no tamper report.
        Refusals until a new initialization, then traffic.
      - DR-09
-     - fails, known issue
+     - passes
    * - ``top_lock_quiesce``
      - A quiesce after a lock is granted without a flush.
      - DR-12
@@ -531,7 +531,7 @@ Resets
        lines, an APB read and a key load in the first cycle after it, then
        the kept registers, the statistics, the Q-channel pins and a new
        initialization.
-     - fails, known issue
+     - passes
    * - ``top_cold_reset_first_access``
      - The same with the cold reset, where every address is passthrough.
      - passes
@@ -552,7 +552,7 @@ Q-channel, initialization and key reload
        ``CLEAN`` and ``QUIESCED`` are set, the metadata image is whole and the
        flush is counted in the statistics. Requests wait for the exit, and
        ``CLEAN`` holds until the first write.
-     - fails, known issue
+     - passes
    * - ``top_quiesce_init_deny``
      - A quiesce during a whole-window initialization is denied, ``QDENY``
        holds until ``QREQn`` rises, traffic is served meanwhile and an
@@ -562,22 +562,22 @@ Q-channel, initialization and key reload
      - A line, its MAC line, counter block and level-1 to level-5 nodes
        rolled back while quiesced, then a warm reset. The read fails with
        ``TREE_MAC`` at level 6.
-     - fails, known issue
+     - passes
    * - ``top_init_one_page``
      - One page initialized for another key ID while it is re-encrypted, with
        requests to it before and during the command and traffic to the pages
        around it.
-     - fails, known issue
+     - passes
    * - ``top_init_straddle``
      - A region across a level-1 and a level-2 node edge with traffic around
        it, then a replay of a line from before the command, with its MAC line
        and counter block, caught at level 1.
-     - fails, known issue
+     - passes
    * - ``top_init_window_end``
      - The last pages of a window whose last level-1 node is partly outside
        it, with traffic before the region and past the window end, then a
        replay of a data line from before the command, caught at its tag.
-     - fails, known issue
+     - passes
    * - ``top_key_reload_owner``
      - The slot of the window's owner reloaded with its own, another key ID
        and passthrough in flight. Later requests use the new key, and a line
@@ -587,7 +587,7 @@ Q-channel, initialization and key reload
      - Writes accepted after one reload's handshake and still held when a
        second reload of the slot is taken. Each is stored under the key that
        its acceptance cycle names.
-     - fails, known issue
+     - passes
 
 Measured targets
 ~~~~~~~~~~~~~~~~

@@ -8,12 +8,12 @@ to DR-14 come from the first review, which looked at ordinary operation,
 limits, errors with mode changes, and the budgets. Rows DR-15 to DR-20 come
 from a second reading of the fixed architecture. Rows DR-21 to DR-25 are
 counterexamples that the protocol models found in rules the review had not
-stated.
+stated. Rows DR-26 and DR-27 come from working cases through the
+initialization of part of the window, which changed the architecture.
 
 The last column names the tests and runs that cover each row and their result
 on the committed design. Test results are those of the last ``make test``, in
-which every test passed except the twelve runs listed in
-``dv/known_issues.txt``. Model results are those of the last ``make model``,
+which every test passed and ``dv/known_issues.txt`` listed no test. Model results are those of the last ``make model``,
 in which every configuration that must pass passed and every earlier rule
 failed with its expected message. The two long configurations were not run. A
 model run named with "fails as expected" selects the rule before the fix and
@@ -329,6 +329,30 @@ every test, with the results of the last ``make formal``.
      - * ``top_overflow_stalled_counter`` passes.
        * Model run ``reenc`` passes with this timing. No test forces the two
          events into one cycle.
+   * - DR-26
+     - A region initialization takes its major from the high-water mark when
+       the command starts, while a write to a page of the region, accepted
+       before the refusals began, is still on its way to an overflow. The
+       overflow raises the mark to the same major, and two different lines are
+       encrypted under one key and IV.
+     - critical
+     - The command takes its major only after every request accepted before
+       the refusals has completed and any re-encryption has ended.
+     - * ``init_partial`` passes.
+       * ``top_init_one_page``, ``top_init_straddle`` and
+         ``top_init_window_end`` pass.
+       * No test forces an overflow into the drain of a region command.
+   * - DR-27
+     - A region initialization drops the region's cached nodes without writing
+       them back. A dirty node that straddles the region's edge also holds the
+       MACs of children outside the region, which are then lost, and the next
+       read outside the region fails its check.
+     - critical
+     - The node drop removes only nodes wholly inside the region. Straddling
+       nodes stay and are updated through update walks.
+     - * ``walker`` passes with dirty straddling and inside nodes before the
+         drop. A copy whose drop also removes straddling nodes fails it.
+       * ``top_init_straddle`` passes.
    * - FV-01
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.

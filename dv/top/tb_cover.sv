@@ -318,7 +318,7 @@ module tb_cover;
     // Counter cache
     ctr_merge = `COV_CTR.lk_do_merge;
     dirty_ctr_evict = `COV_CTR.wb_alloc;
-    second_overflow_wait = `COV_CTR.ex_ovf_stall;
+    second_overflow_wait = `COV_CTR.u_exec.ex_ovf_stall;
     busy_retry = `COV_DUT.ctr_rsp_valid && `COV_DUT.ctr_rsp_ready &&
         (`COV_DUT.ctr_rsp.status == CTR_ST_BUSY);
     owed_retry_order = `COV_CTR.u_busy.i_go && `COV_CTR.u_busy.o_hit &&

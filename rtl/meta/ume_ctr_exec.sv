@@ -74,8 +74,6 @@ module ume_ctr_exec
   logic ex_cap_valid_r;
   ctr_block_t ex_cap_r;
   logic fwd_valid_r;
-  ram_addr_t fwd_addr_r;
-  ctr_block_t fwd_r;
   ctr_block_t ex_block;
 
   always_ff @(posedge i_clk) begin
@@ -106,8 +104,8 @@ module ume_ctr_exec
   always_comb begin
     if (ex_cap_valid_r) begin
       ex_block = ex_cap_r;
-    end else if (fwd_valid_r && fwd_addr_r == {ex_set_r, ex_way_r}) begin
-      ex_block = fwd_r;
+    end else if (fwd_valid_r && wr_addr_r == {ex_set_r, ex_way_r}) begin
+      ex_block = ctr_block_t'(wr_data_r);
     end else begin
       ex_block = i_ram_rdata;
     end
@@ -219,8 +217,6 @@ module ume_ctr_exec
     if (ex_go && ex_inc) begin
       wr_addr_r <= {ex_set_r, ex_way_r};
       wr_data_r <= ex_block_new;
-      fwd_addr_r <= {ex_set_r, ex_way_r};
-      fwd_r <= ex_block_new;
     end
   end
 

@@ -78,8 +78,6 @@ module ume_mac_exec
   logic ex_cap_valid_r;
   line_t ex_cap_r;
   logic fwd_valid_r;
-  logic [SET_W+WAY_W-1:0] fwd_addr_r;
-  line_t fwd_r;
   line_t ex_line;
   line_t ex_line_new;
   logic [WORD_W-1:0] ex_word;
@@ -115,8 +113,8 @@ module ume_mac_exec
   always_comb begin
     if (ex_cap_valid_r) begin
       ex_line = ex_cap_r;
-    end else if (fwd_valid_r && fwd_addr_r == {ex_set_r, ex_way_r}) begin
-      ex_line = fwd_r;
+    end else if (fwd_valid_r && wr_addr_r == {ex_set_r, ex_way_r}) begin
+      ex_line = wr_data_r;
     end else begin
       ex_line = i_ram_rdata;
     end
@@ -200,8 +198,6 @@ module ume_mac_exec
     if (ex_go && ex_write) begin
       wr_addr_r <= {ex_set_r, ex_way_r};
       wr_data_r <= ex_line_new;
-      fwd_addr_r <= {ex_set_r, ex_way_r};
-      fwd_r <= ex_line_new;
     end
   end
 

@@ -295,6 +295,10 @@ module ume_top
   page_idx_t init_region_page;
   logic [WIN_PAGES_W-1:0] init_region_pages;
   logic init_region_drained;
+  logic init_region_closed;
+  logic init_front_early;
+  logic rd_alloc_early;
+  logic wr_alloc_early;
   logic init_ctr_drop;
   logic init_mac_drop;
   logic init_node_drop;
@@ -476,7 +480,9 @@ module ume_top
       .i_slot_valid      (slot_valid),
       .i_slot_hold       (slot_hold),
       .i_slot_start      (slot_start),
+      .i_init_begin      (init_cmd_valid && init_cmd_ready),
       .i_init_active     (init_region_valid),
+      .i_init_closed     (init_region_closed),
       .i_init_page       (init_region_page),
       .i_init_pages      (init_region_pages),
       .o_rd_alloc_valid  (rd_alloc_valid),
@@ -484,11 +490,13 @@ module ume_top
       .o_rd_alloc        (rd_alloc),
       .o_rd_alloc_id     (rd_alloc_id),
       .o_rd_alloc_last   (rd_alloc_last),
+      .o_rd_alloc_early  (rd_alloc_early),
       .i_rd_alloc_idx    (rd_alloc_idx),
       .o_wr_alloc_valid  (wr_alloc_valid),
       .i_wr_alloc_ready  (wr_alloc_ready),
       .o_wr_alloc        (wr_alloc),
       .o_wr_alloc_id     (wr_alloc_id),
+      .o_wr_alloc_early  (wr_alloc_early),
       .i_wr_alloc_idx    (wr_alloc_idx),
       .o_wr_data_valid   (wr_data_valid),
       .o_wr_data_idx     (wr_data_idx),
@@ -508,6 +516,7 @@ module ume_top
       .o_wr_refuse_valid (wr_refuse_valid),
       .o_wr_refuse_reason(wr_refuse_reason),
       .o_slot_busy       (front_slot_busy),
+      .o_init_early      (init_front_early),
       .o_busy            (front_busy)
   );
 
@@ -913,19 +922,23 @@ module ume_top
 
   // Wait for the lines allocated before the region and for re-encryption
   ume_init_drain u_init_drain (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_region_valid(init_region_valid),
-      .i_rd_alloc    (rd_alloc_valid && rd_alloc_ready),
-      .i_rd_alloc_idx(rd_alloc_idx),
-      .i_rd_done     (rd_rsp_valid && rd_rsp_ready),
-      .i_rd_done_idx (rd_rsp_idx),
-      .i_wr_alloc    (wr_alloc_valid && wr_alloc_ready),
-      .i_wr_alloc_idx(wr_alloc_idx),
-      .i_wr_done     (wr_rsp_valid && wr_rsp_ready),
-      .i_wr_done_idx (wr_rsp_idx),
-      .i_reenc_busy  (reenc_busy || reenc_valid),
-      .o_drained     (init_region_drained)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_region_valid  (init_region_valid),
+      .i_rd_alloc      (rd_alloc_valid && rd_alloc_ready),
+      .i_rd_alloc_early(rd_alloc_early),
+      .i_rd_alloc_idx  (rd_alloc_idx),
+      .i_rd_done       (rd_rsp_valid && rd_rsp_ready),
+      .i_rd_done_idx   (rd_rsp_idx),
+      .i_wr_alloc      (wr_alloc_valid && wr_alloc_ready),
+      .i_wr_alloc_early(wr_alloc_early),
+      .i_wr_alloc_idx  (wr_alloc_idx),
+      .i_wr_done       (wr_rsp_valid && wr_rsp_ready),
+      .i_wr_done_idx   (wr_rsp_idx),
+      .i_front_early   (init_front_early),
+      .i_reenc_busy    (reenc_busy || reenc_valid),
+      .o_drained       (init_region_drained),
+      .o_closed        (init_region_closed)
   );
 
   // Initialization engine

@@ -68,7 +68,9 @@ module ume_front_end
     input logic      [   NUM_KEYS-1:0] i_slot_valid,
     input logic      [   NUM_KEYS-1:0] i_slot_hold,
     input logic      [   NUM_KEYS-1:0] i_slot_start,
+    input logic                        i_init_begin,
     input logic                        i_init_active,
+    input logic                        i_init_closed,
     input page_idx_t                   i_init_page,
     input logic      [WIN_PAGES_W-1:0] i_init_pages,
 
@@ -78,11 +80,13 @@ module ume_front_end
     output trk_alloc_t                  o_rd_alloc,
     output logic       [      ID_W-1:0] o_rd_alloc_id,
     output logic                        o_rd_alloc_last,
+    output logic                        o_rd_alloc_early,
     input  logic       [  RD_IDX_W-1:0] i_rd_alloc_idx,
     output logic                        o_wr_alloc_valid,
     input  logic                        i_wr_alloc_ready,
     output trk_alloc_t                  o_wr_alloc,
     output logic       [      ID_W-1:0] o_wr_alloc_id,
+    output logic                        o_wr_alloc_early,
     input  logic       [  WR_IDX_W-1:0] i_wr_alloc_idx,
     output logic                        o_wr_data_valid,
     output logic       [  WR_IDX_W-1:0] o_wr_data_idx,
@@ -107,6 +111,7 @@ module ume_front_end
     output refuse_e o_wr_refuse_reason,
 
     output logic [NUM_KEYS-1:0] o_slot_busy,
+    output logic                o_init_early,
     output logic                o_busy
 );
 
@@ -134,6 +139,8 @@ module ume_front_end
   logic ar_conflict;
   logic aw_conflict;
   logic [NUM_KEYS-1:0] slot_gen_r;
+  logic init_gen_r;
+  logic init_gen_in;
 
   split_t ar_sp_r;
   split_t aw_sp_r;
@@ -152,6 +159,18 @@ module ume_front_end
     end
   end
 
+  // Count initialization commands, so a request knows whether it came
+  // before the current command's INIT_BUSY rose
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_gen_r <= 1'b0;
+    end else begin
+      init_gen_r <= init_gen_r ^ i_init_begin;
+    end
+  end
+
+  assign init_gen_in = init_gen_r ^ i_init_begin;
+
   assign ar_in = '{
           id: i_s_arid,
           addr: i_s_araddr,
@@ -161,6 +180,7 @@ module ume_front_end
           key_id: i_s_aruser,
           late: i_slot_hold[i_s_aruser] || i_slot_start[i_s_aruser],
           gen: slot_gen_r[i_s_aruser] ^ i_slot_start[i_s_aruser],
+          init_gen: init_gen_in,
           first_line:
           burst_lines
           (
@@ -181,6 +201,7 @@ module ume_front_end
           key_id: i_s_awuser,
           late: i_slot_hold[i_s_awuser] || i_slot_start[i_s_awuser],
           gen: slot_gen_r[i_s_awuser] ^ i_slot_start[i_s_awuser],
+          init_gen: init_gen_in,
           first_line:
           burst_lines
           (
@@ -380,10 +401,13 @@ module ume_front_end
   // -------------------------------------------------------------------------
 
   refuse_e ar_refuse;
+  logic ar_early;
+  logic ar_init_refusing;
   logic ar_hold;
   logic rd_alloc_fire;
   rd_desc_t rd_desc_in;
 
+  assign ar_init_refusing = i_init_active && (!ar_early || i_init_closed);
   assign ar_refuse = line_refusal(
       ar_sp_r.prot,
       ar_sp_r.meta,
@@ -392,7 +416,7 @@ module ume_front_end
       i_tree_valid,
       i_slot_valid[ar_sp_r.key_id],
       init_hit(
-          ar_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
+          ar_sp_r.page_idx, ar_init_refusing, i_init_page, i_init_pages)
   );
   // Hold a request that arrived while its slot reloads. One that arrived
   // before goes on with the old slot state, and the slot waits for it.
@@ -420,12 +444,15 @@ module ume_front_end
 
   assign o_rd_alloc_id = ar_sp_r.id;
   assign o_rd_alloc_last = ar_sp_r.last;
+  assign o_rd_alloc_early = ar_early;
 
   // -------------------------------------------------------------------------
   // Write line operations
   // -------------------------------------------------------------------------
 
   refuse_e aw_refuse;
+  logic aw_early;
+  logic aw_init_refusing;
   logic aw_hold;
   logic wr_alloc_fire;
   wr_desc_t wr_desc_in;
@@ -436,6 +463,7 @@ module ume_front_end
   logic wq_push;
   logic wq_pop;
 
+  assign aw_init_refusing = i_init_active && (!aw_early || i_init_closed);
   assign aw_refuse = line_refusal(
       aw_sp_r.prot,
       aw_sp_r.meta,
@@ -444,7 +472,7 @@ module ume_front_end
       i_tree_valid,
       i_slot_valid[aw_sp_r.key_id],
       init_hit(
-          aw_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
+          aw_sp_r.page_idx, aw_init_refusing, i_init_page, i_init_pages)
   );
   assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[aw_sp_r.key_id] &&
       reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id]);
@@ -459,6 +487,7 @@ module ume_front_end
   assign o_wr_alloc.line = aw_sp_r.offset[OFS_W-1:LINE_OFS_W];
   assign o_wr_alloc.key_id = aw_sp_r.key_id;
   assign o_wr_alloc_id = aw_sp_r.id;
+  assign o_wr_alloc_early = aw_early;
   assign wr_alloc_fire = o_wr_alloc_valid && i_wr_alloc_ready;
   assign aw_advance = wr_alloc_fire || (aw_sp_valid_r && aw_sp_r.held && !wq_full);
   assign wq_push = aw_advance;
@@ -667,6 +696,42 @@ module ume_front_end
       o_slot_busy[aw_sp_r.key_id] = 1'b1;
     end
   end
+
+  // -------------------------------------------------------------------------
+  // Requests older than the initialization command
+  // -------------------------------------------------------------------------
+
+  // A request accepted before INIT_BUSY rose is served, and the command's drain
+  // waits until it has left the front end. The drain does not wait for a
+  // channel whose head is held for a key reload, because the reload may itself
+  // wait for the command. Such a request is refused if it reaches the region
+  // after the drain.
+  logic ar_head_held;
+  logic aw_head_held;
+  logic ar_slice_early;
+  logic aw_slice_early;
+  logic ar_rest_early;
+  logic aw_rest_early;
+
+  assign ar_early = ar_sp_r.init_gen != init_gen_r;
+  assign aw_early = aw_sp_r.init_gen != init_gen_r;
+  assign ar_head_held = ar_sp_valid_r && ar_hold;
+  assign aw_head_held = aw_sp_valid_r && aw_hold;
+  assign ar_slice_early = ar_slice_valid_r && (ar_slice_r.init_gen != init_gen_r);
+  assign aw_slice_early = aw_slice_valid_r && (aw_slice_r.init_gen != init_gen_r);
+
+  always_comb begin
+    ar_rest_early = ar_sp_valid_r && ar_early;
+    aw_rest_early = aw_sp_valid_r && aw_early;
+    for (int q = 0; q < 2; q++) begin
+      if (ar_count_r > 2'(q) && (ar_q_r[q].init_gen != init_gen_r)) ar_rest_early = 1'b1;
+      if (aw_count_r > 2'(q) && (aw_q_r[q].init_gen != init_gen_r)) aw_rest_early = 1'b1;
+    end
+  end
+
+  assign o_init_early =
+      (!ar_head_held && (ar_rest_early || (ar_slice_early && !(ar_conflict && aw_head_held)))) ||
+      (!aw_head_held && (aw_rest_early || (aw_slice_early && !(aw_conflict && ar_head_held))));
 
   assign o_busy = ar_slice_valid_r || aw_slice_valid_r || (ar_count_r != '0) ||
       (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || !wq_empty ||

@@ -12,20 +12,27 @@ module ume_init_drain
     // Region refusals start in this cycle
     input logic i_region_valid,
 
-    // Tracker line entries, completed in any order
+    // Tracker line entries, completed in any order. An early entry comes
+    // from a request accepted before the command.
     input logic                i_rd_alloc,
+    input logic                i_rd_alloc_early,
     input logic [RD_IDX_W-1:0] i_rd_alloc_idx,
     input logic                i_rd_done,
     input logic [RD_IDX_W-1:0] i_rd_done_idx,
     input logic                i_wr_alloc,
+    input logic                i_wr_alloc_early,
     input logic [WR_IDX_W-1:0] i_wr_alloc_idx,
     input logic                i_wr_done,
     input logic [WR_IDX_W-1:0] i_wr_done_idx,
 
+    // Requests accepted before the command, still in the front end
+    input logic i_front_early,
+
     // Re-encryption running or waiting to start
     input logic i_reenc_busy,
 
-    output logic o_drained
+    output logic o_drained,
+    output logic o_closed
 );
 
   logic [RD_ENTRIES-1:0] rd_open_r;
@@ -36,17 +43,28 @@ module ume_init_drain
   logic [WR_ENTRIES-1:0] wr_left_r;
   logic [RD_ENTRIES-1:0] rd_done_mask;
   logic [WR_ENTRIES-1:0] wr_done_mask;
+  logic [RD_ENTRIES-1:0] rd_early_mask;
+  logic [WR_ENTRIES-1:0] wr_early_mask;
   logic region_r;
+  logic closed_r;
 
-  // Decode completions
+  // Decode completions and early allocations
   always_comb begin
-    rd_done_mask = '0;
-    wr_done_mask = '0;
+    rd_done_mask  = '0;
+    wr_done_mask  = '0;
+    rd_early_mask = '0;
+    wr_early_mask = '0;
     if (i_rd_done) begin
       rd_done_mask[i_rd_done_idx] = 1'b1;
     end
     if (i_wr_done) begin
       wr_done_mask[i_wr_done_idx] = 1'b1;
+    end
+    if (i_rd_alloc && i_rd_alloc_early) begin
+      rd_early_mask[i_rd_alloc_idx] = 1'b1;
+    end
+    if (i_wr_alloc && i_wr_alloc_early) begin
+      wr_early_mask[i_wr_alloc_idx] = 1'b1;
     end
   end
 
@@ -75,6 +93,7 @@ module ume_init_drain
 
   // Snapshot the entries allocated before the region, then clear them as
   // they complete. Entries leave in any order, so each one is tracked.
+  // Entries that early requests take later join the snapshot.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       region_r  <= 1'b0;
@@ -83,8 +102,11 @@ module ume_init_drain
     end else begin
       region_r <= i_region_valid;
       if (i_region_valid && !region_r) begin
-        rd_left_r <= rd_open_r & ~rd_done_mask;
-        wr_left_r <= wr_open_r & ~wr_done_mask;
+        rd_left_r <= (rd_open_r & ~rd_done_mask) | rd_early_mask;
+        wr_left_r <= (wr_open_r & ~wr_done_mask) | wr_early_mask;
+      end else if (i_region_valid) begin
+        rd_left_r <= (rd_left_r & ~rd_done_mask) | rd_early_mask;
+        wr_left_r <= (wr_left_r & ~wr_done_mask) | wr_early_mask;
       end else begin
         rd_left_r <= rd_left_r & ~rd_done_mask;
         wr_left_r <= wr_left_r & ~wr_done_mask;
@@ -93,12 +115,29 @@ module ume_init_drain
   end
 
   assign o_drained = i_region_valid && region_r && (rd_left_r == '0) && (wr_left_r == '0) &&
-      !i_reenc_busy;
+      !i_front_early && !i_reenc_busy;
+
+  // Close the drain once it has passed, so that later early requests are
+  // refused instead of served
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closed_r <= 1'b0;
+    end else begin
+      closed_r <= i_region_valid && (closed_r || o_drained);
+    end
+  end
+
+  assign o_closed = closed_r;
 
   // Snapshot holds open entries only
   a_left_within_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((rd_left_r & ~rd_open_r) == '0) && ((wr_left_r & ~wr_open_r) == '0));
+
+  // No early entry is taken in the cycle the drain passes
+  a_no_early_at_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drained |-> !(i_rd_alloc && i_rd_alloc_early) && !(i_wr_alloc && i_wr_alloc_early));
 
   // A completion names an open entry
   a_done_open :

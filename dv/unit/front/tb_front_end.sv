@@ -160,7 +160,9 @@ module tb_front_end;
       .i_slot_valid      (slot_valid),
       .i_slot_hold       (slot_hold),
       .i_slot_start      (slot_start),
+      .i_init_begin      (1'b0),
       .i_init_active     (init_active),
+      .i_init_closed     (1'b0),
       .i_init_page       (init_page),
       .i_init_pages      (init_pages),
       .o_rd_alloc_valid  (rd_alloc_valid),
@@ -168,11 +170,13 @@ module tb_front_end;
       .o_rd_alloc        (rd_alloc),
       .o_rd_alloc_id     (rd_alloc_id),
       .o_rd_alloc_last   (rd_alloc_last),
+      .o_rd_alloc_early  (),
       .i_rd_alloc_idx    (rd_alloc_idx),
       .o_wr_alloc_valid  (wr_alloc_valid),
       .i_wr_alloc_ready  (wr_alloc_ready),
       .o_wr_alloc        (wr_alloc),
       .o_wr_alloc_id     (wr_alloc_id),
+      .o_wr_alloc_early  (),
       .i_wr_alloc_idx    (wr_alloc_idx),
       .o_wr_data_valid   (wr_data_valid),
       .o_wr_data_idx     (wr_data_idx),
@@ -192,6 +196,7 @@ module tb_front_end;
       .o_wr_refuse_valid (wr_refuse_valid),
       .o_wr_refuse_reason(wr_refuse_reason),
       .o_slot_busy       (slot_busy),
+      .o_init_early      (),
       .o_busy            (busy)
   );
 

@@ -25,12 +25,6 @@ module ume_tracker_errors
   line_addr_t dn_fatal_addr_r;
   logic mac_fatal_r;
   line_addr_t mac_fatal_addr_r;
-  logic dn_wait_r;
-  line_addr_t dn_addr_r;
-  logic mac_wait_r;
-  line_addr_t mac_addr_r;
-  logic dn_report;
-  logic mac_report;
 
   // Register the downstream failures first, because they come late in the
   // cycle from the response steering. Their report is one cycle later.
@@ -49,20 +43,15 @@ module ume_tracker_errors
     mac_fatal_addr_r <= i_mac_fatal_addr;
   end
 
-  // Report one event a cycle: tag failures first, then downstream fatal
-  // errors, then failed MAC fills. A fatal error that loses waits its turn.
-  assign dn_report = !i_tag_fail && (dn_wait_r || dn_fatal_r);
-  assign mac_report = !i_tag_fail && !dn_report && (mac_wait_r || mac_fatal_r);
-
+  // Report every failure in the cycle it reaches this point. Failures that
+  // meet here form one report, as several events in one cycle do at the
+  // log, which keeps at most one of them. A report is never deferred, so a
+  // later failure cannot overwrite one still waiting.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
-      dn_wait_r   <= 1'b0;
-      mac_wait_r  <= 1'b0;
     end else begin
-      err_valid_r <= i_tag_fail || dn_report || mac_report;
-      dn_wait_r   <= dn_report ? (dn_wait_r && dn_fatal_r) : (dn_wait_r || dn_fatal_r);
-      mac_wait_r  <= mac_report ? (mac_wait_r && mac_fatal_r) : (mac_wait_r || mac_fatal_r);
+      err_valid_r <= i_tag_fail || dn_fatal_r || mac_fatal_r;
     end
   end
 
@@ -71,20 +60,14 @@ module ume_tracker_errors
       err_r.cause <= CAUSE_DATA_TAG;
       err_r.level <= '0;
       err_r.addr  <= {i_tag_fail_addr, {LINE_OFS_W{1'b0}}};
-    end else if (dn_report) begin
+    end else if (dn_fatal_r) begin
       err_r.cause <= CAUSE_DN_FATAL;
       err_r.level <= '0;
-      err_r.addr  <= {dn_wait_r ? dn_addr_r : dn_fatal_addr_r, {LINE_OFS_W{1'b0}}};
-    end else if (mac_report) begin
+      err_r.addr  <= {dn_fatal_addr_r, {LINE_OFS_W{1'b0}}};
+    end else if (mac_fatal_r) begin
       err_r.cause <= CAUSE_DN_FATAL;
       err_r.level <= '0;
-      err_r.addr  <= {mac_wait_r ? mac_addr_r : mac_fatal_addr_r, {LINE_OFS_W{1'b0}}};
-    end
-    if (dn_fatal_r && (!dn_wait_r || dn_report)) begin
-      dn_addr_r <= dn_fatal_addr_r;
-    end
-    if (mac_fatal_r && (!mac_wait_r || mac_report)) begin
-      mac_addr_r <= mac_fatal_addr_r;
+      err_r.addr  <= {mac_fatal_addr_r, {LINE_OFS_W{1'b0}}};
     end
   end
 
@@ -95,7 +78,12 @@ module ume_tracker_errors
   // Every report has a cause in the cycle before
   a_report_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_err_valid |-> $past(i_tag_fail || dn_fatal_r || mac_fatal_r || dn_wait_r || mac_wait_r));
+      o_err_valid |-> $past(i_tag_fail || dn_fatal_r || mac_fatal_r));
+
+  // Every failure is reported in the next cycle
+  a_failure_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_tag_fail || dn_fatal_r || mac_fatal_r) |=> o_err_valid);
 `endif
 
 endmodule

@@ -2989,6 +2989,86 @@ def scenario_read_behind_write():
     s.save()
 
 
+def scenario_init_held_request():
+    s = Scenario("init_held_request", 1092)
+    s.model = RegionEngine()
+    s.stress()
+    s.bring_up(32, [5, 6], 5)
+    region = 13
+    s.note("data in page 13")
+    for line in range(0, 64, 7):
+        s.write_lines(page_line(region, line), 1, user=5)
+    s.sync()
+
+    s.note("every write entry waits for held data, so two writes and a read of page 13 wait in the front end")
+    s.op("w_hold", 100000)
+    for n in range(16):
+        s.write_lines(page_line(20 + n % 4, n), 1, user=5, ident=n % 4)
+    s.write_lines(page_line(region, 7), 1, user=5, ident=8)
+    s.read_lines(page_line(region, 7), 1, user=5, ident=9, ordered=True)
+    s.write_lines(page_line(region, 14), 1, user=5, ident=8)
+    s.op("accepted")
+
+    s.note("page 13 initialized for key ID 6 while they wait, later requests to it refused")
+    start_region(s, region, 1, 6)
+    s.write_lines(page_line(region, 9), 1, user=6, ident=10)
+    s.read_lines(page_line(region, 10), 1, user=5, ident=11)
+    s.op("idle", 400)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.op("w_release")
+    s.sync()
+    finish_region(s, region, 1, 6)
+    s.check_status()
+
+    s.note("page 13 reads as zeros under key ID 6")
+    for line in (0, 7, 9, 14, 63):
+        s.read_lines(page_line(region, line), 1, user=6)
+    s.sync()
+    s.check_error_log()
+    s.expect_window()
+    s.save()
+
+
+def scenario_overflow_w_held():
+    s = Scenario("overflow_w_held", 1094)
+    s.stress()
+    s.op("watchdog", 40000)
+    s.bring_up(16, [5], 5)
+    page = WIN_BASE + 3 * PAGE
+    s.note("pattern data in page 3, then line 0 to minor 127")
+    for line in range(1, 64, 4):
+        s.write_lines(page + line * LINE, 1, user=5)
+    preload_minor(s, [page], 127)
+
+    s.note("ID 1 sends an AW to line 9 and holds its data for 6000 cycles")
+    s.op("w_hold", 6000)
+    s.write_lines(page + 9 * LINE, 1, user=5, ident=1)
+    s.note("ID 2 overflows the page while reads of it continue")
+    for line in range(16, 24):
+        s.read_lines(page + line * LINE, 1, user=5, ident=3 + line % 4)
+    s.write_lines(page, 1, user=5, ident=2)
+    s.write_lines(page + 40 * LINE, 1, user=5, ident=2)
+    for line in range(24, 40):
+        s.read_lines(page + line * LINE, 1, user=5, ident=3 + line % 4)
+    s.read_lines(WIN_BASE + 5 * PAGE, 1, user=5, ident=7)
+    s.note("younger reads of the page wait in the front end, so only time is waited for")
+    s.op("idle", 4500)
+    s.note("re-encryption still waits for the held data")
+    s.apb_read(REG_STATUS, ST_REENC_BUSY, ST_REENC_BUSY)
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+    s.check_error_log()
+
+    s.note("the page is stored under the new major")
+    for line in range(64):
+        s.expect_line(page + line * LINE)
+    for line in range(0, 64, 3):
+        s.read_lines(page + line * LINE, 1, user=5)
+    s.sync()
+    s.save()
+
+
 def model_setup(name, seed, pages):
     """Quiet timing, key ID 1 in slot 1, and the integrity interrupts enabled."""
     s = Scenario(name, seed)
@@ -3352,6 +3432,8 @@ def main():
     scenario_read_copy_behind_writes()
     scenario_ctr_waiters_drain_back_to_back()
     scenario_ctr_update_meets_expected_in_flight()
+    scenario_init_held_request()
+    scenario_overflow_w_held()
 
 
 if __name__ == "__main__":

@@ -3347,6 +3347,45 @@ def scenario_ctr_update_meets_expected_in_flight():
     model_end(s)
 
 
+def scenario_init_reload_held():
+    s = Scenario("init_reload_held", 1095)
+    s.model = RegionEngine()
+    s.stress()
+    s.op("watchdog", 60000)
+    s.bring_up(32, [5], 5)
+    slow = page_line(20, 3)
+    held = page_line(21, 4)
+    s.write_lines(held, 1, user=5)
+    s.sync()
+
+    s.note("a slow read keeps slot 5 in use while the slot is reloaded")
+    s.op("dram_delay", slow, 3000)
+    s.read_lines(slow, 1, user=5, ident=1)
+    s.op("accepted")
+    s.load_key(5, s.rng.randbytes(16))
+    s.note("a write outside the region is held for the reload")
+    s.write_lines(held, 1, user=5, ident=2)
+    s.op("idle", 50)
+
+    # The reload waits for the command, so the command must not wait for the held write
+    s.note("page 13 initialized with slot 5 while the write is held")
+    start_region(s, 13, 1, 5)
+    s.op("dram_delay", slow, 0)
+    s.poll(REG_STATUS, ST_INIT_BUSY, 0, 30_000)
+    s.apb_read(REG_INIT_CMD, 5 << 8 | INIT_DONE, INIT_FIELDS)
+    s.model.init_running = None
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 5_000)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+
+    s.note("the held write was stored under the new key")
+    s.read_lines(held, 1, user=5)
+    s.sync()
+    s.expect_line(held)
+    s.save()
+
+
 def scenario_init_held_in_front():
     s = Scenario("init_held_in_front", 1081)
     s.model = RegionEngine()
@@ -3637,6 +3676,7 @@ def main():
     scenario_init_held_in_front()
     scenario_dn_fatal_three()
     scenario_wdata_held_overflow()
+    scenario_init_reload_held()
 
 
 if __name__ == "__main__":

@@ -1077,7 +1077,10 @@ The log holds the first error event until you clear it. Later events while it
 is full are not logged, but they still set the lock. When several events
 arrive in one cycle with the log empty, one of them is logged and which one is
 free. An event that arrives while a write to ``ERR_CLEAR`` takes effect is
-logged.
+logged. No event is dropped on its way to the log, so an event is left out
+of the log only because the log is full or because another event arrived in
+the same cycle. Two events that occur one cycle apart may arrive in the same
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1420,11 +1423,88 @@ Initialization with traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Requests to the region accepted before ``STATUS.INIT_BUSY`` rises are served
-ahead of the command. Requests to the region accepted while it is set are
-refused (``REFUSE_INIT``). Requests outside the region are served as usual
-while the command runs. The command waits for the lines that were allocated
-before its refusals began, inside the region or not, and never for later
+ahead of the command. This includes requests that still wait inside the front
+end when the command starts, for example because every tracker entry is
+taken. Requests to the region accepted while it is set are refused
+(``REFUSE_INIT``). Requests outside the region are served as usual while the
+command runs. The command waits for every request accepted before
+``STATUS.INIT_BUSY`` rose, inside the region or not, and never for later
 traffic, so traffic elsewhere cannot hold it off.
+
+A request held for a key reload (see `Key reload and drain`_) is the one
+exception. The command does not wait for such a request, nor for the requests
+queued behind it, because the reload may itself wait for the command. A line
+of these requests that reaches the region after the command has finished its
+wait is refused (``REFUSE_INIT``), even though it was accepted before
+``STATUS.INIT_BUSY`` rose.
+
+Waits for write data
+~~~~~~~~~~~~~~~~~~~~
+
+A write line holds its tracker entry and its counter copy from its allocation
+until its W beats have arrived and its data write has been acknowledged. The
+re-encryption of its page waits for that entry, and so do an initialization
+command and a key reload that cover it. All three can therefore wait for the
+master's W beats. No cycle of waits can form if the master keeps one rule:
+
+* A master must not hold the W beats of an accepted AW until a response to a
+  request accepted after that AW.
+
+AXI already requires W beats to follow the order of their AWs. With that rule
+every wait in the table below points to work accepted earlier than the
+waiting party, or to DRAM, which always answers. Acceptance order is a total
+order, so the waits cannot close into a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Party
+     - Holds
+     - Waits for
+   * - Write line E, accepted, no W beats yet
+     - its tracker entry and old counter copy
+     - the master's W beats for E
+   * - Master
+     - the W beats of E and of every later AW
+     - at most responses to requests accepted before E's AW
+   * - Request R accepted before E
+     - its tracker entry, or its place in the front end
+     - DRAM, metadata fills and walks, older entries on its line, older
+       responses of its ID, and the re-encryption of a page whose
+       overflowing write is older than R
+   * - Re-encryption of page P, started by the overflowing write O
+     - the re-encryption engine and P's busy state
+     - entries on P that hold old counter copies, all older than O (E among
+       them when E is older than O)
+   * - Request to P accepted after O
+     - its tracker entry or its place in the front end, and the head of the
+       counter request queue
+     - the end of P's re-encryption
+   * - Request to any page accepted after a request to P that holds the head
+       of the counter request queue
+     - its tracker entry or its place in the front end
+     - the request ahead of it in the counter request queue
+   * - Overflow of another page that finds the engine and its one waiting
+       place taken
+     - its increment, and every younger counter request
+     - the end of P's re-encryption
+
+Because counter requests leave in allocation order, a request to P accepted
+after O delays every later request, of any page, until P's re-encryption
+ends. A master that holds W beats until a later read of another page returns
+can therefore wait on itself, and the rule above forbids it for that reason.
+
+The engine keeps the table true in these ways:
+
+* Entries are allocated and take their counter copies in acceptance order.
+  A request accepted after O is answered busy and never holds an old copy of
+  P, and every write line accepted before O already has its entry when O
+  increments.
+* ``o_s_wready`` is high whenever the oldest write line that waits for W
+  beats has its entry. No other condition holds W beats back.
+* Re-encryption and line writes wait only for older entries, never for an
+  upstream response (see `Internal ordering rules`_).
 
 Internal ordering rules
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2089,3 +2169,6 @@ Every part of the block is built. The following limitations remain:
   microsecond this takes more than a thousand years.
 * Data written under one key cannot be read after the slot is reloaded with
   another key, and such a read locks the engine.
+* A master that holds the W beats of an accepted AW until a response to a
+  later request, even one to another page, can deadlock the engine while a
+  page is re-encrypted (see `Waits for write data`_).

@@ -24,7 +24,7 @@ Running the models
 with ``cc -O2 -mcx16``, runs it and stops at the first configuration that
 fails. A configuration fails on any error, counterexample, unreached cover
 point or run past five minutes. ``make -C dv/model long`` runs two larger
-configurations of about two minutes each. The generated files and logs go to
+configurations of two to four minutes each. The generated files and logs go to
 ``$(BUILD)/model`` (``build/model`` by default). Rumur comes from the Debian
 package ``rumur``, and ``make model`` is not part of CI.
 
@@ -32,8 +32,10 @@ The configurations in the first table must pass. Times were measured on an
 idle machine with eight threads and grow several-fold when the machine is
 loaded. The rows marked loaded were measured on a busy machine after the
 owed-retry rule replaced the parking rule, which changed only the
-configurations with overflows. ``tree_long`` and ``line_errors_long`` have not
-been run with that rule. The configurations in the second table select an
+configurations with overflows. ``tree_long`` and ``line_errors_long`` were
+run again with that rule through ``make -C dv/model long``, and both passed
+within the five-minute limit. ``tree_long`` has no overflow and kept its state
+count. The configurations in the second table select an
 earlier rule and must fail with the stated message. They run single-threaded, so that the
 search is breadth first and reports the same shortest trace every time. Each
 finds its trace in about a minute or less, and the log of each run in
@@ -86,11 +88,11 @@ most of it spent compiling the verifiers.
    * - ``tree_long`` (``long``)
      - as ``tree`` with 2 entries and 4 requests
      - 10,916,813
-     - 118 s
+     - 206 s (loaded)
    * - ``line_errors_long`` (``long``)
      - as ``line_errors`` with 4 requests
-     - 5,215,385
-     - 109 s
+     - 5,667,407
+     - 172 s (loaded)
 
 .. list-table:: Earlier rules that must fail
    :header-rows: 1

@@ -39,8 +39,9 @@ Results
 
 The result columns below give the outcome of the last ``make test`` on the
 committed design, in which every run passed and ``dv/known_issues.txt``
-listed no test. A test passes only when it
-passes on every seed. A test marked planned does not exist yet.
+listed no test. Rows marked "passes, own run" were added later and give the
+result of running that test alone with ``TEST_FILTER``. A test passes only
+when it passes on every seed. A test marked planned does not exist yet.
 
 Unit tests
 ----------
@@ -171,6 +172,13 @@ most of them reset the unit in the middle of traffic.
        to back while other IDs overtake, and the write latency for the
        record.
      - passes
+   * - ``tracker_errors``
+     - front
+     - Tag failures, downstream write failures and failed MAC fills of the
+       tracker that meet within two cycles, then at random at a high rate.
+       Every failure is reported in the cycle after it reaches the report
+       register, and failures that meet form one report.
+     - passes, own run
    * - ``dn_arbiter``, ``dn_arbiter_full``
      - dn
      - Random traffic, metadata credits under slow reads, write shares, the
@@ -472,6 +480,32 @@ traffic drains).
        attempt and locks.
      - DR-07
      - passes
+   * - ``top_dn_fatal_three``
+     - Three lines of one burst that fail every attempt, their last failures
+       a cycle apart, then a full and two partial writes whose last failures
+       meet, then three counter block write-backs of a flush. The log,
+       ``STAT_DN_ERRORS`` and the interrupt, and a log that stays empty after
+       a clear.
+     - DR-07
+     - passes, own run
+   * - ``top_overflow_w_held``
+     - An AW to a page whose W beats are held for 6,000 cycles while another
+       ID overflows the page and reads of it go on. Re-encryption is still
+       busy 4,500 cycles in, and the page ends under the new major.
+     - DR-03
+     - passes, own run
+   * - ``top_wdata_held_overflow``
+     - The same with reads of the page and of another page paced over the
+       hold, and reads of the held line and the overflowed line at the end.
+     - DR-03
+     - passes, own run
+   * - ``top_wdata_held_other_page``
+     - As ``top_wdata_held_overflow``, then reads of another page accepted
+       behind a read of the overflowed page. They must finish before the
+       held write's B, which a master that keeps the rule of the
+       specification's waits for write data does not need.
+     - DR-03
+     - fails, known issue
    * - ``top_dn_read_error``
      - Errors on passthrough reads and writes, protected data reads and
        metadata fills, answered without lock or retry.
@@ -568,6 +602,23 @@ Q-channel, initialization and key reload
        requests to it before and during the command and traffic to the pages
        around it.
      - passes
+   * - ``top_init_held_request``
+     - Every write entry waits for held data, and two writes and a read of
+       the region wait in the front end when the command starts. They are
+       served before it, later requests to the region are refused, and the
+       region then reads as zeros under the new key ID.
+     - passes, own run
+   * - ``top_init_held_in_front``
+     - Every read and write entry taken by slow lines, and a read and a write
+       of the region accepted at the port while no entry is free. Both are
+       served before the command.
+     - passes, own run
+   * - ``top_init_reload_held``
+     - A write outside the region held for a reload of the command's slot,
+       while a slow read keeps the reload waiting. The command does not wait
+       for the held write, the reload waits for the command, and the write
+       is then stored under the new key.
+     - passes, own run
    * - ``top_init_straddle``
      - A region across a level-1 and a level-2 node edge with traffic around
        it, then a replay of a line from before the command, with its MAC line
@@ -904,7 +955,8 @@ Protocol models
 models leave out and the test that each counterexample became. In the last
 run every configuration of the first group passed, and every configuration of
 the second group failed with its expected message. The two long
-configurations (``tree_long`` and ``line_errors_long``) were not run.
+configurations (``tree_long`` and ``line_errors_long``) passed in a separate
+run of ``make -C dv/model long`` with the owed-retry rule.
 
 .. list-table::
    :header-rows: 1
@@ -915,6 +967,8 @@ configurations (``tree_long`` and ``line_errors_long``) were not run.
    * - Must pass
      - ``tree``, ``tree_merge``, ``reenc``, ``reenc_long``, ``order``,
        ``overflow_chain``, ``line_errors``, ``pipeline``
+   * - Long, must pass
+     - ``tree_long``, ``line_errors_long``
    * - Earlier rule, must fail
      - ``tree_no_snoop``, ``tree_refetch_early``,
        ``tree_node_refetch_early``, ``tree_install_early``,

@@ -3267,6 +3267,61 @@ def scenario_ctr_update_meets_expected_in_flight():
     model_end(s)
 
 
+def scenario_init_held_in_front():
+    s = Scenario("init_held_in_front", 1081)
+    s.model = RegionEngine()
+    m = s.model
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    region = 13
+    s.note("data in page 13")
+    for line in (10, 20, 21):
+        s.write_lines(page_line(region, line), 1, user=5)
+    s.sync()
+
+    s.note("every read and write entry taken by slow lines of pages 20 and 22")
+    slow_reads = [page_line(20, line) for line in range(32)]
+    slow_writes = [page_line(22, line) for line in range(16)]
+    for addr in slow_reads:
+        s.op("dram_delay", addr, 3000)
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 3000)
+    for n, addr in enumerate(slow_reads):
+        s.read_lines(addr, 1, user=5, ident=n % 8)
+    for n, addr in enumerate(slow_writes):
+        s.write_lines(addr, 1, user=5, ident=8 + n % 4)
+
+    s.note("a read and a write of page 13 accepted at the port while no entry is free")
+    s.read_lines(page_line(region, 10), 1, user=5, ident=20)
+    s.write_lines(page_line(region, 20), 1, user=5, ident=21)
+    s.op("idle", 500)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized for key ID 6 while both still wait in the front end")
+    start_region(s, region, 1, 6)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.read_lines(page_line(region, 21), 1, user=5, ident=22)
+    s.write_lines(page_line(region, 30), 1, user=6, ident=23)
+    s.sync()
+    for addr in slow_reads:
+        s.op("dram_delay", addr, 0)
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 0)
+    finish_region(s, region, 1, 6)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_REFUSED | INT_INTEGRITY | INT_DN_FATAL)
+
+    s.note("page 13 reads as zeros under key ID 6")
+    for line in (10, 20, 21, 30):
+        s.read_lines(page_line(region, line), 1, user=6)
+    s.sync()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -3352,6 +3407,7 @@ def main():
     scenario_read_copy_behind_writes()
     scenario_ctr_waiters_drain_back_to_back()
     scenario_ctr_update_meets_expected_in_flight()
+    scenario_init_held_in_front()
 
 
 if __name__ == "__main__":

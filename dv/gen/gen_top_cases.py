@@ -3322,6 +3322,107 @@ def scenario_init_held_in_front():
     s.save()
 
 
+class BurstLockEngine(Engine):
+    """The model with the lock as it stood when a burst was accepted, for lines already in flight."""
+
+    def __init__(self):
+        super().__init__()
+        self.accepted_lock = None
+
+    def refused(self, addr, user):
+        if self.accepted_lock is None:
+            return super().refused(addr, user)
+        locked, self.locked = self.locked, self.accepted_lock
+        try:
+            return super().refused(addr, user)
+        finally:
+            self.locked = locked
+
+
+def scenario_dn_fatal_three():
+    s = Scenario("dn_fatal_three", 1082)
+    s.model = BurstLockEngine()
+    m = s.model
+    s.quiet_timing()
+    s.bring_up(16, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_DN_FATAL)
+    m.int_enable = INT_DN_FATAL
+    base = page_line(4, 8)
+    s.note("counter block and MAC line of the three lines cached")
+    s.write_lines(base, 3, user=5)
+    s.sync()
+    s.read_lines(base, 3, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_BASE + 4 * 12, 0)
+
+    # Delay the B of the earlier lines so that the last failures of the three come one cycle apart
+    s.note("three lines of one burst fail every attempt, their last failures a cycle apart")
+    for n, resp in enumerate((SLVERR, DECERR, SLVERR)):
+        s.op("dram_write_delay", base + n * LINE, 2 - n)
+        s.dram_error(True, base + n * LINE, resp, 1 + DN_RETRIES)
+    m.accepted_lock = False
+    s.write_lines(base, 3, user=5, ident=7)
+    m.accepted_lock = None
+    s.sync()
+    s.op("idle", 8)
+
+    s.note("the first failure is logged, every attempt counts, one interrupt")
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    s.apb_read(REG_STAT_BASE + 4 * 12, 3 * (1 + DN_RETRIES))
+
+    s.note("the cleared log stays empty, the lock stays and the interrupt can be cleared")
+    s.clear_error_log()
+    s.op("idle", 8)
+    s.check_error_log()
+    s.clear_interrupts()
+    s.op("idle", 2)
+    s.check_interrupts(0x1F)
+    s.read_lines(base, 1, user=5)
+    s.sync()
+    s.check_status()
+
+    s.note("cold reset and bring-up, then a full write and two partial writes fail together")
+    s.op("reset_assert", 1)
+    m.cold_reset()
+    s.op("idle", 4)
+    s.op("reset_release", 0, 0, 0)
+    s.bring_up(16, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_DN_FATAL)
+    m.int_enable = INT_DN_FATAL
+    s.write_lines(base, 3, user=5)
+    s.sync()
+    s.read_lines(base, 3, user=5)
+    s.sync()
+
+    # Pace the write retries to the read retries of the old lines, so the last failures meet
+    s.op("dram_write_delay", base, 14)
+    s.op("dram_write_delay", base + LINE, 0)
+    s.op("dram_delay", base + LINE, 2)
+    m.accepted_lock = False
+    s.dram_error(False, base + LINE, SLVERR, 1 + DN_RETRIES)
+    s.write(base + LINE, [s.rng.randbytes(32)], [0x0000_FFFF], user=5, ident=8)
+    s.dram_error(True, base, SLVERR, 1 + DN_RETRIES)
+    s.write_lines(base, 1, user=5, ident=7)
+    s.dram_error(False, base + 2 * LINE, DECERR, 1 + DN_RETRIES)
+    s.write(base + 2 * LINE + 32, [s.rng.randbytes(32)], [0xFF00_00FF], user=5, ident=9)
+    m.accepted_lock = None
+    s.sync()
+    s.op("idle", 8)
+
+    # Accept any of the three in the log, because their last failures fall within the two cycles
+    # that the error path may take
+    s.note("one of the three is logged, every attempt counts")
+    s.check_status()
+    s.apb_read(REG_ERR_INFO, ERR_VALID | CAUSE_DN_FATAL << ERR_CAUSE_SHIFT)
+    s.apb_read(REG_ERR_ADDR_LO, base & 0xFFFF_FFFF, 0xFFFF_FF3F)
+    s.apb_read(REG_ERR_ADDR_HI, base >> 32)
+    s.check_interrupts(0x1F)
+    s.apb_read(REG_STAT_BASE + 4 * 12, 3 * (1 + DN_RETRIES))
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -3408,6 +3509,7 @@ def main():
     scenario_ctr_waiters_drain_back_to_back()
     scenario_ctr_update_meets_expected_in_flight()
     scenario_init_held_in_front()
+    scenario_dn_fatal_three()
 
 
 if __name__ == "__main__":

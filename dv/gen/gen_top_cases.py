@@ -3423,6 +3423,50 @@ def scenario_dn_fatal_three():
     s.save()
 
 
+def scenario_wdata_held_overflow():
+    s = Scenario("wdata_held_overflow", 1083)
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(16, [5], 5)
+    page = WIN_BASE + 6 * PAGE
+    other = WIN_BASE + 2 * PAGE
+    s.note("data in page 6, then line 0 to minor 127")
+    for line in (5, 9, 20, 33, 47):
+        s.write_lines(page + line * LINE, 1, user=5)
+    for line in range(0, 64, 4):
+        s.write_lines(other + line * LINE, 1, user=5)
+    preload_minor(s, [page], 127)
+
+    s.note("ID 1 writes line 5 and holds its data for 6000 cycles")
+    s.op("w_hold", 6000)
+    s.write_lines(page + 5 * LINE, 1, user=5, ident=1)
+    s.op("accepted")
+
+    s.note("ID 2 overflows line 0 and writes line 9, reads of the page and of page 2 go on")
+    s.write_lines(page, 1, user=5, ident=2, ordered=True)
+    s.read_lines(page + 20 * LINE, 1, user=5, ident=3, ordered=True)
+    s.write_lines(page + 9 * LINE, 1, user=5, ident=2, ordered=True)
+    for round_index in range(10):
+        s.op("idle", 500)
+        s.read_lines(page + (33 + round_index) * LINE, 1, user=5, ident=3)
+        s.read_lines(other + (round_index * 4) * LINE, 2, user=5, ident=4)
+    s.read_lines(page + 5 * LINE, 1, user=5, ident=3, ordered=True)
+    s.read_lines(page, 1, user=5, ident=5, ordered=True)
+    s.read_lines(page + 9 * LINE, 1, user=5, ident=6, ordered=True)
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+
+    s.note("line 5 was re-encrypted with the held data under the new major")
+    for line in range(64):
+        s.expect_line(page + line * LINE)
+    for line in range(64):
+        s.read_lines(page + line * LINE, 1, user=5)
+    s.sync()
+    s.check_error_log()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -3510,6 +3554,7 @@ def main():
     scenario_ctr_update_meets_expected_in_flight()
     scenario_init_held_in_front()
     scenario_dn_fatal_three()
+    scenario_wdata_held_overflow()
 
 
 if __name__ == "__main__":

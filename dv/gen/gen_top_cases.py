@@ -3467,6 +3467,45 @@ def scenario_wdata_held_overflow():
     s.save()
 
 
+def scenario_wdata_held_other_page():
+    s = Scenario("wdata_held_other_page", 1089)
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(16, [5], 5)
+    page = WIN_BASE + 6 * PAGE
+    other = WIN_BASE + 2 * PAGE
+    s.note("data in pages 2 and 6, then line 0 of page 6 to minor 127")
+    for line in (5, 9, 20, 33):
+        s.write_lines(page + line * LINE, 1, user=5)
+    for line in range(0, 16, 4):
+        s.write_lines(other + line * LINE, 1, user=5)
+    preload_minor(s, [page], 127)
+    s.read_lines(other, 1, user=5)
+    s.sync()
+
+    s.note("ID 1 writes line 5 and holds its data, ID 2 overflows line 0")
+    s.op("overtake_begin")
+    s.op("w_hold", 6000)
+    s.write_lines(page + 5 * LINE, 1, user=5, ident=1)
+    s.op("accepted")
+    s.write_lines(page, 1, user=5, ident=2, ordered=True)
+    s.op("idle", 500)
+
+    # Require the reads of page 2 to finish before the held write's B, because a master may hold
+    # write data until its reads of other lines return
+    s.note("a read of page 6, then reads of page 2 that must not wait for the held data")
+    s.read_lines(page + 33 * LINE, 1, user=5, ident=3)
+    for line in range(0, 16, 4):
+        s.read_lines(other + line * LINE, 1, user=5, ident=4)
+    s.sync()
+    s.op("overtake_end", 1, 4)
+    wait_reencryption(s)
+    s.check_status()
+    for line in range(64):
+        s.expect_line(page + line * LINE)
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -3555,6 +3594,7 @@ def main():
     scenario_init_held_in_front()
     scenario_dn_fatal_three()
     scenario_wdata_held_overflow()
+    scenario_wdata_held_other_page()
 
 
 if __name__ == "__main__":

@@ -69,6 +69,7 @@ ARB_SHARE_FIELDS = 0x1FFF
 
 CAUSE_DATA_TAG = 1
 CAUSE_TREE_MAC = 2
+CAUSE_REENC_TAG = 3
 CAUSE_DN_FATAL = 4
 
 OKAY, SLVERR, DECERR = 0, 2, 3
@@ -3506,6 +3507,198 @@ def scenario_wdata_held_other_page():
     s.save()
 
 
+def scenario_mac_partial_wb():
+    s = Scenario("mac_partial_wb", 1084)
+    s.stress()
+    s.op("watchdog", 100000)
+    m = s.model
+    s.bring_up(64, [5], 5)
+    s.note("single full writes whose MAC lines are not cached, ten of them in MAC cache set 5")
+    lines = [WIN_BASE + 8 * (5 + 32 * k) * LINE for k in range(10)]
+    lines.append(lines[0] + LINE)
+    watch(s, 0, m.mac_line_addr(m.window_line(lines[0])))
+    watch(s, 1, m.mac_line_addr(m.window_line(lines[9])))
+    for addr in lines:
+        s.write_lines(addr, 1, user=5, ident=3)
+    s.sync()
+    s.note("the flush writes back the rest, then every line reads back")
+    quiesce_grant(s)
+    s.expect_metadata()
+
+    # Expect no MAC line read, because a full write allocates its tag without a fetch and the
+    # write-back carries only the strobes of the tags held
+    s.note("both MAC lines written back and never read")
+    for slot in (0, 1):
+        s.op("dram_watch_least", slot, 0, 1)
+        s.op("dram_watch_check", slot, 0, 2)
+    s.op("q_release")
+    for addr in lines:
+        s.read_lines(addr, 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.save()
+
+
+class ReencTamperEngine(Engine):
+    """The model with re-encryption that stops at the first line whose tag fails."""
+
+    def overflow(self, page, written):
+        for i in range(64):
+            addr = self.win_base + page * PAGE + i * LINE
+            if i != written and self.plaintext(addr) is None:
+                self.log(CAUSE_REENC_TAG, 0, addr)
+                for other in range(64):
+                    if other != written:
+                        self.forget(self.win_base + page * PAGE + other * LINE)
+                return
+        super().overflow(page, written)
+
+
+def scenario_reenc_tag():
+    s = Scenario("reenc_tag", 1085)
+    s.model = ReencTamperEngine()
+    m = s.model
+    s.quiet_timing()
+    s.bring_up(16, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
+    m.int_enable = INT_INTEGRITY | INT_DN_FATAL
+    page = WIN_BASE + 7 * PAGE
+    for line in (12, 40, 63):
+        s.write_lines(page + line * LINE, 1, user=5)
+    preload_minor(s, [page], 127)
+
+    # Read the tampered line late, so that the overflowing write has its B before the lock
+    s.note("line 63 of page 7 tampered, then line 0 overflows")
+    s.op("dram_flip", page + 63 * LINE, 77)
+    tampered = bytearray(m.dram_line(page + 63 * LINE))
+    tampered[77 // 8] ^= 1 << (77 % 8)
+    m.dram_put(page + 63 * LINE, tampered)
+    s.op("dram_delay", page + 63 * LINE, 300)
+    s.write_lines(page, 1, user=5, ident=1)
+    s.sync()
+    s.poll(REG_STATUS, ST_LOCKED, ST_LOCKED, 20_000)
+    s.op("idle", 8)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    s.read_lines(page + 12 * LINE, 1, user=5)
+    s.sync()
+    s.save()
+
+
+def scenario_tree_mismatch_levels():
+    s = Scenario("tree_mismatch_levels", 1086)
+    m = s.model
+    s.quiet_timing()
+    for level, bit in ((1, 64 + 7 * 63 + 1), (3, 500), (4, 500)):
+        s.bring_up(16, [5], 5)
+        child = m.ctr_addr(0) if level == 1 else m.node_addr(level - 1, 0)
+        s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
+        m.int_enable = INT_INTEGRITY | INT_DN_FATAL
+        for page in (0, 3, 9):
+            s.write_lines(page_line(page, 6), 1, user=5)
+        s.sync()
+        quiesce_grant(s)
+        s.op("q_release")
+
+        # Flip a bit of an unused entry of a node, so that its children still match it
+        s.note("a bit of %x flipped, a cold read of page 0 fails against level %d" % (child, level))
+        s.op("dram_flip", child, bit)
+        m.forget(child)
+        m.stale_pages[0] = (level, child)
+        s.read_lines(page_line(0, 6), 1, user=5)
+        s.sync()
+        s.op("idle", 8)
+        s.check_status()
+        s.check_error_log()
+        s.check_interrupts(0x1F)
+
+        s.note("cold reset")
+        s.op("reset_assert", 1)
+        m.cold_reset()
+        s.op("idle", 4)
+        s.op("reset_release", 0, 0, 0)
+        s.read_set.clear()
+        s.write_set.clear()
+    s.save()
+
+
+def scenario_owed_retry_order():
+    s = Scenario("owed_retry_order", 1087)
+    s.stress()
+    s.bring_up(16, [5], 5)
+    page = WIN_BASE + 5 * PAGE
+    for line in range(1, 64, 5):
+        s.write_lines(page + line * LINE, 1, user=5)
+    preload_minor(s, [page], 127)
+    s.note("reads and writes of many IDs meet the re-encryption of page 5")
+    slowed = [page + line * LINE for line in range(32, 64)]
+    for addr in slowed:
+        s.op("dram_delay", addr, 150)
+    s.write_lines(page, 1, user=5, ident=1)
+    for n in range(12):
+        s.read_lines(page + (1 + 5 * n) * LINE, 1, user=5, ident=2 + n, ordered=n == 0)
+        s.write_lines(page + (2 + 5 * n) * LINE, 1, user=5, ident=20 + n % 6)
+    for n in range(12):
+        s.read_lines(page + (2 + 5 * n) * LINE, 1, user=5, ident=2 + n, ordered=True)
+    s.sync()
+    wait_reencryption(s)
+    for addr in slowed:
+        s.op("dram_delay", addr, 0)
+    s.check_status()
+    for line in range(64):
+        s.expect_line(page + line * LINE)
+
+    # Time each train of reads to reach the front end as re-encryption ends, so that a read may
+    # pass the tracker's hold while the older retries are still owed
+    s.quiet_timing()
+    for round_index, delay in enumerate((2330, 2390, 2450)):
+        s.note("a train of reads of page %d around the end of its re-encryption" % (8 + round_index))
+        page = WIN_BASE + (8 + round_index) * PAGE
+        preload_minor(s, [page], 127)
+        s.op("dram_delay", page + 63 * LINE, 1500)
+        s.write_lines(page, 1, user=5, ident=1)
+        s.read_lines(page + 10 * LINE, 1, user=5, ident=2, ordered=True)
+        s.read_lines(page + 11 * LINE, 1, user=5, ident=3, ordered=True)
+        s.op("accepted")
+        s.op("idle", delay)
+        for n in range(24):
+            s.read_lines(page + (20 + n) * LINE, 1, user=5, ident=4 + n)
+        s.sync()
+        wait_reencryption(s)
+        s.op("dram_delay", page + 63 * LINE, 0)
+    s.check_status()
+    s.check_error_log()
+    s.save()
+
+
+def scenario_node_refetch_wait():
+    s = model_setup("node_refetch_wait", 1088, 2112)
+    m = s.model
+    watch(s, 0, m.node_addr(1, 1))
+
+    # Slow the node's reads as well, because the walk bound counts a write-back wait in node reads
+    s.op("dram_delay", m.node_addr(1, 1), 300)
+    s.note("level-1 node 1 made dirty by the eviction of the counter block of page 8")
+    s.write_lines(page_line(8), 1, user=1, ident=0)
+    s.sync()
+    evict_counter(s, 8)
+    s.sync()
+    s.note("level-1 node 1 evicted with a slow write-back, then page 10 walks to it")
+    s.op("dram_write_delay", m.node_addr(1, 1), 800)
+    evict_level1(s, 9)
+    s.op("accepted")
+    s.op("idle", 300)
+    s.read_lines(page_line(10, 4), 1, user=1, ident=1)
+    s.sync()
+    s.op("dram_write_delay", m.node_addr(1, 1), 0)
+    s.op("dram_delay", m.node_addr(1, 1), 0)
+    reached(s, 0, 2, 1, "level-1 node 1")
+    model_end(s)
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -3595,6 +3788,11 @@ def main():
     scenario_dn_fatal_three()
     scenario_wdata_held_overflow()
     scenario_wdata_held_other_page()
+    scenario_mac_partial_wb()
+    scenario_reenc_tag()
+    scenario_tree_mismatch_levels()
+    scenario_owed_retry_order()
+    scenario_node_refetch_wait()
 
 
 if __name__ == "__main__":

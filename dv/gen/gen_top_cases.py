@@ -3421,6 +3421,32 @@ def scenario_dn_fatal_three():
     s.apb_read(REG_ERR_ADDR_HI, base >> 32)
     s.check_interrupts(0x1F)
     s.apb_read(REG_STAT_BASE + 4 * 12, 3 * (1 + DN_RETRIES))
+
+    s.note("cold reset and bring-up, then three counter block write-backs of a flush fail together")
+    s.op("reset_assert", 1)
+    m.cold_reset()
+    s.op("idle", 4)
+    s.op("reset_release", 0, 0, 0)
+    s.bring_up(16, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_DN_FATAL)
+    m.int_enable = INT_DN_FATAL
+    for page in (4, 5, 6):
+        s.write_lines(page_line(page, 8), 1, user=5)
+    s.sync()
+
+    # Slow the earlier write-backs so that the last failures of the three come close together
+    for page, extra in ((4, 3), (5, 1), (6, 0)):
+        s.op("dram_write_delay", m.ctr_addr(page), extra)
+        s.dram_error(True, m.ctr_addr(page), SLVERR, 1 + DN_RETRIES)
+    s.op("q_request", 1)
+    m.log(CAUSE_DN_FATAL, 0, m.ctr_addr(4))
+    s.apb_read(REG_STATUS, s.status() | ST_QUIESCED)
+    s.apb_read(REG_ERR_INFO, ERR_VALID | CAUSE_DN_FATAL << ERR_CAUSE_SHIFT)
+    s.apb_read(REG_ERR_ADDR_LO, m.ctr_addr(4) & 0xFFFF_FFFF, 0xFFFF_FF3F)
+    s.apb_read(REG_ERR_ADDR_HI, m.ctr_addr(4) >> 32)
+    s.check_interrupts(0x1F)
+    s.apb_read(REG_STAT_BASE + 4 * 12, 3 * (1 + DN_RETRIES))
+    s.op("q_release")
     s.save()
 
 

@@ -3447,6 +3447,42 @@ def scenario_dn_fatal_three():
     s.check_interrupts(0x1F)
     s.apb_read(REG_STAT_BASE + 4 * 12, 3 * (1 + DN_RETRIES))
     s.op("q_release")
+
+    s.note("cold reset and bring-up, then a data write, a MAC fill and an old-line read fail together")
+    s.op("reset_assert", 1)
+    m.cold_reset()
+    s.op("idle", 4)
+    s.op("reset_release", 0, 0, 0)
+    s.bring_up(16, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_DN_FATAL)
+    m.int_enable = INT_DN_FATAL
+    cold = page_line(4, 16)
+    s.write_lines(base, 3, user=5)
+    s.sync()
+    s.read_lines(base, 3, user=5)
+    s.sync()
+
+    # Pace the write and the old-line read to the slower MAC fill, so that the last failures meet
+    s.op("dram_write_delay", base, 20)
+    s.op("dram_delay", base + 2 * LINE, 8)
+    m.accepted_lock = False
+    s.dram_error(False, m.mac_line_addr(m.window_line(cold)), SLVERR, 1 + DN_RETRIES)
+    s.write(cold, [s.rng.randbytes(32)], [0x0000_FFFF], user=5, ident=8)
+    s.dram_error(True, base, SLVERR, 1 + DN_RETRIES)
+    s.write_lines(base, 1, user=5, ident=7)
+    s.dram_error(False, base + 2 * LINE, DECERR, 1 + DN_RETRIES)
+    s.write(base + 2 * LINE + 32, [s.rng.randbytes(32)], [0xFF00_00FF], user=5, ident=9)
+    m.accepted_lock = None
+    s.sync()
+    s.op("idle", 8)
+    s.check_status()
+
+    # Expect a data line address in the log, also for the failed MAC fill
+    s.apb_read(REG_ERR_INFO, ERR_VALID | CAUSE_DN_FATAL << ERR_CAUSE_SHIFT)
+    s.apb_read(REG_ERR_ADDR_LO, base & 0xFFFF_FFFF, 0xFFFF_F83F)
+    s.apb_read(REG_ERR_ADDR_HI, base >> 32)
+    s.check_interrupts(0x1F)
+    s.apb_read(REG_STAT_BASE + 4 * 12, 3 * (1 + DN_RETRIES))
     s.save()
 
 

@@ -39,7 +39,8 @@ Results
 
 The result columns below give the outcome of the last ``make test`` on the
 committed design, in which every run passed and ``dv/known_issues.txt``
-listed no test. A test passes only when it
+listed no test. The tests marked as a known issue were added after that run
+and fail as ``dv/known_issues.txt`` states. A test passes only when it
 passes on every seed. A test marked planned does not exist yet.
 
 Unit tests
@@ -500,6 +501,52 @@ traffic drains).
      - A quiesce after a lock is granted without a flush.
      - DR-12
      - passes
+   * - ``top_dn_fatal_three``
+     - Three lines whose writes fail every attempt, the last failures in
+       consecutive cycles. After each cold reset three more fail within three
+       cycles: a full write and two old-line reads, three counter block
+       write-backs of a flush, and a data write, a MAC fill and an old-line
+       read. Each time the log holds one of them, every attempt is counted,
+       the interrupt rises and the engine locks.
+     - DR-07
+     - passes
+   * - ``top_wdata_held_overflow``
+     - One ID holds the data of a write for 6000 cycles while another ID
+       overflows the same page and reads of the page go on. Re-encryption
+       ends after the data arrives, and the page is stored under the new
+       major.
+     - DR-03
+     - passes
+   * - ``top_wdata_held_other_page``
+     - As above, with reads of another page accepted behind a read of the
+       page. They must finish before the held write is answered.
+     - DR-03
+     - fails, known issue
+   * - ``top_reenc_tag``
+     - A tampered line of a page under re-encryption is logged as
+       ``REENC_TAG`` and locks the engine.
+     - none
+     - passes
+   * - ``top_tree_mismatch_levels``
+     - A counter block, a level-2 node and a level-3 node tampered in DRAM,
+       each caught by a cold walk with ``TREE_MAC`` at level 1, 3 and 4.
+     - none
+     - passes
+   * - ``top_owed_retry_order``
+     - Reads and writes of many IDs meet a re-encryption, then trains of
+       reads timed to its end.
+     - DR-03
+     - passes
+   * - ``top_node_refetch_wait``
+     - A walk to a level-1 node whose write-back is still on its way.
+     - DR-15
+     - passes
+   * - ``top_mac_partial_wb``
+     - Full writes allocate tags of MAC lines that are not cached, one line is
+       evicted and the rest flushed. No MAC line is read, and DRAM holds the
+       whole metadata image.
+     - none
+     - fails, known issue
 
 Resets
 ~~~~~~
@@ -568,6 +615,11 @@ Q-channel, initialization and key reload
        requests to it before and during the command and traffic to the pages
        around it.
      - passes
+   * - ``top_init_held_in_front``
+     - A read and a write of a page accepted while every tracker entry is
+       taken, then an initialization of the page. Both are served ahead of
+       the command, and later requests to the page are refused.
+     - fails, known issue
    * - ``top_init_straddle``
      - A region across a level-1 and a level-2 node edge with traffic around
        it, then a replay of a line from before the command, with its MAC line
@@ -1095,7 +1147,7 @@ one retry.
      - missed, known issue
    * - ``cp_refetch_wait``
      - A fetch waits for a write-back and its parent update.
-     - counter block hit, node missed, known issue
+     - hit
    * - ``cp_busy_retry``
      - An entry gets busy and retries.
      - hit
@@ -1118,7 +1170,7 @@ one retry.
      - hit
    * - ``cp_error_cause``
      - Each logged cause occurs, and each tree level 1 to 6.
-     - 5 of 9 bins hit, ``REENC_TAG`` and ``TREE_MAC`` at levels 1, 3 and 4 missed, known issue
+     - hit
    * - ``cp_retry_count``
      - A downstream transaction succeeds after 1, 2, 3 and 4 retries, and
        fails after the last.
@@ -1147,12 +1199,16 @@ one retry.
      - hit
 
 The missed cover points are listed in ``dv/cov/known_issues.txt`` with their
-reasons, so ``make coverage`` reports them without failing. They are cases
-that no top-level test reaches yet: a tag mismatch during re-encryption, tree
-mismatches at levels 1, 3 and 4, a node fetch behind its own write-back, an
-owed retry answered behind an older one, a MAC write-back with partial
-strobes, and an update that meets a waiting expected MAC, which only the
-walker's unit test reaches.
+reasons, so ``make coverage`` reports them without failing. An update that
+meets a waiting expected MAC is reached only by the walker's unit test. No
+test sees an owed retry answered behind an older one. In
+``top_owed_retry_order`` the engine takes no further read of a page under
+re-encryption from the twelfth until re-encryption has ended. A MAC
+line is never written back with partial strobes, because the MAC cache reads
+the line first, which ``top_mac_partial_wb`` reports as a failure.
+``top_reenc_tag``, ``top_tree_mismatch_levels`` and ``top_node_refetch_wait``
+reach the bins of ``cp_error_cause`` and ``cp_refetch_wait`` that no earlier
+test reached, in runs of ``make coverage`` limited to each test.
 
 Coverage results
 ~~~~~~~~~~~~~~~~

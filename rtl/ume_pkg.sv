@@ -228,6 +228,7 @@ package ume_pkg;
     logic [TRK_TAG_W-1:0] tag;
     ctr_status_e status;
     major_t major;
+    major_t major_old;
     minor_t minor_old;
     minor_t minor_new;
     logic overflow;

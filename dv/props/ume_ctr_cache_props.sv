@@ -147,10 +147,16 @@ module ume_ctr_cache_props
                           : (o_rsp.minor_new == o_rsp.minor_old + 1'b1)))
   else $error("counter cache props: increment stepped the minor wrongly");
 
+  // Only an overflow moves the major, and by one
+  a_major_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_ok |-> o_rsp.major == (o_rsp.overflow ? o_rsp.major_old + 1'b1 : o_rsp.major_old))
+  else $error("counter cache props: answer moved the major wrongly");
+
   a_inc_from_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_ok && rsp_req.op == CTR_OP_INC && rsp_known
-      |-> {(o_rsp.overflow ? o_rsp.major - 1'b1 : o_rsp.major), o_rsp.minor_old} == rsp_last)
+      |-> {o_rsp.major_old, o_rsp.minor_old} == rsp_last)
   else $error("counter cache props: increment did not start from the last counter");
 
   // A read sees the last counter of its line

@@ -201,7 +201,7 @@ module ume_tracker_props
           };
           wr_old_iv_r[WR_IDX_W'(i_ctr_rsp.tag)] <= {
             wr_line_r[WR_IDX_W'(i_ctr_rsp.tag)],
-            i_ctr_rsp.major - MAJOR_W'(i_ctr_rsp.overflow),
+            i_ctr_rsp.major_old,
             i_ctr_rsp.minor_old
           };
         end else begin

@@ -369,14 +369,14 @@ module ctr_cache_formal
         end
       end
       if (assign_now && rsp_watch_line) begin
-        assert (rsp.minor_old == last_minor_r);
+        assert (rsp.major_old == last_major_r && rsp.minor_old == last_minor_r);
         assert (rsp.major == (rsp.overflow ? last_major_r + 1'b1 : last_major_r));
       end
 
       // Read the counter last handed out
       if (rsp_ok && !rsp_inc && rsp_watch_line) begin
         assert (rsp.major == last_major_r && rsp.minor_new == last_minor_r);
-        assert (rsp.minor_old == rsp.minor_new && !rsp.overflow);
+        assert (rsp.major_old == rsp.major && rsp.minor_old == rsp.minor_new && !rsp.overflow);
       end
 
       // Hand the old block and the next major to re-encryption

@@ -325,6 +325,7 @@ module tracker_formal
           tag: ctr_held_r.tag,
           status: (CHAIN_CHECK && any_ctr_fail) ? CTR_ST_ERROR : CTR_ST_OK,
           major: CHAIN_CHECK ? any_major : '0,
+          major_old: CHAIN_CHECK ? any_major : '0,
           minor_old: CHAIN_CHECK ? any_minor : '0,
           minor_new: CHAIN_CHECK ? any_minor : '0,
           overflow: 1'b0

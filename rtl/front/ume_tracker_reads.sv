@@ -301,8 +301,8 @@ module ume_tracker_reads
 
   // Reads keep the minor they are given
   logic unused_inputs;
-  assign unused_inputs = ^{i_ctr_rsp.minor_old, i_ctr_rsp.overflow, i_dn_rsp.write, i_dn_rsp.data,
-                          i_mac_rsp.src};
+  assign unused_inputs = ^{i_ctr_rsp.major_old, i_ctr_rsp.minor_old, i_ctr_rsp.overflow,
+                          i_dn_rsp.write, i_dn_rsp.data, i_mac_rsp.src};
 
 `ifndef SYNTHESIS
   // Answers only reach entries that wait for them

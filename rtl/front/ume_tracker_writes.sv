@@ -461,8 +461,7 @@ module ume_tracker_writes
           major_r[e] <= i_ctr_rsp.major;
           minor_r[e] <= i_ctr_rsp.minor_new;
           ovf_r[e]   <= i_ctr_rsp.overflow;
-          // An overflow moved the major on by one
-          old_major_r[e] <= i_ctr_rsp.major - MAJOR_W'(i_ctr_rsp.overflow);
+          old_major_r[e] <= i_ctr_rsp.major_old;
           old_minor_r[e] <= i_ctr_rsp.minor_old;
         end
         aes_got_r[e] <= aes_got_r[e] | aes_got;

@@ -7,3 +7,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ume_pkg.sv"
 // The linter sees one combinational block that also reads the returned node,
 // and the synthesis reader finds no loop there.
 lint_off -rule UNOPTFLAT -file "*rtl/ume_top.sv" -match "*top_rd_*"
+// The counter picker reads only the tag and status of an answer. Its own list
+// of unused answer fields predates the old major, which the writes take.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/ume_tracker_ctr.sv" -match "*'i_rsp'*"

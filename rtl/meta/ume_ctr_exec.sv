@@ -175,11 +175,13 @@ module ume_ctr_exec
     ex_rsp.tag = ex_req_r.tag;
     ex_rsp.status = ex_status;
     ex_rsp.major = ex_overflow ? ex_block_new.major : ex_block.major;
+    ex_rsp.major_old = ex_block.major;
     ex_rsp.minor_old = ex_minor_old;
     ex_rsp.minor_new = ex_inc ? ex_block_new.minor[ex_req_r.line] : ex_minor_old;
     ex_rsp.overflow = ex_overflow;
     if (ex_status != CTR_ST_OK) begin
       ex_rsp.major = '0;
+      ex_rsp.major_old = '0;
       ex_rsp.minor_old = '0;
       ex_rsp.minor_new = '0;
     end

@@ -361,7 +361,8 @@ module tb_ctr_env #(
     end
     if (entry.req.op != CTR_OP_READ) increments++;
     if (entry.req.op == CTR_OP_READ) begin
-      if (seen.major !== block.major || seen.minor_old !== block.minor[entry.req.line]
+      if (seen.major !== block.major || seen.major_old !== block.major
+          || seen.minor_old !== block.minor[entry.req.line]
           || seen.minor_new !== block.minor[entry.req.line] || seen.overflow !== 1'b0) begin
         fail($sformatf(
              "tag %0d read page %0h line %0d: expected %0h/%0d seen %0h/%0d/%0d",
@@ -381,8 +382,8 @@ module tb_ctr_env #(
       want.old_block = block;
       want.new_major = block.major + 1'b1;
       reenc_expect.push_back(want);
-      if (seen.major !== want.new_major || seen.minor_old !== 7'd127 || seen.minor_new !== 7'd0
-          || seen.overflow !== 1'b1) begin
+      if (seen.major !== want.new_major || seen.major_old !== block.major
+          || seen.minor_old !== 7'd127 || seen.minor_new !== 7'd0 || seen.overflow !== 1'b1) begin
         fail($sformatf("tag %0d overflow page %0h: bad answer", seen.tag, page));
       end
       block.major = want.new_major;
@@ -391,7 +392,8 @@ module tb_ctr_env #(
       ovf_count[page]++;
       overflows++;
     end else begin
-      if (seen.major !== block.major || seen.minor_old !== block.minor[entry.req.line]
+      if (seen.major !== block.major || seen.major_old !== block.major
+          || seen.minor_old !== block.minor[entry.req.line]
           || seen.minor_new !== block.minor[entry.req.line] + 1'b1 || seen.overflow !== 1'b0) begin
         fail($sformatf(
              "tag %0d increment page %0h line %0d: expected %0h/%0d seen %0h/%0d/%0d",

@@ -595,6 +595,7 @@ module tb_tracker;
         end else begin
           rsp.status = CTR_ST_OK;
           rsp.major = pages[job.req.page].major;
+          rsp.major_old = rsp.major;
           rsp.minor_old = pages[job.req.page].minor[job.req.line];
           rsp.minor_new = rsp.minor_old;
           if (job.req.op == CTR_OP_INC) begin

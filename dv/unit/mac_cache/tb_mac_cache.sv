@@ -154,6 +154,8 @@ module tb_mac_env #(
 
   bit direct_pending = 1'b0;
   mline_t direct_mline;
+  bit stream_on = 1'b0;
+  mline_t stream_order[$];
 
   function automatic bit next_request(input int port, output mac_req_t next);
     if (port == 0 && direct_pending) begin
@@ -257,6 +259,7 @@ module tb_mac_env #(
     if (entry.req.write) begin
       write_answers++;
       model[mline][word] = entry.req.mac;
+      if (stream_on) stream_order.push_back(mline);
     end else begin
       read_answers++;
       // A line whose write-back failed for good is stale in DRAM and no longer checked
@@ -449,29 +452,49 @@ module tb_mac_env #(
     drain(phase);
   endtask
 
-  // Write one tag of every line in order, then check that the oldest lines left
+  // Write one tag of every line in order, then check that the least recently used
+  // lines left. Installs may finish out of request order when a victim waits for the
+  // write-back buffer, so the age of a line is taken from the order of its answer,
+  // which is its last use.
   task automatic line_stream();
     int late;
+    int checked;
+    int newer[SETS];
     line_write_backs.delete();
+    stream_order.delete();
+    stream_on = 1'b1;
     for (int i = 0; i < NUM_LINES; i++) begin
       direct_mline = lines[i];
       direct_pending = 1'b1;
       while (direct_pending) @(posedge clk);
     end
     drain("stream");
+    stream_on = 1'b0;
     repeat (200) @(posedge clk);
+
+    // Walk the answers from the newest, counting the newer lines of each set
     late = 0;
-    for (int i = 0; i < NUM_LINES - SETS * WAYS; i++) begin
-      if (line_write_backs[lines[i]] == 0) begin
-        late++;
-        if (late <= 4)
-          fail($sformatf("line %0h never written back though its set saw %0d newer lines",
-                         lines[i], (NUM_LINES - 1 - i) / SETS));
+    checked = 0;
+    foreach (newer[s]) newer[s] = 0;
+    for (int i = stream_order.size() - 1; i >= 0; i--) begin
+      int set;
+      set = int'(stream_order[i]) % SETS;
+      if (newer[set] >= WAYS) begin
+        checked++;
+        if (line_write_backs[stream_order[i]] == 0) begin
+          late++;
+          if (late <= 4)
+            fail($sformatf("line %0h never written back though its set saw %0d newer lines",
+                           stream_order[i], newer[set]));
+        end
       end
+      newer[set]++;
     end
     if (late > 4) fail($sformatf("%0d more lines never written back", late - 4));
+    if (stream_order.size() != NUM_LINES)
+      fail($sformatf("stream answered %0d of %0d lines", stream_order.size(), NUM_LINES));
     $display("%s: stream over %0d lines, %0d of the oldest %0d written back", NAME, NUM_LINES,
-             NUM_LINES - SETS * WAYS - late, NUM_LINES - SETS * WAYS);
+             checked - late, checked);
   endtask
 
   task automatic flush_and_check(input string phase);

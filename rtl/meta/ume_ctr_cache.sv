@@ -311,6 +311,7 @@ module ume_ctr_cache
   );
 
   // Execute stage: key check, busy check, increment and answer
+  ctr_req_t ex_req;
   page_idx_t ex_page;
   logic [TRK_TAG_W-1:0] ex_tag;
   logic ex_err;
@@ -323,15 +324,17 @@ module ume_ctr_cache
   logic [RECS-1:0] rec_busy;
   page_idx_t [RECS-1:0] rec_busy_page;
 
-  ume_ctr_exec #(
-      .SETS(SETS),
-      .WAYS(WAYS)
+  ume_meta_exec #(
+      .COUNTER(1'b1),
+      .SETS   (SETS),
+      .WAYS   (WAYS)
   ) u_exec (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_rp_go      (rp_go),
       .i_rp_req     (rp_req_r),
+      .i_rp_go      (rp_go),
       .i_rp_err     (rp_err_r),
+      .i_rp_set     (rp_req_r.page[SET_W-1:0]),
       .i_rp_way     (rp_way_r),
       .i_lk_hit     (lk_do_hit),
       .i_lk_req     (lk_req),
@@ -349,8 +352,7 @@ module ume_ctr_cache
       .o_inc        (ex_inc),
       .o_overflow   (ex_overflow),
       .o_err        (ex_err),
-      .o_page       (ex_page),
-      .o_tag        (ex_tag),
+      .o_req        (ex_req),
       .o_set        (ex_set),
       .o_way        (ex_way),
       .o_rsp_valid  (o_rsp_valid),
@@ -362,6 +364,12 @@ module ume_ctr_cache
       .o_hwm_valid  (o_hwm_valid),
       .o_hwm_major  (o_hwm_major)
   );
+
+  assign ex_page = ex_req.page;
+  assign ex_tag  = ex_req.tag;
+
+  logic unused_ex_req;
+  assign unused_ex_req = ^{ex_req.op, ex_req.line, ex_req.key_id};
 
   function automatic logic in_range(input page_idx_t page, input page_idx_t first,
                                     input logic [WIN_PAGES_W-1:0] last);
@@ -539,11 +547,14 @@ module ume_ctr_cache
   end
 
   // Installer and flush write-back: they own the data RAM once the pipeline drains
-  ume_ctr_install #(
-      .SETS (SETS),
-      .WAYS (WAYS),
-      .MSHRS(MSHRS),
-      .RECS (RECS)
+  logic unused_inst_present;
+
+  ume_meta_install #(
+      .COUNTER(1'b1),
+      .SETS   (SETS),
+      .WAYS   (WAYS),
+      .MSHRS  (MSHRS),
+      .RECS   (RECS)
   ) u_install (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -552,14 +563,17 @@ module ume_ctr_cache
       .i_tag           (tag_r),
       .i_valid         (valid_r),
       .i_dirty         (dirty_r),
+      .i_word_valid    ('0),
       .i_pin           (pin_r),
       .i_rec_busy      (rec_busy),
       .i_rec_busy_page (rec_busy_page),
       .i_install_any   (install_any),
       .i_install_pick  (install_pick),
-      .i_mshr_page     (mshr_page),
+      .i_mshr_item     (mshr_page),
+      .i_mshr_fetched  ('1),
       .i_read_gnt      (inst_read_gnt),
       .i_fill_data     (fill_data),
+      .i_ram_rdata     (ram_rdata),
       .i_ex_valid      (ex_valid),
       .i_wr_pending    (wr_pending),
       .i_inv_step      (inv_step),
@@ -579,10 +593,11 @@ module ume_ctr_cache
       .o_set           (inst_set),
       .o_way           (inst_way),
       .o_evict         (inst_evict),
+      .o_present       (unused_inst_present),
       .o_evict_only    (inst_evict_only),
       .o_mshr          (inst_mshr),
       .o_data          (inst_data),
-      .o_victim_page   (inst_victim_page),
+      .o_victim_item   (inst_victim_page),
       .o_victim_addr   (inst_victim_addr),
       .o_wb_alloc      (wb_alloc)
   );

@@ -388,48 +388,69 @@ module ume_mac_cache
   );
 
   // Execute stage
+  entry_t ex_entry;
   logic ex_err;
   set_t ex_set;
   way_t ex_way;
   logic [WORD_W-1:0] ex_word;
   logic ex_write;
+  logic [1:0] ex_rsp_valid;
+  logic [1:0][$bits(mac_rsp_t)-1:0] ex_rsp;
+  logic unused_ex_overflow;
+  logic unused_reenc_valid;
+  reenc_req_t unused_reenc;
+  logic unused_hwm_valid;
+  major_t unused_hwm_major;
 
-  ume_mac_exec #(
-      .SETS(SETS),
-      .WAYS(WAYS)
+  ume_meta_exec #(
+      .COUNTER(1'b0),
+      .SETS   (SETS),
+      .WAYS   (WAYS)
   ) u_exec (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_rp_go        (rp_go),
-      .i_rp_re        (rp_entry_r.re),
-      .i_rp_req       (rp_entry_r.req),
-      .i_rp_err       (rp_err_r),
-      .i_rp_set       (rp_set),
-      .i_rp_way       (rp_way_r),
-      .i_lk_hit       (lk_do_hit),
-      .i_lk_re        (lk_entry.re),
-      .i_lk_req       (lk_entry.req),
-      .i_lk_set       (lk_set),
-      .i_lk_way       (lk_way),
-      .i_ram_rdata    (ram_rdata),
-      .i_installed    (inst_write),
-      .o_wr_pending   (wr_pending),
-      .o_wr_addr      (wr_addr),
-      .o_wr_data      (wr_data),
-      .o_valid        (ex_valid),
-      .o_go           (ex_go),
-      .o_write        (ex_write),
-      .o_err          (ex_err),
-      .o_set          (ex_set),
-      .o_way          (ex_way),
-      .o_word         (ex_word),
-      .o_trk_rsp_valid(o_trk_rsp_valid),
-      .i_trk_rsp_ready(i_trk_rsp_ready),
-      .o_trk_rsp      (o_trk_rsp),
-      .o_re_rsp_valid (o_re_rsp_valid),
-      .i_re_rsp_ready (i_re_rsp_ready),
-      .o_re_rsp       (o_re_rsp)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rp_req     (rp_entry_r),
+      .i_rp_go      (rp_go),
+      .i_rp_err     (rp_err_r),
+      .i_rp_set     (rp_set),
+      .i_rp_way     (rp_way_r),
+      .i_lk_hit     (lk_do_hit),
+      .i_lk_req     (lk_entry),
+      .i_lk_set     (lk_set),
+      .i_lk_way     (lk_way),
+      .i_ram_rdata  (ram_rdata),
+      .i_installed  (inst_write),
+      .o_wr_pending (wr_pending),
+      .o_wr_addr    (wr_addr),
+      .o_wr_data    (wr_data),
+      .i_rec_hit    (1'b0),
+      .i_rec_turn   (1'b0),
+      .o_valid      (ex_valid),
+      .o_go         (ex_go),
+      .o_inc        (ex_write),
+      .o_overflow   (unused_ex_overflow),
+      .o_err        (ex_err),
+      .o_req        (ex_entry),
+      .o_set        (ex_set),
+      .o_way        (ex_way),
+      .o_rsp_valid  (ex_rsp_valid),
+      .i_rsp_ready  ({i_re_rsp_ready, i_trk_rsp_ready}),
+      .o_rsp        (ex_rsp),
+      .o_reenc_valid(unused_reenc_valid),
+      .i_reenc_ready(1'b0),
+      .o_reenc      (unused_reenc),
+      .o_hwm_valid  (unused_hwm_valid),
+      .o_hwm_major  (unused_hwm_major)
   );
+
+  assign ex_word = ex_entry.req.line[WORD_W-1:0];
+
+  logic unused_ex_entry;
+  assign unused_ex_entry = ^ex_entry;
+  assign o_trk_rsp_valid = ex_rsp_valid[0];
+  assign o_trk_rsp = mac_rsp_t'(ex_rsp[0]);
+  assign o_re_rsp_valid = ex_rsp_valid[1];
+  assign o_re_rsp = mac_rsp_t'(ex_rsp[1]);
 
   // MSHRs and fetches
   logic install_any;
@@ -562,23 +583,38 @@ module ume_mac_cache
   end
 
   // Installer and flush write-back own the data RAM once the pipeline drains
-  ume_mac_install #(
-      .SETS (SETS),
-      .WAYS (WAYS),
-      .MSHRS(MSHRS)
+  // A line is dirty when any of its tags is
+  logic [SETS-1:0][WAYS-1:0] line_dirty;
+  logic [MLINE_W-1:0] unused_victim_mline;
+
+  always_comb begin
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        line_dirty[s][w] = |word_dirty_r[s][w];
+      end
+    end
+  end
+
+  ume_meta_install #(
+      .COUNTER(1'b0),
+      .SETS   (SETS),
+      .WAYS   (WAYS),
+      .MSHRS  (MSHRS)
   ) u_install (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_live          (live),
       .i_meta_base     (i_cfg.meta_base),
       .i_tag           (tag_r),
-      .i_line_valid    (line_valid_r),
+      .i_valid         (line_valid_r),
+      .i_dirty         (line_dirty),
       .i_word_valid    (word_valid_r),
-      .i_word_dirty    (word_dirty_r),
       .i_pin           (pin_r),
+      .i_rec_busy      ('0),
+      .i_rec_busy_page ('0),
       .i_install_any   (install_any),
       .i_install_pick  (install_pick),
-      .i_mshr_mline    (mshr_mline),
+      .i_mshr_item     (mshr_mline),
       .i_mshr_fetched  (mshr_fetched),
       .i_read_gnt      (inst_read_gnt),
       .i_fill_data     (fill_data),
@@ -606,6 +642,7 @@ module ume_mac_cache
       .o_evict_only    (inst_evict_only),
       .o_mshr          (inst_mshr),
       .o_data          (inst_data),
+      .o_victim_item   (unused_victim_mline),
       .o_victim_addr   (inst_victim_addr),
       .o_wb_alloc      (wb_alloc)
   );

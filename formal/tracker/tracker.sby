@@ -29,12 +29,12 @@ reach: smtbmc yices
 chain_reach: smtbmc yices
 
 [script]
-order: read_slang --top tracker_formal -G DATA_CHECK=0 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
-data: read_slang --top tracker_formal -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
-live: read_slang --top tracker_formal -G DATA_CHECK=0 -G FAIR=1 -G TWO_IDS=0 -G MAX_READS=1 -G MAX_WRITES=1 -G AGE_LIMIT=28 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
-reach: read_slang --top tracker_formal ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
-chain: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
-chain_reach: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+order: read_slang --top tracker_formal -G DATA_CHECK=0 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+data: read_slang --top tracker_formal -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+live: read_slang --top tracker_formal -G DATA_CHECK=0 -G FAIR=1 -G TWO_IDS=0 -G MAX_READS=1 -G MAX_WRITES=1 -G AGE_LIMIT=28 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+reach: read_slang --top tracker_formal ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+chain: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+chain_reach: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 prep -top tracker_formal
 memory_map
 opt -fast
@@ -46,6 +46,7 @@ opt -fast
 ../../rtl/front/ume_front_fifo.sv
 ../../rtl/front/ume_tracker_age.sv
 ../../rtl/front/ume_tracker_pick.sv
+../../rtl/front/ume_tracker_issue.sv
 ../../rtl/front/ume_tracker_pads.sv
 ../../rtl/front/ume_tracker_mac.sv
 ../../rtl/front/ume_tracker_rsp.sv

@@ -5,6 +5,7 @@ rtl/front/ume_front_rsp.sv
 rtl/front/ume_front_end.sv
 rtl/front/ume_tracker_age.sv
 rtl/front/ume_tracker_pick.sv
+rtl/front/ume_tracker_issue.sv
 rtl/front/ume_tracker_pads.sv
 rtl/front/ume_tracker_mac.sv
 rtl/front/ume_tracker_rsp.sv

@@ -41,97 +41,58 @@ module ume_tracker_mac
     output mac_req_t o_mac_req
 );
 
-  logic rd_pick_valid;
-  logic wr_pick_valid;
   mac_req_t mac_req_r;
-  logic mac_valid_r;
-  logic mac_free;
-  logic mac_turn_wr_r;
-  logic mac_pick_valid_r;
-  logic mac_pick_write_r;
-  logic mac_pick_old_r;
-  logic [IDX_FIELD_W-1:0] mac_pick_idx_r;
+  logic mac_valid;
+  logic mac_pick_write;
+  logic mac_pick_old;
+  logic [IDX_FIELD_W-1:0] mac_pick_idx;
   logic mac_load;
-  logic mac_pick_free;
+  logic wr_old;
 
-  // Pick an entry one cycle and read its fields the next, because the
-  // age pick and the entry mux do not fit in one cycle together.
-  // The entry is marked sent when picked, so it is not picked twice.
-  ume_tracker_pick #(
-      .ENTRIES(READ_ENTRIES)
-  ) u_rd_pick (
-      .i_want (i_rd_want),
-      .i_older(i_rd_older),
-      .o_valid(rd_pick_valid),
-      .o_idx  (o_rd_idx)
+  ume_tracker_issue #(
+      .READ_ENTRIES (READ_ENTRIES),
+      .WRITE_ENTRIES(WRITE_ENTRIES)
+  ) u_issue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rd_want    (i_rd_want),
+      .i_wr_want    (i_wr_want),
+      .i_wr_old_want(i_wr_old_want),
+      .i_rd_older   (i_rd_older),
+      .i_wr_older   (i_wr_older),
+      .o_take_rd    (o_take_rd),
+      .o_take_wr    (o_take_wr),
+      .o_wr_old     (wr_old),
+      .o_rd_idx     (o_rd_idx),
+      .o_wr_idx     (o_wr_idx),
+      .o_load       (mac_load),
+      .o_pick_write (mac_pick_write),
+      .o_pick_old   (mac_pick_old),
+      .o_pick_idx   (mac_pick_idx),
+      .o_req_valid  (mac_valid),
+      .i_req_ready  (i_mac_req_ready)
   );
 
-  ume_tracker_pick #(
-      .ENTRIES(WRITE_ENTRIES)
-  ) u_wr_pick (
-      .i_want (i_wr_want | i_wr_old_want),
-      .i_older(i_wr_older),
-      .o_valid(wr_pick_valid),
-      .o_idx  (o_wr_idx)
-  );
-
-  assign mac_free = !mac_valid_r || i_mac_req_ready;
-  assign mac_load = mac_pick_valid_r && mac_free;
-  assign mac_pick_free = !mac_pick_valid_r || mac_load;
-  assign o_take_wr = mac_pick_free && wr_pick_valid && (mac_turn_wr_r || !rd_pick_valid);
-  assign o_take_rd = mac_pick_free && rd_pick_valid && !o_take_wr;
-  assign o_take_old = o_take_wr && i_wr_old_want[o_wr_idx];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mac_pick_valid_r <= 1'b0;
-      mac_valid_r <= 1'b0;
-      mac_turn_wr_r <= 1'b0;
-    end else begin
-      if (o_take_rd || o_take_wr) begin
-        mac_pick_valid_r <= 1'b1;
-        mac_turn_wr_r <= o_take_rd;
-      end else if (mac_load) begin
-        mac_pick_valid_r <= 1'b0;
-      end
-      if (mac_load) begin
-        mac_valid_r <= 1'b1;
-      end else if (i_mac_req_ready) begin
-        mac_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_take_wr) begin
-      mac_pick_write_r <= 1'b1;
-      mac_pick_old_r <= o_take_old;
-      mac_pick_idx_r <= IDX_FIELD_W'(o_wr_idx);
-    end else if (o_take_rd) begin
-      mac_pick_write_r <= 1'b0;
-      mac_pick_old_r <= 1'b0;
-      mac_pick_idx_r <= IDX_FIELD_W'(o_rd_idx);
-    end
-  end
+  assign o_take_old = o_take_wr && wr_old;
 
   always_ff @(posedge i_clk) begin
     if (mac_load) begin
-      mac_req_r.tag <= make_tag(mac_pick_write_r, mac_pick_idx_r);
-      mac_req_r.write <= mac_pick_write_r && !mac_pick_old_r;
-      if (mac_pick_write_r && mac_pick_old_r) begin
-        mac_req_r.tag  <= make_wr_tag(1'b1, OLD_BIT'(mac_pick_idx_r));
+      mac_req_r.tag <= make_tag(mac_pick_write, mac_pick_idx);
+      mac_req_r.write <= mac_pick_write && !mac_pick_old;
+      if (mac_pick_write && mac_pick_old) begin
+        mac_req_r.tag  <= make_wr_tag(1'b1, OLD_BIT'(mac_pick_idx));
         mac_req_r.line <= {
-          i_wr_page[WR_IDX_W'(mac_pick_idx_r)], i_wr_line[WR_IDX_W'(mac_pick_idx_r)]
+          i_wr_page[WR_IDX_W'(mac_pick_idx)], i_wr_line[WR_IDX_W'(mac_pick_idx)]
         };
         mac_req_r.mac <= '0;
-      end else if (mac_pick_write_r) begin
+      end else if (mac_pick_write) begin
         mac_req_r.line <= {
-          i_wr_page[WR_IDX_W'(mac_pick_idx_r)], i_wr_line[WR_IDX_W'(mac_pick_idx_r)]
+          i_wr_page[WR_IDX_W'(mac_pick_idx)], i_wr_line[WR_IDX_W'(mac_pick_idx)]
         };
-        mac_req_r.mac <= i_wr_tag[WR_IDX_W'(mac_pick_idx_r)];
+        mac_req_r.mac <= i_wr_tag[WR_IDX_W'(mac_pick_idx)];
       end else begin
         mac_req_r.line <= {
-          i_rd_page[RD_IDX_W'(mac_pick_idx_r)], i_rd_line[RD_IDX_W'(mac_pick_idx_r)]
+          i_rd_page[RD_IDX_W'(mac_pick_idx)], i_rd_line[RD_IDX_W'(mac_pick_idx)]
         };
         mac_req_r.mac <= '0;
       end
@@ -139,11 +100,11 @@ module ume_tracker_mac
     mac_req_r.src <= MAC_SRC_TRACKER;
   end
 
-  assign o_mac_req_valid = mac_valid_r;
+  assign o_mac_req_valid = mac_valid;
   assign o_mac_req = mac_req_r;
 
   // Writes get no answer, their request being taken is enough
-  assign o_write_taken = mac_valid_r && i_mac_req_ready && mac_req_r.write;
+  assign o_write_taken = mac_valid && i_mac_req_ready && mac_req_r.write;
   assign o_write_taken_idx = WR_IDX_W'(mac_req_r.tag);
 
 `ifndef SYNTHESIS

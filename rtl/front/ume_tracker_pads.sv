@@ -62,105 +62,68 @@ module ume_tracker_pads
   localparam int unsigned AES_BITS = BLOCKS_PER_LINE + 1;
   localparam logic [AES_BITS-1:0] AES_ALL = '1;
 
-  logic rd_pick_valid;
-  logic wr_pick_valid;
-  logic aes_valid_r;
+  logic aes_valid;
   aes_req_t aes_req_r;
-  logic aes_free;
-  logic aes_turn_wr_r;
-  logic aes_pick_valid_r;
-  logic aes_pick_write_r;
-  logic aes_pick_old_r;
-  logic [IDX_FIELD_W-1:0] aes_pick_idx_r;
+  logic aes_pick_write;
+  logic aes_pick_old;
+  logic [IDX_FIELD_W-1:0] aes_pick_idx;
   logic aes_load;
-  logic aes_pick_free;
+  logic wr_old;
 
   // Pick in one cycle and build the request in the next, as for MAC requests
-  ume_tracker_pick #(
-      .ENTRIES(READ_ENTRIES)
-  ) u_rd_pick (
-      .i_want (i_rd_want),
-      .i_older(i_rd_older),
-      .o_valid(rd_pick_valid),
-      .o_idx  (o_rd_idx)
+  ume_tracker_issue #(
+      .READ_ENTRIES (READ_ENTRIES),
+      .WRITE_ENTRIES(WRITE_ENTRIES)
+  ) u_issue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rd_want    (i_rd_want),
+      .i_wr_want    (i_wr_want),
+      .i_wr_old_want(i_wr_old_want),
+      .i_rd_older   (i_rd_older),
+      .i_wr_older   (i_wr_older),
+      .o_take_rd    (o_take_rd),
+      .o_take_wr    (o_take_wr),
+      .o_wr_old     (wr_old),
+      .o_rd_idx     (o_rd_idx),
+      .o_wr_idx     (o_wr_idx),
+      .o_load       (aes_load),
+      .o_pick_write (aes_pick_write),
+      .o_pick_old   (aes_pick_old),
+      .o_pick_idx   (aes_pick_idx),
+      .o_req_valid  (aes_valid),
+      .i_req_ready  (i_aes_req_ready)
   );
-
-  ume_tracker_pick #(
-      .ENTRIES(WRITE_ENTRIES)
-  ) u_wr_pick (
-      .i_want (i_wr_want | i_wr_old_want),
-      .i_older(i_wr_older),
-      .o_valid(wr_pick_valid),
-      .o_idx  (o_wr_idx)
-  );
-
-  assign aes_free = !aes_valid_r || i_aes_req_ready;
-  assign aes_load = aes_pick_valid_r && aes_free;
-  assign aes_pick_free = !aes_pick_valid_r || aes_load;
-  assign o_take_wr = aes_pick_free && wr_pick_valid && (aes_turn_wr_r || !rd_pick_valid);
-  assign o_take_rd = aes_pick_free && rd_pick_valid && !o_take_wr;
 
   // The old counter's blocks go first, because the check waits for them
-  assign o_take_old = i_wr_old_want[o_wr_idx];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aes_pick_valid_r <= 1'b0;
-      aes_valid_r <= 1'b0;
-      aes_turn_wr_r <= 1'b0;
-    end else begin
-      if (o_take_rd || o_take_wr) begin
-        aes_pick_valid_r <= 1'b1;
-        aes_turn_wr_r <= o_take_rd;
-      end else if (aes_load) begin
-        aes_pick_valid_r <= 1'b0;
-      end
-      if (aes_load) begin
-        aes_valid_r <= 1'b1;
-      end else if (i_aes_req_ready) begin
-        aes_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_take_wr) begin
-      aes_pick_write_r <= 1'b1;
-      aes_pick_old_r <= o_take_old;
-      aes_pick_idx_r <= IDX_FIELD_W'(o_wr_idx);
-    end else if (o_take_rd) begin
-      aes_pick_write_r <= 1'b0;
-      aes_pick_old_r <= 1'b0;
-      aes_pick_idx_r <= IDX_FIELD_W'(o_rd_idx);
-    end
-  end
+  assign o_take_old = wr_old;
 
   always_ff @(posedge i_clk) begin
     if (aes_load) begin
-      aes_req_r.job <= JOB_W'(make_tag(aes_pick_write_r, aes_pick_idx_r));
-      if (aes_pick_write_r && aes_pick_old_r) begin
-        aes_req_r.job <= JOB_W'(make_wr_tag(1'b1, OLD_BIT'(aes_pick_idx_r)));
-        aes_req_r.key <= '{tree: 1'b0, slot: i_wr_key[WR_IDX_W'(aes_pick_idx_r)]};
+      aes_req_r.job <= JOB_W'(make_tag(aes_pick_write, aes_pick_idx));
+      if (aes_pick_write && aes_pick_old) begin
+        aes_req_r.job <= JOB_W'(make_wr_tag(1'b1, OLD_BIT'(aes_pick_idx)));
+        aes_req_r.key <= '{tree: 1'b0, slot: i_wr_key[WR_IDX_W'(aes_pick_idx)]};
         aes_req_r.data <= {
-          i_wr_line_addr[WR_IDX_W'(aes_pick_idx_r)],
-          i_wr_old_major[WR_IDX_W'(aes_pick_idx_r)],
-          i_wr_old_minor[WR_IDX_W'(aes_pick_idx_r)],
+          i_wr_line_addr[WR_IDX_W'(aes_pick_idx)],
+          i_wr_old_major[WR_IDX_W'(aes_pick_idx)],
+          i_wr_old_minor[WR_IDX_W'(aes_pick_idx)],
           32'd0
         };
-      end else if (aes_pick_write_r) begin
-        aes_req_r.key <= '{tree: 1'b0, slot: i_wr_key[WR_IDX_W'(aes_pick_idx_r)]};
+      end else if (aes_pick_write) begin
+        aes_req_r.key <= '{tree: 1'b0, slot: i_wr_key[WR_IDX_W'(aes_pick_idx)]};
         aes_req_r.data <= {
-          i_wr_line_addr[WR_IDX_W'(aes_pick_idx_r)],
-          i_wr_major[WR_IDX_W'(aes_pick_idx_r)],
-          i_wr_minor[WR_IDX_W'(aes_pick_idx_r)],
+          i_wr_line_addr[WR_IDX_W'(aes_pick_idx)],
+          i_wr_major[WR_IDX_W'(aes_pick_idx)],
+          i_wr_minor[WR_IDX_W'(aes_pick_idx)],
           32'd0
         };
       end else begin
-        aes_req_r.key <= '{tree: 1'b0, slot: i_rd_key[RD_IDX_W'(aes_pick_idx_r)]};
+        aes_req_r.key <= '{tree: 1'b0, slot: i_rd_key[RD_IDX_W'(aes_pick_idx)]};
         aes_req_r.data <= {
-          i_rd_line_addr[RD_IDX_W'(aes_pick_idx_r)],
-          i_rd_major[RD_IDX_W'(aes_pick_idx_r)],
-          i_rd_minor[RD_IDX_W'(aes_pick_idx_r)],
+          i_rd_line_addr[RD_IDX_W'(aes_pick_idx)],
+          i_rd_major[RD_IDX_W'(aes_pick_idx)],
+          i_rd_minor[RD_IDX_W'(aes_pick_idx)],
           32'd0
         };
       end
@@ -169,7 +132,7 @@ module ume_tracker_pads
     aes_req_r.mask <= AES_ALL;
   end
 
-  assign o_aes_req_valid = aes_valid_r;
+  assign o_aes_req_valid = aes_valid;
   assign o_aes_req = aes_req_r;
 
   // One pad write per bank and cycle: a lane that would hit a bank already

@@ -140,7 +140,6 @@ module tb_ctr_env #(
   reenc_req_t reenc_seen[$];
 
   // DRAM and tree as the walker sees them
-  line_t dram[line_addr_t];
   ctr_block_t tree[page_idx_t];
   int wr_inflight[line_addr_t];
   int upd_inflight[page_idx_t];
@@ -418,32 +417,44 @@ module tb_ctr_env #(
     if (rst_n && stat_miss) misses++;
   end
 
-  // DRAM model with latency, read errors and write errors
-  typedef struct {
-    dn_req_t req;
-    longint  due;
-  } dn_job_t;
+  // DRAM with latency, read errors and write errors
+  localparam logic NO_FAIL[2] = '{1'b0, 1'b0};
+  localparam line_addr_t NO_LINE[2] = '{'0, '0};
 
-  dn_job_t dn_jobs[$];
+  tb_meta_dram #(
+      .STALL_PCT (STALL_PCT),
+      .DRAM_LAT  (DRAM_LAT),
+      .RD_ERR_PCT(RD_ERR_PCT),
+      .WR_ERR_PCT(WR_ERR_PCT),
+      .ERR_BEAT  (1)
+  ) u_dram (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fail_read_valid (NO_FAIL),
+      .fail_read_line  (NO_LINE),
+      .fail_write_valid(FATAL_PAGE),
+      .fail_write_line (block_line(pages[0])),
+      .dn_valid        (dn_valid),
+      .dn_ready        (dn_ready),
+      .dn              (dn),
+      .dn_rsp_valid    (dn_rsp_valid),
+      .dn_rsp          (dn_rsp)
+  );
 
-  always @(negedge clk) dn_ready <= !chance(STALL_PCT);
+  function automatic page_idx_t line_page(input line_addr_t line_addr);
+    return page_idx_t'((ADDR_W'({line_addr, 6'd0}) - ctr_block_addr(META_BASE, '0)) >> LINE_OFS_W);
+  endfunction
 
+  // Check each request as it is taken
   always @(posedge clk) begin
     if (rst_n && dn_valid && dn_ready) begin
-      dn_job_t job;
-      job.req = dn;
-      job.due = $time + 2 * $urandom_range(1, DRAM_LAT);
+      page_idx_t page;
+      page = line_page(dn.line_addr);
       if (dn.cls == DN_META_WR) begin
-        page_idx_t page;
-        page = page_idx_t
-            '((ADDR_W'({dn.line_addr, 6'd0}) - ctr_block_addr(META_BASE, '0)) >> LINE_OFS_W);
         write_backs[page]++;
         wr_inflight[dn.line_addr]++;
         if (dn.strb !== '1) fail("write-back without full strobes");
       end else if (dn.cls == DN_META_RD) begin
-        page_idx_t page;
-        page = page_idx_t
-            '((ADDR_W'({dn.line_addr, 6'd0}) - ctr_block_addr(META_BASE, '0)) >> LINE_OFS_W);
         if (wr_inflight[dn.line_addr] != 0)
           fail($sformatf("page %0h fetched before its write-back was acknowledged", page));
         if (upd_inflight[page] != 0)
@@ -452,70 +463,36 @@ module tb_ctr_env #(
       end else begin
         fail("data class on the counter cache port");
       end
-      dn_jobs.push_back(job);
     end
   end
 
-  initial begin
-    dn_rsp_valid = 1'b0;
-    dn_rsp = '0;
-    forever begin
-      int pick;
-      @(negedge clk);
-      dn_rsp_valid = 1'b0;
-      pick = -1;
-      foreach (dn_jobs[i]) begin
-        if (dn_jobs[i].due <= $time && (pick < 0 || $urandom_range(1))) pick = i;
-      end
-      if (pick < 0) continue;
-      begin
-        dn_job_t   job;
-        page_idx_t page;
-        job = dn_jobs[pick];
-        dn_jobs.delete(pick);
-        page = page_idx_t
-            '((ADDR_W'({job.req.line_addr, 6'd0}) - ctr_block_addr(META_BASE, '0)) >> LINE_OFS_W);
-        if (job.req.cls == DN_META_WR) begin
-          bit bad;
-          bad = chance(WR_ERR_PCT) || (FATAL_PAGE && page == pages[0]);
-          dn_rsp.tag = job.req.tag;
-          dn_rsp.write = 1'b1;
-          dn_rsp.beat = 1'b0;
-          dn_rsp.data = '0;
-          dn_rsp.resp = bad ? RESP_SLVERR : RESP_OKAY;
-          dn_rsp_valid = 1'b1;
-          wr_inflight[job.req.line_addr]--;
-          if (bad) begin
-            wr_fail_run[job.req.line_addr]++;
-            if (wr_fail_run[job.req.line_addr] == DN_RETRIES + 1) begin
-              fatal_expected++;
-              fatal_line = job.req.line_addr;
-              wr_fail_run[job.req.line_addr] = 0;
-              lost[page] = 1'b1;
-            end
-          end else begin
-            wr_fail_run[job.req.line_addr] = 0;
-            dram[job.req.line_addr] = job.req.data;
-          end
-        end else begin
-          line_t data;
-          bit bad;
-          data = dram.exists(job.req.line_addr) ? dram[job.req.line_addr] : '0;
-          bad  = chance(RD_ERR_PCT);
-          if (bad) err_until[page] = NEVER;
-          for (int beat = 0; beat < 2; beat++) begin
-            dn_rsp.tag   = job.req.tag;
-            dn_rsp.write = 1'b0;
-            dn_rsp.beat  = beat[0];
-            dn_rsp.data  = data[beat*DATA_W+:DATA_W];
-            dn_rsp.resp  = (bad && beat == 1) ? RESP_SLVERR : RESP_OKAY;
-            dn_rsp_valid = 1'b1;
-            if (beat == 0) @(negedge clk);
-          end
-          if (!bad) fills_unverified[page]++;
+  // Follow failed writes and fills as they are answered
+  always @(u_dram.taken) begin
+    line_addr_t line_addr;
+    page_idx_t page;
+    line_addr = u_dram.done_req.line_addr;
+    page = line_page(line_addr);
+    if (u_dram.done_req.cls == DN_META_WR) begin
+      wr_inflight[line_addr]--;
+      if (u_dram.done_bad) begin
+        wr_fail_run[line_addr]++;
+        if (wr_fail_run[line_addr] == DN_RETRIES + 1) begin
+          fatal_expected++;
+          fatal_line = line_addr;
+          wr_fail_run[line_addr] = 0;
+          lost[page] = 1'b1;
         end
+      end else begin
+        wr_fail_run[line_addr] = 0;
       end
+    end else if (u_dram.done_bad) begin
+      err_until[page] = NEVER;
     end
+  end
+
+  always @(u_dram.finished) begin
+    if (u_dram.done_req.cls == DN_META_RD && !u_dram.done_bad)
+      fills_unverified[line_page(u_dram.done_req.line_addr)]++;
   end
 
   // Walker model: a verify passes when the block matches the tree
@@ -638,7 +615,6 @@ module tb_ctr_env #(
 
   // Models drop their open work while the DUT is in reset
   always @(negedge rst_n) begin
-    dn_jobs.delete();
     walk_jobs.delete();
     done_jobs.delete();
     fills_unverified.delete();
@@ -700,7 +676,7 @@ module tb_ctr_env #(
       page_idx_t page;
       page = pages[i];
       if (lost[page]) continue;
-      if (dram[block_line(page)] !== line_t'(model[page])) begin
+      if (u_dram.dram[block_line(page)] !== line_t'(model[page])) begin
         fail($sformatf("%s: page %0h in DRAM differs from the model", phase, page));
       end
       if (tree[page] !== model[page]) begin
@@ -717,7 +693,7 @@ module tb_ctr_env #(
                  by_tag[t].req.op, tag_retry[t]);
       end
     end
-    $display("  %0d downstream and %0d walk jobs open", dn_jobs.size(), walk_jobs.size());
+    $display("  %0d downstream and %0d walk jobs open", u_dram.dn_jobs.size(), walk_jobs.size());
   endtask
 
   // Send one request of the test's own choice, and wait for its answer if asked
@@ -851,7 +827,7 @@ module tb_ctr_env #(
       block.minor[l] = MINOR_W'($urandom_range(MINOR_LOW, MINOR_HIGH));
       model[page] = block;
       tree[page] = block;
-      dram[block_line(page)] = block;
+      u_dram.dram[block_line(page)] = block;
       ovf_count[page] = 0;
       done_count[page] = 0;
       done_time[page] = -1;
@@ -904,7 +880,7 @@ module tb_ctr_env #(
           block.minor = '0;
           model[pages[i]] = block;
           tree[pages[i]] = block;
-          dram[block_line(pages[i])] = block;
+          u_dram.dram[block_line(pages[i])] = block;
         end
       end
       $display("%s: invalidated pages below %0h", NAME, PAGE_SPAN / 2);

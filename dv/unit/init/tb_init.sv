@@ -2,8 +2,6 @@
 
 module tb_init;
   import ume_pkg::*;
-  import ume_tb_crypto_pkg::gf8_mul;
-  import ume_tb_crypto_pkg::ghash4;
 
   localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
 
@@ -116,58 +114,6 @@ module tb_init;
     $error("%0d: %s", cycle, text);
   endtask
 
-  // AES with a table S-box, same algorithm as the crypto package
-  logic [7:0] sbox_table[256];
-
-  initial begin
-    for (int i = 0; i < 256; i++) sbox_table[i] = ume_tb_crypto_pkg::sbox(8'(i));
-  end
-
-  function automatic block_t aes(input block_t key, input block_t plain);
-    block_t round_key = key;
-    block_t state = plain ^ key;
-    logic [7:0] rcon = 8'h01;
-    for (int round = 1; round <= 10; round++) begin
-      block_t shifted;
-      block_t mixed;
-      logic [31:0] word;
-      for (int col = 0; col < 4; col++) begin
-        for (int row = 0; row < 4; row++) begin
-          shifted[127-8*(4*col+row)-:8] = sbox_table[state[127-8*(4*((col+row)%4)+row)-:8]];
-        end
-      end
-      mixed = shifted;
-      if (round != 10) begin
-        for (int col = 0; col < 4; col++) begin
-          logic [7:0] s0, s1, s2, s3;
-          s0 = shifted[127-8*(4*col)-:8];
-          s1 = shifted[127-8*(4*col+1)-:8];
-          s2 = shifted[127-8*(4*col+2)-:8];
-          s3 = shifted[127-8*(4*col+3)-:8];
-          mixed[127-8*(4*col)-:8] = gf8_mul(s0, 2) ^ gf8_mul(s1, 3) ^ s2 ^ s3;
-          mixed[127-8*(4*col+1)-:8] = s0 ^ gf8_mul(s1, 2) ^ gf8_mul(s2, 3) ^ s3;
-          mixed[127-8*(4*col+2)-:8] = s0 ^ s1 ^ gf8_mul(s2, 2) ^ gf8_mul(s3, 3);
-          mixed[127-8*(4*col+3)-:8] = gf8_mul(s0, 3) ^ s1 ^ s2 ^ gf8_mul(s3, 2);
-        end
-      end
-      word = round_key[31:0];
-      word = {
-        sbox_table[word[23:16]],
-        sbox_table[word[15:8]],
-        sbox_table[word[7:0]],
-        sbox_table[word[31:24]]
-      };
-      word[31:24] ^= rcon;
-      round_key[127:96] ^= word;
-      round_key[95:64] ^= round_key[127:96];
-      round_key[63:32] ^= round_key[95:64];
-      round_key[31:0] ^= round_key[63:32];
-      rcon  = gf8_mul(rcon, 2);
-      state = mixed ^ round_key;
-    end
-    return state;
-  endfunction
-
   // Case file with settings, expected DRAM lines and on-chip nodes
   logic [PAGE_ADDR_W-1:0] case_win_base;
   logic [WIN_PAGES_W-1:0] case_pages;
@@ -255,114 +201,41 @@ module tb_init;
   int unsigned gh_lat_max = 10;
   int unsigned dn_lat_max = 40;
 
-  // AES pool stand-in, answering on random lanes in any order
-  typedef struct {
-    aes_rsp_t rsp;
-    longint   due;
-  } aes_item_t;
-
-  aes_item_t aes_queue[AES_LANES][$];
-  int aes_jobs = 0;
-  int aes_next_lane = 0;
   bit aes_spread = 1'b0;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aes_req_ready <= 1'b0;
-      aes_rsp_valid <= '0;
-      for (int lane = 0; lane < AES_LANES; lane++) aes_queue[lane].delete();
-    end else begin
-      if (aes_req_valid && aes_req_ready) begin
-        key_t key;
-        key = aes_req.key.tree ? tree_key : data_keys[aes_req.key.slot];
-        aes_jobs++;
-        for (int n = 0; n <= BLOCKS_PER_LINE; n++) begin
-          if (aes_req.raw ? (n == 0) : aes_req.mask[n]) begin
-            aes_item_t item;
-            item.rsp.job = aes_req.job;
-            item.rsp.counter = aes_req.raw ? 3'd0 : 3'(n + 1);
-            item.rsp.result = aes_req.raw ? aes(key, aes_req.data) :
-                aes(key, {aes_req.data[127:32], 32'(n + 1)});
-            item.due = cycle + $urandom_range(aes_lat_max, aes_lat_min);
-            if (aes_spread) begin
-              aes_queue[aes_next_lane].push_back(item);
-              aes_next_lane = (aes_next_lane + 1) % AES_LANES;
-            end else begin
-              aes_queue[$urandom_range(AES_LANES-1)].push_back(item);
-            end
-          end
-        end
-      end
-      for (int lane = 0; lane < AES_LANES; lane++) begin
-        if (!aes_rsp_valid[lane] || aes_rsp_ready[lane]) begin
-          automatic int due[$];
-          aes_rsp_valid[lane] <= 1'b0;
-          foreach (aes_queue[lane][i]) if (aes_queue[lane][i].due <= cycle) due.push_back(i);
-          if (due.size() > 0) begin
-            automatic int pick = due[$urandom_range(due.size()-1)];
-            aes_rsp_valid[lane] <= 1'b1;
-            aes_rsp[lane] <= aes_queue[lane][pick].rsp;
-            aes_queue[lane].delete(pick);
-          end
-        end
-      end
-      aes_req_ready <= ($urandom_range(99) < aes_ready_pct);
-    end
-  end
+  // AES pool and GHASH stand-ins
+  tb_aes_standin u_aes (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .data_keys    (data_keys),
+      .tree_key     (tree_key),
+      .ready_pct    (aes_ready_pct),
+      .lat_min      (aes_lat_min),
+      .lat_max      (aes_lat_max),
+      .spread       (aes_spread),
+      .aes_req_valid(aes_req_valid),
+      .aes_req_ready(aes_req_ready),
+      .aes_req      (aes_req),
+      .aes_rsp_valid(aes_rsp_valid),
+      .aes_rsp_ready(aes_rsp_ready),
+      .aes_rsp      (aes_rsp)
+  );
 
-  // GHASH stand-in
-  typedef struct {
-    gh_rsp_t rsp;
-    longint  due;
-  } gh_item_t;
-
-  gh_item_t gh_queue[$];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gh_req_ready <= 1'b0;
-      gh_rsp_valid <= 1'b0;
-      gh_queue.delete();
-    end else begin
-      if (gh_req_valid && gh_req_ready) begin
-        gh_item_t item;
-        block_t h, len;
-        h = aes(gh_req.key.tree ? tree_key : data_keys[gh_req.key.slot], '0);
-        len = (gh_req.mode == GH_MODE_LINE) ? {64'd0, 64'd512} : {64'd512, 64'd0};
-        item.rsp.job = gh_req.job;
-        item.rsp.hash = ghash4(
-          h,
-          line_block(
-            gh_req.data, 0
-          ),
-          line_block(
-            gh_req.data, 1
-          ),
-          line_block(
-            gh_req.data, 2
-          ),
-          line_block(
-            gh_req.data, 3
-          ),
-          len
-        );
-        item.due = cycle + $urandom_range(gh_lat_max, gh_lat_min);
-        gh_queue.push_back(item);
-      end
-      if (!gh_rsp_valid || gh_rsp_ready) begin
-        automatic int due[$];
-        gh_rsp_valid <= 1'b0;
-        foreach (gh_queue[i]) if (gh_queue[i].due <= cycle) due.push_back(i);
-        if (due.size() > 0) begin
-          automatic int pick = due[$urandom_range(due.size()-1)];
-          gh_rsp_valid <= 1'b1;
-          gh_rsp <= gh_queue[pick].rsp;
-          gh_queue.delete(pick);
-        end
-      end
-      gh_req_ready <= ($urandom_range(99) < gh_ready_pct);
-    end
-  end
+  tb_ghash_standin u_ghash (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .data_keys   (data_keys),
+      .tree_key    (tree_key),
+      .ready_pct   (gh_ready_pct),
+      .lat_min     (gh_lat_min),
+      .lat_max     (gh_lat_max),
+      .gh_req_valid(gh_req_valid),
+      .gh_req_ready(gh_req_ready),
+      .gh_req      (gh_req),
+      .gh_rsp_valid(gh_rsp_valid),
+      .gh_rsp_ready(gh_rsp_ready),
+      .gh_rsp      (gh_rsp)
+  );
 
   // Sparse DRAM behind the downstream port
   line_t dram[logic [ADDR_W-1:0]];
@@ -765,7 +638,6 @@ module tb_init;
     data_writes = 0;
     aw_count = 0;
     meta_writes = 0;
-    aes_jobs = 0;
   endtask
 
   task automatic run_case(input string name, input bit fast);

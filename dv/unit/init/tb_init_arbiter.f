@@ -3,6 +3,6 @@
 -f rtl/models.f
 -f rtl/dn/ume_dn.f
 -f rtl/init/ume_init.f
-dv/common/ume_tb_crypto_pkg.sv
+-f dv/unit/common/standins.f
 dv/unit/init/tb_init.sv
 dv/props/ume_init_props.sv

@@ -2,5 +2,5 @@
 -f rtl/base.f
 -f rtl/models.f
 -f rtl/init/ume_init.f
-dv/common/ume_tb_crypto_pkg.sv
+-f dv/unit/common/standins.f
 dv/unit/init/tb_init.sv

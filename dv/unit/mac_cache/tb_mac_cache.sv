@@ -117,7 +117,6 @@ module tb_mac_env #(
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
   mline_t lines[NUM_LINES];
   mac_t model[mline_t][8];
-  line_t dram[line_addr_t];
   int wr_inflight[line_addr_t];
   int rd_fail_run[line_addr_t];
   int wr_fail_run[line_addr_t];
@@ -275,21 +274,36 @@ module tb_mac_env #(
     if (rst_n && stat_miss) misses++;
   end
 
-  // DRAM model
-  typedef struct {
-    dn_req_t req;
-    longint  due;
-  } dn_job_t;
+  // DRAM with latency, read errors and write errors
+  logic fail_read_valid[2];
+  line_addr_t fail_read_line[2];
 
-  dn_job_t dn_jobs[$];
+  assign fail_read_valid = '{FATAL_LINE, FATAL_LINE};
+  assign fail_read_line = '{dram_line(lines[0]), dram_line(lines[NUM_LINES-1])};
 
-  always @(negedge clk) dn_ready <= !chance(STALL_PCT);
+  tb_meta_dram #(
+      .STALL_PCT (STALL_PCT),
+      .DRAM_LAT  (DRAM_LAT),
+      .RD_ERR_PCT(RD_ERR_PCT),
+      .WR_ERR_PCT(WR_ERR_PCT),
+      .ERR_BEAT  (0)
+  ) u_dram (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fail_read_valid (fail_read_valid),
+      .fail_read_line  (fail_read_line),
+      .fail_write_valid(1'b0),
+      .fail_write_line ('0),
+      .dn_valid        (dn_valid),
+      .dn_ready        (dn_ready),
+      .dn              (dn),
+      .dn_rsp_valid    (dn_rsp_valid),
+      .dn_rsp          (dn_rsp)
+  );
 
+  // Check each request as it is taken
   always @(posedge clk) begin
     if (rst_n && dn_valid && dn_ready) begin
-      dn_job_t job;
-      job.req = dn;
-      job.due = $time + 2 * $urandom_range(1, DRAM_LAT);
       if (dn.cls == DN_META_WR) begin
         wr_inflight[dn.line_addr]++;
         write_backs++;
@@ -304,89 +318,44 @@ module tb_mac_env #(
       end else begin
         fail("data class on the MAC cache port");
       end
-      dn_jobs.push_back(job);
     end
   end
 
-  initial begin
-    dn_rsp_valid = 1'b0;
-    dn_rsp = '0;
-    forever begin
-      int pick;
-      @(negedge clk);
-      dn_rsp_valid = 1'b0;
-      pick = -1;
-      foreach (dn_jobs[i]) begin
-        if (dn_jobs[i].due <= $time && (pick < 0 || $urandom_range(1))) pick = i;
-      end
-      if (pick < 0) continue;
-      begin
-        dn_job_t job;
-        line_addr_t addr;
-        job = dn_jobs[pick];
-        dn_jobs.delete(pick);
-        addr = job.req.line_addr;
-        if (job.req.cls == DN_META_WR) begin
-          bit bad;
-          bad = chance(WR_ERR_PCT);
-          dn_rsp.tag = job.req.tag;
-          dn_rsp.write = 1'b1;
-          dn_rsp.beat = 1'b0;
-          dn_rsp.data = '0;
-          dn_rsp.resp = bad ? RESP_SLVERR : RESP_OKAY;
-          dn_rsp_valid = 1'b1;
-          wr_inflight[addr]--;
-          if (bad) begin
-            wr_fail_run[addr]++;
-            if (wr_fail_run[addr] == DN_RETRIES + 1) begin
-              fatal_expected++;
-              wr_fail_run[addr]   = 0;
-              lost[line_of(addr)] = 1'b1;
-            end
-          end else begin
-            line_t data;
-            wr_fail_run[addr] = 0;
-            data = dram.exists(addr) ? dram[addr] : '0;
-            for (int b = 0; b < LINE_BYTES; b++) begin
-              if (job.req.strb[b]) data[8*b+:8] = job.req.data[8*b+:8];
-            end
-            dram[addr] = data;
-          end
-        end else begin
-          line_t data;
-          bit bad;
-          data = dram.exists(addr) ? dram[addr] : '0;
-          bad  = chance(RD_ERR_PCT) || (FATAL_LINE && (line_of(addr) == lines[0]
-                                                       || line_of(addr) == lines[NUM_LINES-1]));
-
-          // Expect no retry of a failed tracker fill, only error answers to its waiters
-          if (!job.req.tag[JOB_W-1] && tracker_line(line_of(addr))) begin
-            if (bad) begin
-              failed_fills++;
-              fails_unanswered[line_of(addr)]++;
-              err_until[line_of(addr)] = NEVER;
-            end
-          end else if (bad) begin
-            rd_fail_run[addr]++;
-            if (rd_fail_run[addr] == DN_RETRIES + 1) begin
-              fatal_expected++;
-              rd_fail_run[addr] = 0;
-              if (!job.req.tag[JOB_W-1]) err_until[line_of(addr)] = NEVER;
-            end
-          end else begin
-            rd_fail_run[addr] = 0;
-          end
-          for (int beat = 0; beat < 2; beat++) begin
-            dn_rsp.tag   = job.req.tag;
-            dn_rsp.write = 1'b0;
-            dn_rsp.beat  = beat[0];
-            dn_rsp.data  = data[beat*DATA_W+:DATA_W];
-            dn_rsp.resp  = (bad && beat == 0) ? RESP_SLVERR : RESP_OKAY;
-            dn_rsp_valid = 1'b1;
-            if (beat == 0) @(negedge clk);
-          end
+  // Follow failed writes and fills as they are answered
+  always @(u_dram.taken) begin
+    dn_req_t req;
+    line_addr_t addr;
+    req  = u_dram.done_req;
+    addr = req.line_addr;
+    if (req.cls == DN_META_WR) begin
+      wr_inflight[addr]--;
+      if (u_dram.done_bad) begin
+        wr_fail_run[addr]++;
+        if (wr_fail_run[addr] == DN_RETRIES + 1) begin
+          fatal_expected++;
+          wr_fail_run[addr]   = 0;
+          lost[line_of(addr)] = 1'b1;
         end
+      end else begin
+        wr_fail_run[addr] = 0;
       end
+
+    // Expect no retry of a failed tracker fill, only error answers to its waiters
+    end else if (!req.tag[JOB_W-1] && tracker_line(line_of(addr))) begin
+      if (u_dram.done_bad) begin
+        failed_fills++;
+        fails_unanswered[line_of(addr)]++;
+        err_until[line_of(addr)] = NEVER;
+      end
+    end else if (u_dram.done_bad) begin
+      rd_fail_run[addr]++;
+      if (rd_fail_run[addr] == DN_RETRIES + 1) begin
+        fatal_expected++;
+        rd_fail_run[addr] = 0;
+        if (!req.tag[JOB_W-1]) err_until[line_of(addr)] = NEVER;
+      end
+    end else begin
+      rd_fail_run[addr] = 0;
     end
   end
 
@@ -394,9 +363,6 @@ module tb_mac_env #(
   always @(posedge clk) begin
     if (!rst_n && (req_ready != '0 || flush_ready || inv_ready)) fail("ready during reset");
   end
-
-  // The DRAM model drops its open work while the DUT is in reset
-  always @(negedge rst_n) dn_jobs.delete();
 
   always @(posedge clk) begin
     if (rst_n && err_valid) begin
@@ -410,7 +376,7 @@ module tb_mac_env #(
       if (tag_busy[p][t])
         $display("  port %0d tag %0d line %0h waiting", p, t, by_tag[p][t].req.line);
     end
-    $display("  %0d downstream jobs open", dn_jobs.size());
+    $display("  %0d downstream jobs open", u_dram.dn_jobs.size());
   endtask
 
   task automatic drain(input string phase);
@@ -514,7 +480,7 @@ module tb_mac_env #(
     foreach (lines[i]) begin
       line_t data;
       if (lost[lines[i]]) continue;
-      data = dram[dram_line(lines[i])];
+      data = u_dram.dram[dram_line(lines[i])];
       for (int w = 0; w < 8; w++) begin
         if (lanes_to_mac(data[64*w+:64]) !== model[lines[i]][w]) begin
           fail($sformatf("%s: line %0h word %0d in DRAM differs from the model", phase, lines[i], w
@@ -553,7 +519,7 @@ module tb_mac_env #(
         model[mline][w] = {$urandom, $urandom};
         data[64*w+:64]  = mac_to_lanes(model[mline][w]);
       end
-      dram[dram_line(mline)] = data;
+      u_dram.dram[dram_line(mline)] = data;
       wr_inflight[dram_line(mline)] = 0;
       rd_fail_run[dram_line(mline)] = 0;
       wr_fail_run[dram_line(mline)] = 0;
@@ -596,7 +562,7 @@ module tb_mac_env #(
             model[lines[i]][w] = {$urandom, $urandom};
             data[64*w+:64] = mac_to_lanes(model[lines[i]][w]);
           end
-          dram[dram_line(lines[i])] = data;
+          u_dram.dram[dram_line(lines[i])] = data;
         end
       end
       $display("%s: invalidated pages below 32", NAME);

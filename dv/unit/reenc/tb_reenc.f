@@ -1,6 +1,6 @@
 -f rtl/base.f
 -f rtl/models.f
 -f rtl/reenc/reenc.f
-dv/common/ume_tb_crypto_pkg.sv
+-f dv/unit/common/standins.f
 dv/unit/reenc/tb_reenc.sv
 dv/props/ume_reenc_props.sv

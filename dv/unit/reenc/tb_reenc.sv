@@ -22,8 +22,6 @@ module tb_reenc_env #(
     parameter bit CHECK_TIME = 1'b0
 );
   import ume_pkg::*;
-  import ume_tb_crypto_pkg::gf8_mul;
-  import ume_tb_crypto_pkg::ghash4;
 
   localparam int unsigned TIMEOUT = 200000;
 
@@ -117,58 +115,6 @@ module tb_reenc_env #(
       .o_clk_en       (clk_en)
   );
 
-  // AES with a table S-box, the crypto package's algorithm
-  logic [7:0] sbox_table[256];
-
-  initial begin
-    for (int i = 0; i < 256; i++) sbox_table[i] = ume_tb_crypto_pkg::sbox(8'(i));
-  end
-
-  function automatic block_t aes(input block_t key, input block_t plain);
-    block_t round_key = key;
-    block_t state = plain ^ key;
-    logic [7:0] rcon = 8'h01;
-    for (int round = 1; round <= 10; round++) begin
-      block_t shifted;
-      block_t mixed;
-      logic [31:0] word;
-      for (int col = 0; col < 4; col++) begin
-        for (int row = 0; row < 4; row++) begin
-          shifted[127-8*(4*col+row)-:8] = sbox_table[state[127-8*(4*((col+row)%4)+row)-:8]];
-        end
-      end
-      mixed = shifted;
-      if (round != 10) begin
-        for (int col = 0; col < 4; col++) begin
-          logic [7:0] s0, s1, s2, s3;
-          s0 = shifted[127-8*(4*col)-:8];
-          s1 = shifted[127-8*(4*col+1)-:8];
-          s2 = shifted[127-8*(4*col+2)-:8];
-          s3 = shifted[127-8*(4*col+3)-:8];
-          mixed[127-8*(4*col)-:8] = gf8_mul(s0, 2) ^ gf8_mul(s1, 3) ^ s2 ^ s3;
-          mixed[127-8*(4*col+1)-:8] = s0 ^ gf8_mul(s1, 2) ^ gf8_mul(s2, 3) ^ s3;
-          mixed[127-8*(4*col+2)-:8] = s0 ^ s1 ^ gf8_mul(s2, 2) ^ gf8_mul(s3, 3);
-          mixed[127-8*(4*col+3)-:8] = gf8_mul(s0, 3) ^ s1 ^ s2 ^ gf8_mul(s3, 2);
-        end
-      end
-      word = round_key[31:0];
-      word = {
-        sbox_table[word[23:16]],
-        sbox_table[word[15:8]],
-        sbox_table[word[7:0]],
-        sbox_table[word[31:24]]
-      };
-      word[31:24] ^= rcon;
-      round_key[127:96] ^= word;
-      round_key[95:64] ^= round_key[127:96];
-      round_key[63:32] ^= round_key[95:64];
-      round_key[31:0] ^= round_key[63:32];
-      rcon  = gf8_mul(rcon, 2);
-      state = mixed ^ round_key;
-    end
-    return state;
-  endfunction
-
   // Case: page image before and after
   logic [PAGE_ADDR_W-1:0] case_win_base;
   page_idx_t case_page;
@@ -237,107 +183,41 @@ module tb_reenc_env #(
   line_addr_t fatal_addr;
   bit fatal_armed = 1'b0;
 
-  // AES pool stand-in, results on random lanes in any order
-  typedef struct {
-    aes_rsp_t rsp;
-    longint   due;
-  } aes_item_t;
+  // AES pool and GHASH stand-ins
+  localparam key_t NO_TREE_KEY = '0;
 
-  aes_item_t aes_queue[AES_LANES][$];
+  tb_aes_standin u_aes (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .data_keys    (data_keys),
+      .tree_key     (NO_TREE_KEY),
+      .ready_pct    (ready_pct),
+      .lat_min      (2),
+      .lat_max      (20),
+      .spread       (1'b0),
+      .aes_req_valid(aes_req_valid),
+      .aes_req_ready(aes_req_ready),
+      .aes_req      (aes_req),
+      .aes_rsp_valid(aes_rsp_valid),
+      .aes_rsp_ready(aes_rsp_ready),
+      .aes_rsp      (aes_rsp)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aes_req_ready <= 1'b0;
-      aes_rsp_valid <= '0;
-      for (int lane = 0; lane < AES_LANES; lane++) aes_queue[lane].delete();
-    end else begin
-      if (aes_req_valid && aes_req_ready) begin
-        key_t key;
-        key = data_keys[aes_req.key.slot];
-        for (int n = 0; n <= BLOCKS_PER_LINE; n++) begin
-          if (aes_req.mask[n]) begin
-            aes_item_t item;
-            item.rsp.job = aes_req.job;
-            item.rsp.counter = 3'(n + 1);
-            item.rsp.result = aes(key, {aes_req.data[127:32], 32'(n + 1)});
-            item.due = cycle + $urandom_range(20, 2);
-            aes_queue[$urandom_range(AES_LANES-1)].push_back(item);
-          end
-        end
-      end
-      for (int lane = 0; lane < AES_LANES; lane++) begin
-        if (!aes_rsp_valid[lane] || aes_rsp_ready[lane]) begin
-          automatic int due[$];
-          aes_rsp_valid[lane] <= 1'b0;
-          for (int i = 0; i < aes_queue[lane].size(); i++) begin
-            if (aes_queue[lane][i].due <= cycle) due.push_back(i);
-          end
-          if (due.size() > 0) begin
-            automatic int pick = due[$urandom_range(due.size()-1)];
-            aes_rsp_valid[lane] <= 1'b1;
-            aes_rsp[lane] <= aes_queue[lane][pick].rsp;
-            aes_queue[lane].delete(pick);
-          end
-        end
-      end
-      aes_req_ready <= ($urandom_range(99) < ready_pct);
-    end
-  end
-
-  // GHASH stand-in
-  typedef struct {
-    gh_rsp_t rsp;
-    longint  due;
-  } gh_item_t;
-
-  gh_item_t gh_queue[$];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gh_req_ready <= 1'b0;
-      gh_rsp_valid <= 1'b0;
-      gh_queue.delete();
-    end else begin
-      if (gh_req_valid && gh_req_ready) begin
-        gh_item_t item;
-        item.rsp.job = gh_req.job;
-        item.rsp.hash = ghash4(
-          aes(
-            data_keys[gh_req.key.slot], '0
-          ),
-          line_block(
-            gh_req.data, 0
-          ),
-          line_block(
-            gh_req.data, 1
-          ),
-          line_block(
-            gh_req.data, 2
-          ),
-          line_block(
-            gh_req.data, 3
-          ),
-          {
-            64'd0, 64'd512
-          }
-        );
-        item.due = cycle + $urandom_range(8, 2);
-        gh_queue.push_back(item);
-      end
-      if (!gh_rsp_valid || gh_rsp_ready) begin
-        automatic int due[$];
-        gh_rsp_valid <= 1'b0;
-        foreach (gh_queue[i]) if (gh_queue[i].due <= cycle) due.push_back(i);
-        if (due.size() > 0) begin
-          automatic int pick = due[$urandom_range(due.size()-1)];
-          gh_rsp_valid <= 1'b1;
-          gh_rsp <= gh_queue[pick].rsp;
-          gh_queue.delete(pick);
-        end
-      end
-      gh_req_ready <= ($urandom_range(99) < ready_pct);
-    end
-  end
+  tb_ghash_standin u_ghash (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .data_keys   (data_keys),
+      .tree_key    (NO_TREE_KEY),
+      .ready_pct   (ready_pct),
+      .lat_min     (2),
+      .lat_max     (8),
+      .gh_req_valid(gh_req_valid),
+      .gh_req_ready(gh_req_ready),
+      .gh_req      (gh_req),
+      .gh_rsp_valid(gh_rsp_valid),
+      .gh_rsp_ready(gh_rsp_ready),
+      .gh_rsp      (gh_rsp)
+  );
 
   // MAC cache stand-in, a tag array answering in any order
   typedef struct {

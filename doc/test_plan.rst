@@ -47,7 +47,11 @@ Unit tests
 
 Only the hardest units get a testbench of their own. Each drives the unit's
 channels from ``ume_pkg`` with random stalls on every ready and valid, and
-most of them reset the unit in the middle of traffic.
+most of them reset the unit in the middle of traffic. The initialization and
+re-encryption testbenches share one AES pool and one GHASH stand-in, and the
+two metadata cache testbenches share one DRAM stand-in, all in
+``dv/unit/common``. The tracker and walker testbenches keep stand-ins of
+their own, because they answer in a fixed order or check the requests.
 
 .. list-table::
    :header-rows: 1
@@ -655,14 +659,16 @@ The time column gives the wall-clock time of each proof in the last
 ``make formal``, model build included. That run took 7.5 minutes on its two
 jobs (340 seconds of CPU time) while the machine ran other jobs, and it has
 not been timed on idle cores. ``tracker/live`` and ``tracker/reach``
-were timed again alone after their last change. In the ``make formal`` run both counter cache proofs
-stopped at elaboration,
-because their file list does not yet name the counter cache's two new
-files (``ume_ctr_exec`` and ``ume_ctr_install``), so ``make formal`` fails.
-Their rows give the CPU time of the last run in which they passed, which
-with 179 seconds between them would keep ``make formal`` near its aim of 10
-minutes. An earlier run of the tracker proofs shared the machine with three
-simulations and took between two and five times as long.
+were timed again alone after their last change. In that run both counter
+cache proofs stopped at elaboration, because their file list did not name the
+counter cache's execute stage and installer. The list now names the shared
+``ume_meta_exec`` and ``ume_meta_install``, and ``make formal
+PROOF_FILTER='ctr_cache/*'`` then passed both proofs. Their rows give the
+wall-clock times of that run, on a machine so loaded that they are no guide
+to the time in CI. After the tracker's pad and MAC pickers were given one
+issue module, ``make formal PROOF_FILTER='tracker/*'`` passed all six tracker
+proofs again on that machine. An earlier run of the tracker proofs shared the
+machine with three simulations and took between two and five times as long.
 
 .. list-table::
    :header-rows: 1
@@ -719,18 +725,19 @@ simulations and took between two and five times as long.
        above the last one of the line, where an overflow on the page gives
        every line the new major with minor zero. An increment steps the
        minor by one from the last counter, an overflow bumps the major from
-       the last one, and a read returns the last counter. Re-encryption gets
+       the last one, an answer carries the major it started from, and a read
+       returns the last counter. Re-encryption gets
        the next major, and the high-water mark covers an overflow's major
        before its answer leaves.
-     - 120 s
-     - fails at elaboration
+     - 270 s
+     - passes
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
-     - 59 s
-     - fails at elaboration
+     - 237 s
+     - passes
    * - ``hwm/rise``
      - k-induction, 2
      - The high-water mark never falls outside a cold reset, and it is at
@@ -1159,9 +1166,13 @@ Coverage results
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
 a clean clone on 8 cores. It took 879 s and ran all 200 runs of 49
-testbenches. Every run passed except seed 1 of ``mac_stream``, which fails
-under Verilator only, with one MAC line never written back, and is listed in
-``dv/cov/known_issues.txt``. The unit ``top`` holds ``ume_top`` and
+testbenches. Every run passed except seed 1 of ``mac_stream``, which failed
+under Verilator only, with one MAC line never written back. The testbench was
+at fault. A line whose install waits for room in the write-back buffer is
+skipped, so a later line of its set can be installed first and become older
+than it. The stream check now ages the lines of a set by the order of their
+answers, and both seeds of ``mac_stream`` pass under ``make coverage
+TEST_FILTER=mac_stream``, which did not rerun the other testbenches. The unit ``top`` holds ``ume_top`` and
 ``rtl/top``. The per-module figures are in the output of ``make coverage``.
 
 .. list-table::

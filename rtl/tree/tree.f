@@ -9,4 +9,6 @@ rtl/tree/ume_walk_fetch.sv
 rtl/tree/ume_walk_report.sv
 rtl/tree/ume_walk_budget.sv
 rtl/tree/ume_walk_port.sv
+rtl/tree/ume_walk_slots.sv
+rtl/tree/ume_walk_entries.sv
 rtl/tree/ume_walker.sv

@@ -1,271 +1,83 @@
 // AES S-box
 
-// Forward S-box as a constant table (FIPS-197, Figure 7)
 module ume_aes_sbox (
     input  logic [7:0] i_in,
     output logic [7:0] o_out
 );
 
-  always_comb begin
-    unique case (i_in)
-      8'h00:   o_out = 8'h63;
-      8'h01:   o_out = 8'h7c;
-      8'h02:   o_out = 8'h77;
-      8'h03:   o_out = 8'h7b;
-      8'h04:   o_out = 8'hf2;
-      8'h05:   o_out = 8'h6b;
-      8'h06:   o_out = 8'h6f;
-      8'h07:   o_out = 8'hc5;
-      8'h08:   o_out = 8'h30;
-      8'h09:   o_out = 8'h01;
-      8'h0a:   o_out = 8'h67;
-      8'h0b:   o_out = 8'h2b;
-      8'h0c:   o_out = 8'hfe;
-      8'h0d:   o_out = 8'hd7;
-      8'h0e:   o_out = 8'hab;
-      8'h0f:   o_out = 8'h76;
-      8'h10:   o_out = 8'hca;
-      8'h11:   o_out = 8'h82;
-      8'h12:   o_out = 8'hc9;
-      8'h13:   o_out = 8'h7d;
-      8'h14:   o_out = 8'hfa;
-      8'h15:   o_out = 8'h59;
-      8'h16:   o_out = 8'h47;
-      8'h17:   o_out = 8'hf0;
-      8'h18:   o_out = 8'had;
-      8'h19:   o_out = 8'hd4;
-      8'h1a:   o_out = 8'ha2;
-      8'h1b:   o_out = 8'haf;
-      8'h1c:   o_out = 8'h9c;
-      8'h1d:   o_out = 8'ha4;
-      8'h1e:   o_out = 8'h72;
-      8'h1f:   o_out = 8'hc0;
-      8'h20:   o_out = 8'hb7;
-      8'h21:   o_out = 8'hfd;
-      8'h22:   o_out = 8'h93;
-      8'h23:   o_out = 8'h26;
-      8'h24:   o_out = 8'h36;
-      8'h25:   o_out = 8'h3f;
-      8'h26:   o_out = 8'hf7;
-      8'h27:   o_out = 8'hcc;
-      8'h28:   o_out = 8'h34;
-      8'h29:   o_out = 8'ha5;
-      8'h2a:   o_out = 8'he5;
-      8'h2b:   o_out = 8'hf1;
-      8'h2c:   o_out = 8'h71;
-      8'h2d:   o_out = 8'hd8;
-      8'h2e:   o_out = 8'h31;
-      8'h2f:   o_out = 8'h15;
-      8'h30:   o_out = 8'h04;
-      8'h31:   o_out = 8'hc7;
-      8'h32:   o_out = 8'h23;
-      8'h33:   o_out = 8'hc3;
-      8'h34:   o_out = 8'h18;
-      8'h35:   o_out = 8'h96;
-      8'h36:   o_out = 8'h05;
-      8'h37:   o_out = 8'h9a;
-      8'h38:   o_out = 8'h07;
-      8'h39:   o_out = 8'h12;
-      8'h3a:   o_out = 8'h80;
-      8'h3b:   o_out = 8'he2;
-      8'h3c:   o_out = 8'heb;
-      8'h3d:   o_out = 8'h27;
-      8'h3e:   o_out = 8'hb2;
-      8'h3f:   o_out = 8'h75;
-      8'h40:   o_out = 8'h09;
-      8'h41:   o_out = 8'h83;
-      8'h42:   o_out = 8'h2c;
-      8'h43:   o_out = 8'h1a;
-      8'h44:   o_out = 8'h1b;
-      8'h45:   o_out = 8'h6e;
-      8'h46:   o_out = 8'h5a;
-      8'h47:   o_out = 8'ha0;
-      8'h48:   o_out = 8'h52;
-      8'h49:   o_out = 8'h3b;
-      8'h4a:   o_out = 8'hd6;
-      8'h4b:   o_out = 8'hb3;
-      8'h4c:   o_out = 8'h29;
-      8'h4d:   o_out = 8'he3;
-      8'h4e:   o_out = 8'h2f;
-      8'h4f:   o_out = 8'h84;
-      8'h50:   o_out = 8'h53;
-      8'h51:   o_out = 8'hd1;
-      8'h52:   o_out = 8'h00;
-      8'h53:   o_out = 8'hed;
-      8'h54:   o_out = 8'h20;
-      8'h55:   o_out = 8'hfc;
-      8'h56:   o_out = 8'hb1;
-      8'h57:   o_out = 8'h5b;
-      8'h58:   o_out = 8'h6a;
-      8'h59:   o_out = 8'hcb;
-      8'h5a:   o_out = 8'hbe;
-      8'h5b:   o_out = 8'h39;
-      8'h5c:   o_out = 8'h4a;
-      8'h5d:   o_out = 8'h4c;
-      8'h5e:   o_out = 8'h58;
-      8'h5f:   o_out = 8'hcf;
-      8'h60:   o_out = 8'hd0;
-      8'h61:   o_out = 8'hef;
-      8'h62:   o_out = 8'haa;
-      8'h63:   o_out = 8'hfb;
-      8'h64:   o_out = 8'h43;
-      8'h65:   o_out = 8'h4d;
-      8'h66:   o_out = 8'h33;
-      8'h67:   o_out = 8'h85;
-      8'h68:   o_out = 8'h45;
-      8'h69:   o_out = 8'hf9;
-      8'h6a:   o_out = 8'h02;
-      8'h6b:   o_out = 8'h7f;
-      8'h6c:   o_out = 8'h50;
-      8'h6d:   o_out = 8'h3c;
-      8'h6e:   o_out = 8'h9f;
-      8'h6f:   o_out = 8'ha8;
-      8'h70:   o_out = 8'h51;
-      8'h71:   o_out = 8'ha3;
-      8'h72:   o_out = 8'h40;
-      8'h73:   o_out = 8'h8f;
-      8'h74:   o_out = 8'h92;
-      8'h75:   o_out = 8'h9d;
-      8'h76:   o_out = 8'h38;
-      8'h77:   o_out = 8'hf5;
-      8'h78:   o_out = 8'hbc;
-      8'h79:   o_out = 8'hb6;
-      8'h7a:   o_out = 8'hda;
-      8'h7b:   o_out = 8'h21;
-      8'h7c:   o_out = 8'h10;
-      8'h7d:   o_out = 8'hff;
-      8'h7e:   o_out = 8'hf3;
-      8'h7f:   o_out = 8'hd2;
-      8'h80:   o_out = 8'hcd;
-      8'h81:   o_out = 8'h0c;
-      8'h82:   o_out = 8'h13;
-      8'h83:   o_out = 8'hec;
-      8'h84:   o_out = 8'h5f;
-      8'h85:   o_out = 8'h97;
-      8'h86:   o_out = 8'h44;
-      8'h87:   o_out = 8'h17;
-      8'h88:   o_out = 8'hc4;
-      8'h89:   o_out = 8'ha7;
-      8'h8a:   o_out = 8'h7e;
-      8'h8b:   o_out = 8'h3d;
-      8'h8c:   o_out = 8'h64;
-      8'h8d:   o_out = 8'h5d;
-      8'h8e:   o_out = 8'h19;
-      8'h8f:   o_out = 8'h73;
-      8'h90:   o_out = 8'h60;
-      8'h91:   o_out = 8'h81;
-      8'h92:   o_out = 8'h4f;
-      8'h93:   o_out = 8'hdc;
-      8'h94:   o_out = 8'h22;
-      8'h95:   o_out = 8'h2a;
-      8'h96:   o_out = 8'h90;
-      8'h97:   o_out = 8'h88;
-      8'h98:   o_out = 8'h46;
-      8'h99:   o_out = 8'hee;
-      8'h9a:   o_out = 8'hb8;
-      8'h9b:   o_out = 8'h14;
-      8'h9c:   o_out = 8'hde;
-      8'h9d:   o_out = 8'h5e;
-      8'h9e:   o_out = 8'h0b;
-      8'h9f:   o_out = 8'hdb;
-      8'ha0:   o_out = 8'he0;
-      8'ha1:   o_out = 8'h32;
-      8'ha2:   o_out = 8'h3a;
-      8'ha3:   o_out = 8'h0a;
-      8'ha4:   o_out = 8'h49;
-      8'ha5:   o_out = 8'h06;
-      8'ha6:   o_out = 8'h24;
-      8'ha7:   o_out = 8'h5c;
-      8'ha8:   o_out = 8'hc2;
-      8'ha9:   o_out = 8'hd3;
-      8'haa:   o_out = 8'hac;
-      8'hab:   o_out = 8'h62;
-      8'hac:   o_out = 8'h91;
-      8'had:   o_out = 8'h95;
-      8'hae:   o_out = 8'he4;
-      8'haf:   o_out = 8'h79;
-      8'hb0:   o_out = 8'he7;
-      8'hb1:   o_out = 8'hc8;
-      8'hb2:   o_out = 8'h37;
-      8'hb3:   o_out = 8'h6d;
-      8'hb4:   o_out = 8'h8d;
-      8'hb5:   o_out = 8'hd5;
-      8'hb6:   o_out = 8'h4e;
-      8'hb7:   o_out = 8'ha9;
-      8'hb8:   o_out = 8'h6c;
-      8'hb9:   o_out = 8'h56;
-      8'hba:   o_out = 8'hf4;
-      8'hbb:   o_out = 8'hea;
-      8'hbc:   o_out = 8'h65;
-      8'hbd:   o_out = 8'h7a;
-      8'hbe:   o_out = 8'hae;
-      8'hbf:   o_out = 8'h08;
-      8'hc0:   o_out = 8'hba;
-      8'hc1:   o_out = 8'h78;
-      8'hc2:   o_out = 8'h25;
-      8'hc3:   o_out = 8'h2e;
-      8'hc4:   o_out = 8'h1c;
-      8'hc5:   o_out = 8'ha6;
-      8'hc6:   o_out = 8'hb4;
-      8'hc7:   o_out = 8'hc6;
-      8'hc8:   o_out = 8'he8;
-      8'hc9:   o_out = 8'hdd;
-      8'hca:   o_out = 8'h74;
-      8'hcb:   o_out = 8'h1f;
-      8'hcc:   o_out = 8'h4b;
-      8'hcd:   o_out = 8'hbd;
-      8'hce:   o_out = 8'h8b;
-      8'hcf:   o_out = 8'h8a;
-      8'hd0:   o_out = 8'h70;
-      8'hd1:   o_out = 8'h3e;
-      8'hd2:   o_out = 8'hb5;
-      8'hd3:   o_out = 8'h66;
-      8'hd4:   o_out = 8'h48;
-      8'hd5:   o_out = 8'h03;
-      8'hd6:   o_out = 8'hf6;
-      8'hd7:   o_out = 8'h0e;
-      8'hd8:   o_out = 8'h61;
-      8'hd9:   o_out = 8'h35;
-      8'hda:   o_out = 8'h57;
-      8'hdb:   o_out = 8'hb9;
-      8'hdc:   o_out = 8'h86;
-      8'hdd:   o_out = 8'hc1;
-      8'hde:   o_out = 8'h1d;
-      8'hdf:   o_out = 8'h9e;
-      8'he0:   o_out = 8'he1;
-      8'he1:   o_out = 8'hf8;
-      8'he2:   o_out = 8'h98;
-      8'he3:   o_out = 8'h11;
-      8'he4:   o_out = 8'h69;
-      8'he5:   o_out = 8'hd9;
-      8'he6:   o_out = 8'h8e;
-      8'he7:   o_out = 8'h94;
-      8'he8:   o_out = 8'h9b;
-      8'he9:   o_out = 8'h1e;
-      8'hea:   o_out = 8'h87;
-      8'heb:   o_out = 8'he9;
-      8'hec:   o_out = 8'hce;
-      8'hed:   o_out = 8'h55;
-      8'hee:   o_out = 8'h28;
-      8'hef:   o_out = 8'hdf;
-      8'hf0:   o_out = 8'h8c;
-      8'hf1:   o_out = 8'ha1;
-      8'hf2:   o_out = 8'h89;
-      8'hf3:   o_out = 8'h0d;
-      8'hf4:   o_out = 8'hbf;
-      8'hf5:   o_out = 8'he6;
-      8'hf6:   o_out = 8'h42;
-      8'hf7:   o_out = 8'h68;
-      8'hf8:   o_out = 8'h41;
-      8'hf9:   o_out = 8'h99;
-      8'hfa:   o_out = 8'h2d;
-      8'hfb:   o_out = 8'h0f;
-      8'hfc:   o_out = 8'hb0;
-      8'hfd:   o_out = 8'h54;
-      8'hfe:   o_out = 8'hbb;
-      8'hff:   o_out = 8'h16;
-      default: o_out = 8'h00;
-    endcase
-  end
+  // The inversion runs in the tower field GF(((2^2)^2)^2), built as GF(4) over W^2 = W + 1,
+  // GF(16) over Z^2 = Z + PHI and GF(256) over Y^2 = Y + LAMBDA. Row i of each map gives bit i.
+  // TO_TOWER sends x to the root 8'h7a of the AES polynomial, and FROM_TOWER is its inverse
+  // followed by the affine map of the standard, whose constant is AFFINE_CONSTANT.
+  localparam logic [1:0] PHI = 2'b10;
+  localparam logic [3:0] LAMBDA = 4'b1000;
+  localparam logic [7:0][7:0] TO_TOWER = {
+    8'ha0, 8'h7e, 8'h72, 8'ha2, 8'hca, 8'h24, 8'hc2, 8'h05
+  };
+  localparam logic [7:0][7:0] FROM_TOWER = {
+    8'h54, 8'hd0, 8'h3c, 8'h39, 8'h75, 8'h03, 8'h07, 8'h35
+  };
+  localparam logic [7:0] AFFINE_CONSTANT = 8'h63;
+
+  function automatic logic [7:0] linear_map(input logic [7:0][7:0] rows, input logic [7:0] value);
+    logic [7:0] result;
+    for (int i = 0; i < 8; i++) begin
+      result[i] = ^(rows[i] & value);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [1:0] gf4_mul(input logic [1:0] a, input logic [1:0] b);
+    return {(a[1] & b[1]) ^ (a[1] & b[0]) ^ (a[0] & b[1]), (a[1] & b[1]) ^ (a[0] & b[0])};
+  endfunction
+
+  function automatic logic [1:0] gf4_square(input logic [1:0] a);
+    return {a[1], a[1] ^ a[0]};
+  endfunction
+
+  function automatic logic [3:0] gf16_mul(input logic [3:0] a, input logic [3:0] b);
+    logic [1:0] high;
+    logic [1:0] low;
+    high = gf4_mul(a[3:2], b[3:2]);
+    low  = gf4_mul(a[1:0], b[1:0]);
+    return {gf4_mul(a[3:2] ^ a[1:0], b[3:2] ^ b[1:0]) ^ low, gf4_mul(high, PHI) ^ low};
+  endfunction
+
+  function automatic logic [3:0] gf16_square(input logic [3:0] a);
+    logic [1:0] high;
+    high = gf4_square(a[3:2]);
+    return {high, gf4_mul(high, PHI) ^ gf4_square(a[1:0])};
+  endfunction
+
+  // Invert in GF(4), where the inverse is the square and maps zero to zero
+  function automatic logic [3:0] gf16_inverse(input logic [3:0] a);
+    logic [1:0] sum;
+    logic [1:0] norm;
+    logic [1:0] norm_inverse;
+    sum = a[3:2] ^ a[1:0];
+    norm = gf4_mul(gf4_square(a[3:2]), PHI) ^ gf4_mul(sum, a[1:0]);
+    norm_inverse = gf4_square(norm);
+    return {gf4_mul(a[3:2], norm_inverse), gf4_mul(sum, norm_inverse)};
+  endfunction
+
+  logic [7:0] tower;
+  logic [3:0] high;
+  logic [3:0] sum;
+  logic [3:0] norm;
+  logic [3:0] norm_inverse;
+  logic [7:0] inverse;
+
+  // Map into the tower field
+  assign tower = linear_map(TO_TOWER, i_in);
+  assign high = tower[7:4];
+  assign sum = tower[7:4] ^ tower[3:0];
+
+  // Invert through the GF(16) norm
+  assign norm = gf16_mul(gf16_square(high), LAMBDA) ^ gf16_mul(sum, tower[3:0]);
+  assign norm_inverse = gf16_inverse(norm);
+  assign inverse = {gf16_mul(high, norm_inverse), gf16_mul(sum, norm_inverse)};
+
+  // Map back and apply the affine step
+  assign o_out = linear_map(FROM_TOWER, inverse) ^ AFFINE_CONSTANT;
 
 endmodule

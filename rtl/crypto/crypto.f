@@ -1,3 +1,4 @@
+rtl/crypto/ume_aes_pkg.sv
 rtl/crypto/ume_aes_sbox.sv
 rtl/crypto/ume_aes_key_step.sv
 rtl/crypto/ume_aes_round.sv

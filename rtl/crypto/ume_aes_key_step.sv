@@ -2,7 +2,9 @@
 
 module ume_aes_key_step
   import ume_pkg::*;
-(
+#(
+    parameter bit TOWER = 1'b0
+) (
     input  key_t       i_key,
     input  logic [7:0] i_rcon,
     output key_t       o_key
@@ -19,7 +21,10 @@ module ume_aes_key_step
 
   // Substitute the rotated last word
   for (genvar b = 0; b < 4; b++) begin : g_sbox
-    ume_aes_sbox u_sbox (
+    ume_aes_sbox #(
+        .TOWER_IN (TOWER),
+        .TOWER_OUT(TOWER)
+    ) u_sbox (
         .i_in (words[0][8*((b+3)%4)+:8]),
         .o_out(sub[b])
     );

@@ -2,6 +2,7 @@
 
 module ume_aes_lane
   import ume_pkg::*;
+  import ume_aes_pkg::*;
 #(
     parameter int unsigned ROUNDS_PER_STAGE = AES_ROUNDS_PER_STAGE,
     parameter int unsigned TAG_W = 8
@@ -77,11 +78,11 @@ module ume_aes_lane
     end
   end
 
-  // Whiten the input block, the key of round 1 comes expanded beside the key
+  // Whiten the block, then map it and the key of round 1 into the tower field
   always_ff @(posedge gclk) begin
     if (i_valid && o_ready) begin
-      state_r[0] <= i_block ^ i_key;
-      key_r[0]   <= i_round_key;
+      state_r[0] <= block_to_tower(i_block ^ i_key);
+      key_r[0]   <= block_to_tower(i_round_key);
       tag_r[0]   <= i_tag;
     end
   end
@@ -102,7 +103,7 @@ module ume_aes_lane
       ) u_round (
           .i_state    (round_state[r]),
           .i_round_key(round_key[r]),
-          .i_next_rcon(round_constant(ROUND + 1)),
+          .i_next_rcon(to_tower(round_constant(ROUND + 1))),
           .o_state    (round_state[r+1]),
           .o_next_key (round_key[r+1])
       );

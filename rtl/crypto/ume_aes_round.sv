@@ -2,6 +2,7 @@
 
 module ume_aes_round
   import ume_pkg::*;
+  import ume_aes_pkg::*;
 #(
     parameter bit FINAL = 1'b0
 ) (
@@ -18,12 +19,15 @@ module ume_aes_round
   logic [7:0] shifted  [STATE_BYTES];
 
   function automatic logic [7:0] xtime(input logic [7:0] value);
-    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1b : 8'h00);
+    return tower_double(value);
   endfunction
 
-  // Substitute every state byte
+  // Substitute every state byte, leaving the tower field after the last round
   for (genvar b = 0; b < STATE_BYTES; b++) begin : g_sbox
-    ume_aes_sbox u_sbox (
+    ume_aes_sbox #(
+        .TOWER_IN (1'b1),
+        .TOWER_OUT(!FINAL)
+    ) u_sbox (
         .i_in (i_state[BLOCK_W-1-8*b-:8]),
         .o_out(sub_bytes[b])
     );
@@ -48,7 +52,7 @@ module ume_aes_round
       end
     end
 
-    assign o_state = shifted_block ^ i_round_key;
+    assign o_state = shifted_block ^ block_to_normal(i_round_key);
   end else begin : g_middle
     block_t mixed_block;
 
@@ -70,7 +74,9 @@ module ume_aes_round
   end
 
   // Expand the key of the next round beside the state path
-  ume_aes_key_step u_key_step (
+  ume_aes_key_step #(
+      .TOWER(1'b1)
+  ) u_key_step (
       .i_key (i_round_key),
       .i_rcon(i_next_rcon),
       .o_key (o_next_key)

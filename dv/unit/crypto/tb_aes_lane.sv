@@ -15,6 +15,7 @@ module tb_aes_lane_run #(
   localparam int unsigned TAG_W = 16;
   localparam int unsigned BLOCKS = 400;
   localparam int unsigned IDLE_LIMIT = 16;
+  localparam int unsigned LATENCY = 10 / ROUNDS_PER_STAGE + 1;
 
   logic in_valid = 1'b0;
   logic in_ready;
@@ -28,6 +29,9 @@ module tb_aes_lane_run #(
   logic [TAG_W-1:0] out_tag;
   logic clk_en;
   int expected_index[$];
+  longint accept_cycle[$];
+  longint cycle = 0;
+  longint shortest = -1;
   int sent = 0;
   int received = 0;
   logic in_ready_seen = 1'b0;
@@ -84,6 +88,12 @@ module tb_aes_lane_run #(
   // Remember whether the last edge took the block
   always @(posedge i_clk) in_ready_seen <= in_valid && in_ready;
 
+  // Time every block from its handshake to its result
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (i_rst_n && in_valid && in_ready) accept_cycle.push_back(cycle);
+  end
+
   // Throttle results at random
   always @(negedge i_clk) out_ready <= ($urandom_range(0, 9) < 6);
 
@@ -95,6 +105,8 @@ module tb_aes_lane_run #(
         $error("R%0d: result with nothing outstanding", ROUNDS_PER_STAGE);
       end else begin
         automatic int index = expected_index.pop_front();
+        automatic longint latency = cycle - accept_cycle.pop_front();
+        if (shortest < 0 || latency < shortest) shortest = latency;
         if (out_block !== blocks[index].cipher || out_tag !== TAG_W'(received)) begin
           o_errors++;
           $error("R%0d: block %0d expected %h tag %0d, seen %h tag %0d", ROUNDS_PER_STAGE,
@@ -111,6 +123,12 @@ module tb_aes_lane_run #(
     int idle;
     wait (i_start);
     wait (received == BLOCKS);
+    $display("R%0d: shortest latency %0d cycles from input to result", ROUNDS_PER_STAGE, shortest);
+    if (shortest != LATENCY) begin
+      o_errors++;
+      $error("R%0d: shortest latency %0d cycles, expected %0d", ROUNDS_PER_STAGE, shortest,
+             LATENCY);
+    end
     idle = 0;
     while (clk_en && idle <= IDLE_LIMIT) begin
       @(posedge i_clk);

@@ -123,6 +123,18 @@ module tb_aes_pool;
   // Remember which requests the last edge took
   always @(posedge clk) taken <= req_valid & req_ready;
 
+  // Time every job from its handshake to its first result
+  longint cycle = 0;
+  longint job_cycle[AES_CLIENTS][2 ** JOB_W];
+  longint shortest = -1;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int c = 0; c < AES_CLIENTS; c++) begin
+      if (rst_n && req_valid[c] && req_ready[c]) job_cycle[c][req[c].job] = cycle;
+    end
+  end
+
   // Drive each client
   for (genvar c = 0; c < AES_CLIENTS; c++) begin : g_client
     initial begin
@@ -163,6 +175,8 @@ module tb_aes_pool;
         for (int l = 0; l < LANES; l++) begin
           if (rsp_valid[c][l] && rsp_ready[c][l]) begin
             automatic int id = int'(rsp[l].job) * 8 + int'(rsp[l].counter);
+            automatic longint latency = cycle - job_cycle[c][rsp[l].job];
+            if (shortest < 0 || latency < shortest) shortest = latency;
             if (!expected[c].exists(id)) begin
               errors++;
               $error("client %0d lane %0d: unexpected result job %0d counter %0d", c, l,
@@ -331,6 +345,8 @@ module tb_aes_pool;
         $error("tb_aes_pool: lane %0d never used", l);
       end
     end
+    $display("tb_aes_pool: shortest latency %0d cycles from a job's handshake to a result",
+             shortest);
     $display("tb_aes_pool: %0d of %0d results checked, %0d errors", results, expected_total,
              errors);
     if (errors == 0 && results == expected_total) $display("TEST PASSED");

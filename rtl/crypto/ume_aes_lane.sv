@@ -78,11 +78,11 @@ module ume_aes_lane
     end
   end
 
-  // Whiten the block, then map it and the key of round 1 into the tower field
+  // Whiten the block and map it into the tower field
   always_ff @(posedge gclk) begin
     if (i_valid && o_ready) begin
       state_r[0] <= block_to_tower(i_block ^ i_key);
-      key_r[0]   <= block_to_tower(i_round_key);
+      key_r[0]   <= i_round_key;
       tag_r[0]   <= i_tag;
     end
   end
@@ -93,7 +93,13 @@ module ume_aes_lane
     key_t   round_key  [ROUNDS_PER_STAGE+1];
 
     assign round_state[0] = state_r[s];
-    assign round_key[0]   = key_r[s];
+
+    // Map the key of round 1 after its register, because it arrives late from the pool's key step
+    if (s == 0) begin : g_first_key
+      assign round_key[0] = block_to_tower(key_r[s]);
+    end else begin : g_next_key
+      assign round_key[0] = key_r[s];
+    end
 
     for (genvar r = 0; r < ROUNDS_PER_STAGE; r++) begin : g_round
       localparam int unsigned ROUND = s * ROUNDS_PER_STAGE + r + 1;

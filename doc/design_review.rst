@@ -176,7 +176,10 @@ every test, with the results of the last ``make formal``.
        round per stage if two miss. The specification lists the latency path
        registers and defines an idle cycle to include background work.
      - * Two rounds per stage missed the 2.60 ns clock in the whole-design
-         synthesis of ``make synth``, so the lanes run one round per stage.
+         synthesis of ``make synth``, first with the S-box table and again
+         with the S-box computed in a tower field, although one lane alone
+         meets it in ``make synth-unit UNIT=ume_aes_lane``. The lanes run one
+         round per stage.
        * ``top_read_latency`` and ``top_idle_gating`` pass.
    * - DR-15
      - A dirty counter block is evicted and its write-back is acknowledged

@@ -61,10 +61,16 @@ most of them reset the unit in the middle of traffic.
      - dv/common
      - The testbench crypto package against AES and AESGCM vectors.
      - passes
+   * - ``aes_sbox_table``
+     - crypto
+     - The S-box against the table of FIPS-197, section 5.1.1, for all 256
+       inputs, with the result in the standard basis and in the tower field.
+     - passes
    * - ``aes_lane_vectors``
      - crypto
      - One lane at two and at one rounds per stage against AES vectors, one
-       block per cycle, and the clock enable after the last block.
+       block per cycle, the shortest latency from input to result (6 and 11
+       cycles), and the clock enable after the last block.
      - passes
    * - ``aes_pool_order``
      - crypto
@@ -1035,9 +1041,6 @@ exclusion cannot outlive the code it names.
    * - ``rtl/models/``
      - Behavioural models of the PDK's RAM macros. They stand in for hard
        macros and are not delivered RTL.
-   * - ``ume_aes_sbox.sv``
-     - The S-box is a constant table. Its 256 arms are table entries, not
-       control, and the AES vector tests check every entry that they use.
    * - ``default`` arm of the key table's load state machine
      - Unreachable. The state register is reset and only ever takes a named
        state, and the arm only maps the unused encodings back to idle.
@@ -1210,6 +1213,7 @@ Runs outside the tests
 
 Each unit is synthesized alone at the slow corner against the 2.60 ns clock
 with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
-of each. The AES lanes run one round per stage, because two rounds per stage
-missed the clock when ``make synth`` timed the whole design (DR-14). The whole
-design has not been placed or routed.
+of each. The AES lanes run one round per stage (DR-14). With the S-box
+computed in a tower field, one lane alone meets the clock at two rounds per
+stage, but the pool and ``make synth`` still miss it there on paths inside the
+lanes. The whole design has not been placed or routed.

@@ -152,6 +152,8 @@ module ume_regs
   // lands in the access phase. A setup phase in reset costs one wait state.
   logic capture;
   logic taken_r;
+  decode_e decode_r;
+  logic [$clog2(STATS)-1:0] stat_index_r;
   logic write_ok_r;
   logic write;
   logic write_error;
@@ -189,6 +191,7 @@ module ume_regs
   logic [APB_DATA_W-1:0] meta_hi_word;
   logic [APB_DATA_W-1:0] pages_word;
   logic [APB_DATA_W-1:0] share_word;
+  logic [APB_DATA_W-1:0] pages_merged;
   logic [APB_DATA_W-1:0] merged;
 
   assign layout_locked = i_tree_valid || i_init_busy || init_pending_r;
@@ -198,14 +201,16 @@ module ume_regs
   assign meta_hi_word = APB_DATA_W'(meta_base_ret_r[PAGE_ADDR_W-1:BASE_LO_W]);
   assign pages_word = APB_DATA_W'(win_pages_ret_r);
   assign share_word = APB_DATA_W'({meta_credits_ret_r, meta_weight_ret_r, data_weight_ret_r});
+  assign pages_merged = merge(pages_word, i_pwdata, byte_mask);
 
+  // Merge the write data in the access phase
   always_comb begin
-    case (decode)
+    case (decode_r)
       DEC_WIN_BASE_LO: merged = merge(win_lo_word, i_pwdata, byte_mask);
       DEC_WIN_BASE_HI: merged = merge(win_hi_word, i_pwdata, byte_mask);
       DEC_META_BASE_LO: merged = merge(meta_lo_word, i_pwdata, byte_mask);
       DEC_META_BASE_HI: merged = merge(meta_hi_word, i_pwdata, byte_mask);
-      DEC_WIN_PAGES: merged = merge(pages_word, i_pwdata, byte_mask);
+      DEC_WIN_PAGES: merged = pages_merged;
       DEC_ARB_SHARE: merged = merge(share_word, i_pwdata, byte_mask);
       default: merged = merge(APB_DATA_W'(int_enable_ret_r), i_pwdata, byte_mask);
     endcase
@@ -221,7 +226,7 @@ module ume_regs
       meta_credits_ret_r <= META_CREDITS_RESET;
       int_enable_ret_r <= '0;
     end else if (write) begin
-      case (decode)
+      case (decode_r)
         DEC_WIN_BASE_LO: begin
           if (!layout_locked) begin
             win_base_ret_r[BASE_LO_W-1:0] <= merged[31:PAGE_OFS_W];
@@ -299,7 +304,7 @@ module ume_regs
       i_slot_valid[start_key_id] && (init_pages_r != '0) &&
       (init_end <= (WIN_PAGES_W + 1)'(win_pages_ret_r)) &&
       (i_tree_valid || ((init_page_r == '0) && (init_pages_r == win_pages_ret_r)));
-  assign init_start = write && (decode == DEC_INIT_CMD) && i_pstrb[0] && i_pwdata[0];
+  assign init_start = write && (decode_r == DEC_INIT_CMD) && i_pstrb[0] && i_pwdata[0];
   assign init_refuse = init_start && !init_start_ok;
 
   always_ff @(posedge i_clk) begin
@@ -308,13 +313,13 @@ module ume_regs
       init_pages_r  <= '0;
       init_key_id_r <= '0;
     end else if (write) begin
-      if (decode == DEC_INIT_PAGE) begin
+      if (decode_r == DEC_INIT_PAGE) begin
         init_page_r <= init_page_merged;
       end
-      if (decode == DEC_INIT_PAGES) begin
+      if (decode_r == DEC_INIT_PAGES) begin
         init_pages_r <= init_pages_merged;
       end
-      if (decode == DEC_INIT_CMD) begin
+      if (decode_r == DEC_INIT_CMD) begin
         init_key_id_r <= init_start ? start_key_id : init_key_id_r;
       end
     end
@@ -349,7 +354,7 @@ module ume_regs
     if (!i_rst_n) begin
       o_err_clear <= 1'b0;
     end else begin
-      o_err_clear <= write && (decode == DEC_ERR_CLEAR) && i_pstrb[0] && i_pwdata[0];
+      o_err_clear <= write && (decode_r == DEC_ERR_CLEAR) && i_pstrb[0] && i_pwdata[0];
     end
   end
 
@@ -365,7 +370,7 @@ module ume_regs
     end
   end
 
-  assign int_clear = (write && (decode == DEC_INT_STATUS)) ?
+  assign int_clear = (write && (decode_r == DEC_INT_STATUS)) ?
       (i_pwdata[INT_W-1:0] & byte_mask[INT_W-1:0]) : '0;
 
   always_ff @(posedge i_clk) begin
@@ -391,7 +396,7 @@ module ume_regs
 
   always_comb begin
     for (int s = 0; s < STATS; s++) begin
-      stat_clear[s] = write && (decode == DEC_STAT) && (stat_index == $clog2(STATS)'(s));
+      stat_clear[s] = write && (decode_r == DEC_STAT) && (stat_index_r == $clog2(STATS)'(s));
       stat_sum[s]   = (STAT_W + 1)'(stat_r[s]) + (STAT_W + 1)'(stat_event_r[s]);
     end
   end
@@ -465,8 +470,8 @@ module ume_regs
   always_comb begin
     case (decode)
       DEC_WIN_PAGES:
-      write_drop = (merged[WIN_PAGES_W-1:0] > MAX_PAGES) ||
-          (merged[APB_DATA_W-1:WIN_PAGES_W] != '0);
+      write_drop = (pages_merged[WIN_PAGES_W-1:0] > MAX_PAGES) ||
+          (pages_merged[APB_DATA_W-1:WIN_PAGES_W] != '0);
       DEC_INIT_CMD: write_drop = i_pstrb[0] && i_pwdata[0] && init_busy;
       default: write_drop = 1'b0;
     endcase
@@ -476,11 +481,15 @@ module ume_regs
     if (!i_rst_n) begin
       taken_r <= 1'b0;
       write_ok_r <= 1'b0;
+      decode_r <= DEC_NONE;
+      stat_index_r <= '0;
       prdata_r <= '0;
       pslverr_r <= 1'b0;
     end else begin
       if (capture) begin
         taken_r <= 1'b1;
+        decode_r <= decode;
+        stat_index_r <= stat_index;
         write_ok_r <= i_pwrite && !write_error && !write_drop;
         prdata_r <= i_pwrite ? '0 : read_word;
         pslverr_r <= write_error;

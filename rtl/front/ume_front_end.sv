@@ -375,6 +375,47 @@ module ume_front_end
     end
   end
 
+  // Flag split registers inside the initialization region
+  // The compare is registered to keep its carry chain off the allocation
+  // path, and a loaded burst is compared by page address so that it does not
+  // wait for the page index. The flags lag the region by one cycle, so a
+  // protected line is held for the cycle after the region moves.
+  localparam int unsigned REGION_W = PAGE_ADDR_W + 2;
+
+  logic [REGION_W-1:0] init_lo;
+  logic [REGION_W-1:0] init_hi;
+  logic ar_in_init_r;
+  logic aw_in_init_r;
+  page_idx_t init_page_r;
+  logic [WIN_PAGES_W-1:0] init_pages_r;
+  logic init_moved;
+
+  assign init_lo = REGION_W'(i_cfg.win_base) + REGION_W'(i_init_page);
+  assign init_hi = REGION_W'(i_cfg.win_base) + REGION_W'(i_init_page) + REGION_W'(i_init_pages);
+
+  function automatic logic in_region(input logic [PAGE_ADDR_W-1:0] page_addr,
+                                     input logic [REGION_W-1:0] lo, input logic [REGION_W-1:0] hi);
+    return (REGION_W'(page_addr) >= lo) && (REGION_W'(page_addr) < hi);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (ar_pop) begin
+      ar_in_init_r <= in_region(ar_q_r[0].addr[ADDR_W-1:PAGE_OFS_W], init_lo, init_hi);
+    end else begin
+      ar_in_init_r <= init_hit(ar_sp_r.page_idx, 1'b1, i_init_page, i_init_pages);
+    end
+    if (aw_pop) begin
+      aw_in_init_r <= in_region(aw_q_r[0].addr[ADDR_W-1:PAGE_OFS_W], init_lo, init_hi);
+    end else begin
+      aw_in_init_r <= init_hit(aw_sp_r.page_idx, 1'b1, i_init_page, i_init_pages);
+    end
+    init_page_r  <= i_init_page;
+    init_pages_r <= i_init_pages;
+  end
+
+  assign init_moved = i_init_active && ((i_init_page != init_page_r) ||
+      (i_init_pages != init_pages_r));
+
   // -------------------------------------------------------------------------
   // Read line operations
   // -------------------------------------------------------------------------
@@ -391,15 +432,14 @@ module ume_front_end
       i_locked,
       i_tree_valid,
       i_slot_valid[ar_sp_r.key_id],
-      init_hit(
-          ar_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
+      i_init_active && ar_in_init_r
   );
   // Hold a request that arrived while its slot reloads. One that arrived
   // before goes on with the old slot state, and the slot waits for it.
   assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[ar_sp_r.key_id] &&
       reload_waits(ar_sp_r.late, ar_sp_r.gen, slot_gen_r[ar_sp_r.key_id]);
 
-  assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold;
+  assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold && !(ar_sp_r.prot && init_moved);
   assign o_rd_alloc.cls = (ar_refuse != REFUSE_NONE) ? TRK_REFUSED : (ar_sp_r.prot ? TRK_PROT : TRK_PASS);
   assign o_rd_alloc.line_addr = {ar_sp_r.page_addr, ar_sp_r.offset[OFS_W-1:LINE_OFS_W]};
   assign o_rd_alloc.page = ar_sp_r.page_idx;
@@ -443,8 +483,7 @@ module ume_front_end
       i_locked,
       i_tree_valid,
       i_slot_valid[aw_sp_r.key_id],
-      init_hit(
-          aw_sp_r.page_idx, i_init_active, i_init_page, i_init_pages)
+      i_init_active && aw_in_init_r
   );
   assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[aw_sp_r.key_id] &&
       reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id]);
@@ -452,7 +491,8 @@ module ume_front_end
   // Give each line its entry as the AW is split, so its counter and pads
   // are ready by the time its data arrives. A held first part takes no
   // entry, only a place in the beat queue.
-  assign o_wr_alloc_valid = aw_sp_valid_r && !aw_sp_r.held && !aw_hold && !wq_full;
+  assign o_wr_alloc_valid = aw_sp_valid_r && !aw_sp_r.held && !aw_hold && !wq_full &&
+      !(aw_sp_r.prot && init_moved);
   assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (aw_sp_r.prot ? TRK_PROT : TRK_PASS);
   assign o_wr_alloc.line_addr = {aw_sp_r.page_addr, aw_sp_r.offset[OFS_W-1:LINE_OFS_W]};
   assign o_wr_alloc.page = aw_sp_r.page_idx;

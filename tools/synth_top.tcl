@@ -93,11 +93,19 @@ say "reading constraints $sdc"
 read_sdc $sdc
 set_thread_count $threads
 
-# Build and write
-say "synthesizing $top on $threads threads"
-synthesize
+# Gate the clock of every register bank that has a write enable
+set_clock_gating
+
+# Build and write, with the stages and hints for the equivalence check
+say "synthesizing $top on $threads threads, with clock gating"
+file delete -force $out_dir/hints
+synthesize -stages $out_dir/hints
 write_netlist $out_dir/$top.v
-say "netlist written to $out_dir/$top.v"
+write_hints $out_dir/hints
+if {![file exists $out_dir/hints/hints.lec]} {
+  give_up "no hints for the equivalence check in $out_dir/hints"
+}
+say "netlist written to $out_dir/$top.v, hints to $out_dir/hints"
 
 # Write the reports
 say "writing reports"
@@ -106,6 +114,7 @@ report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_checks -path_count 10 > $out_dir/worst_paths.rpt
 report_checks -path_count $path_ends -format end > $out_dir/endpoints.rpt
+write_register_record $out_dir/registers.tsv
 
 # Read slack, area and counts back
 set failures {}
@@ -137,12 +146,60 @@ foreach cell $macro_cells {
   lappend macro_list "$cell $count"
 }
 set gate_count 0
-if {![regexp -line {^\s*(\d+)\s+\S+\s+ICGx\d+_ASAP7_75t_R$} $cell_text -> gate_count]} {
-  set gate_count 0
+foreach {- count} [regexp -all -inline -line {^\s*(\d+)\s+\S+\s+ICGx\d+_ASAP7_75t_R$} $cell_text] {
+  incr gate_count $count
 }
 say [format "cell area %.1f um2, of which macros %.1f um2" $area $macro_area]
 say "macros $macro_count ([join $macro_list {, }])"
+
+# Count the flops behind a clock gate, and the others by unit. Merged bits
+# name the flop of their twin without its gate, so only the flop's own line
+# decides.
+set cells [dict create]
+set gated [dict create]
+set record_lines 0
+foreach line [split [read_report registers.tsv] "\n"] {
+  if {$line eq "" || [string index $line 0] eq "#"} {
+    continue
+  }
+  set fields [split $line "\t"]
+  if {[llength $fields] != 6} {
+    give_up "unreadable line in registers.tsv: $line"
+  }
+  incr record_lines
+  lassign $fields - fate cell - - detail
+  if {$cell eq "-"} {
+    continue
+  }
+  dict set cells $cell 1
+  if {$fate ne "merged" && [string match "*behind the clock gate *" $detail]} {
+    dict set gated $cell 1
+  }
+}
+if {$record_lines == 0} {
+  give_up "no register in registers.tsv"
+}
+if {[dict size $cells] != $flops} {
+  give_up "registers.tsv names [dict size $cells] flops, results.rpt $flops"
+}
+set ungated [dict create]
+foreach cell [dict keys $cells] {
+  if {![dict exists $gated $cell]} {
+    dict incr ungated [unit_of $cell/Q]
+  }
+}
+set gated_count [dict size $gated]
+set ungated_count [expr {$flops - $gated_count}]
 say "flops $flops, clock gates $gate_count"
+say [format "flops behind a clock gate %d (%.1f%%), ungated %d" $gated_count \
+  [expr {100.0 * $gated_count / $flops}] $ungated_count]
+say "ungated flops by unit"
+foreach item [lsort -integer -decreasing -index 1 [lmap {unit count} $ungated {list $unit $count}]] {
+  say [format "  %-24s %7d" {*}$item]
+}
+if {$ungated_count == 0} {
+  say "  none"
+}
 
 # Group the worst endpoints by start and end unit
 set pairs [dict create]

@@ -928,9 +928,34 @@ module ume_top
       .o_drained     (init_region_drained)
   );
 
+  // Clock gate of the initialization engine
+  // The enable stays high for one cycle after busy falls, so that the done,
+  // refused and failed pulses of the last step clear. It also stays high for
+  // the first cycle after reset, in which the engine opens its command port.
+  logic init_clk_en;
+  logic init_gclk;
+  logic init_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      init_busy_r <= 1'b1;
+    end else begin
+      init_busy_r <= init_busy;
+    end
+  end
+
+  assign init_clk_en = !rst_n || init_cmd_valid || init_busy || init_busy_r;
+
+  ume_clock_gate u_init_gate (
+      .i_clk    (i_clk),
+      .i_en     (init_clk_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (init_gclk)
+  );
+
   // Initialization engine
   ume_init u_init (
-      .i_clk           (i_clk),
+      .i_clk           (init_gclk),
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
       .i_cmd_valid     (init_cmd_valid),

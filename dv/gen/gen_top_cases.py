@@ -1306,6 +1306,24 @@ def scenario_idle_gating():
             s.read_lines(WIN_BASE + s.rng.randrange(1024) * LINE, 1, user=5)
         s.sync()
         s.op("gate_check", 200)
+    s.note("an initialization started while its engine is gated, then idle")
+    s.initialize(5, 4, 4)
+    s.check_status()
+    s.op("gate_check", 200)
+    page = WIN_BASE + 9 * PAGE
+    s.note("a minor overflow wakes the gated re-encryption engine, then idle")
+    preload_minor(s, [page + 3 * LINE], 127)
+    s.op("gate_check", 200)
+    s.write_lines(page + 3 * LINE, 1, user=5, ordered=True)
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+    s.op("gate_check", 200)
+    s.note("the page reads back under its new major")
+    for line in range(0, 64, 7):
+        s.read_lines(page + line * LINE, 1, user=5)
+    s.sync()
+    s.op("gate_check", 200)
     s.save()
 
 

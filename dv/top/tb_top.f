@@ -5,6 +5,7 @@ dv/top/tb_handshake_check.sv
 dv/top/tb_apb_check.sv
 dv/top/tb_axi_master.sv
 dv/top/tb_dram.sv
+dv/top/tb_store_probe.sv
 dv/top/tb_top.sv
 -f dv/props/props.f
 dv/top/tb_cover.sv

@@ -12,6 +12,20 @@
 `ifndef UME_TB_WALKER_EN
 `define UME_TB_WALKER_EN u_dut.u_walker.o_clk_en
 `endif
+`ifndef UME_TB_INIT_EN
+`define UME_TB_INIT_EN u_dut.init_clk_en
+`endif
+`ifndef UME_TB_REENC_EN
+`define UME_TB_REENC_EN u_dut.u_reenc.o_clk_en
+`endif
+// Writes of the register banks outside the RAM wrappers, whose inserted
+// clock gates follow these enables
+`ifndef UME_TB_STORE_WE
+`define UME_TB_STORE_WE \
+  (u_dut.u_ctr_cache.inst_write || u_dut.u_mac_cache.inst_write || \
+   u_dut.u_tree_top.i_init_valid || u_dut.u_tree_top.i_wr_valid || \
+   u_dut.u_reenc_line.i_ctr_req_fire)
+`endif
 `endif
 
 module tb_top;
@@ -530,6 +544,8 @@ module tb_top;
   int unsigned idle_longest = 0;
   bit gate_measuring = 1'b0;
   bit gate_failed = 1'b0;
+  bit store_check = 1'b0;
+  int unsigned store_writes = 0;
   logic port_busy;
 
   always @(posedge clk) begin
@@ -562,7 +578,8 @@ module tb_top;
   // Enables are high while either reset is asserted
   assert property (@(posedge clk) cycle > 1 && !dut_rst_n && $past(
       !dut_rst_n
-  ) |-> &`UME_TB_AES_LANE_EN && `UME_TB_GHASH_EN && `UME_TB_WALKER_EN)
+  ) |-> &`UME_TB_AES_LANE_EN && `UME_TB_GHASH_EN && `UME_TB_WALKER_EN && `UME_TB_INIT_EN &&
+      `UME_TB_REENC_EN)
   else begin
     tb_errors++;
     assert_hits[6]++;
@@ -576,15 +593,40 @@ module tb_top;
     if (gate_measuring && idle_run > idle_longest) idle_longest = idle_run;
 `ifdef UME_TB_GATE_PATHS
     if (gate_measuring && idle_run > GATE_IDLE_LIMIT &&
-        (`UME_TB_AES_EN || `UME_TB_GHASH_EN || `UME_TB_WALKER_EN)) begin
+        (`UME_TB_AES_EN || `UME_TB_GHASH_EN || `UME_TB_WALKER_EN || `UME_TB_INIT_EN ||
+         `UME_TB_REENC_EN)) begin
       if (!gate_failed) begin
-        $error("idle gating: enables AES %b GHASH %b walker %b after %0d idle cycles, limit %0d",
-               `UME_TB_AES_EN, `UME_TB_GHASH_EN, `UME_TB_WALKER_EN, idle_run, GATE_IDLE_LIMIT);
+        $error(
+            "idle gating: enables AES %b GHASH %b walker %b init %b re-encryption %b after %0d idle cycles, limit %0d",
+            `UME_TB_AES_EN, `UME_TB_GHASH_EN, `UME_TB_WALKER_EN, `UME_TB_INIT_EN,
+            `UME_TB_REENC_EN, idle_run, GATE_IDLE_LIMIT);
       end
       gate_failed = 1'b1;
     end
+    if (gate_measuring && idle_run > GATE_IDLE_LIMIT && `UME_TB_STORE_WE) begin
+      if (store_writes == 0) begin
+        $error("idle gating: a cache tag, tree top or re-encryption line write after %0d idle cycles",
+               idle_run);
+      end
+      store_writes++;
+    end
+
+    // Let the bound probes see the idle limit from the next edge, free of races
+    store_check <= gate_measuring && idle_run > GATE_IDLE_LIMIT;
 `endif
   end
+
+`ifdef UME_TB_GATE_PATHS
+  // Probe the write of every RAM wrapper
+  bind ume_ram_1r1w tb_store_probe u_store_probe (
+      .i_clk  (i_clk),
+      .i_write(i_we)
+  );
+  bind ume_ram_1p tb_store_probe u_store_probe (
+      .i_clk  (i_clk),
+      .i_write(i_en && i_we)
+  );
+`endif
 
   // Finish with the verdict
   function automatic int unsigned assertion_failures();
@@ -1074,13 +1116,16 @@ module tb_top;
 
   task automatic gate_check(input int unsigned cycles);
     gate_failed = 1'b0;
+    store_writes = 0;
     idle_longest = 0;
     gate_measuring = 1'b1;
     wait_cycles(cycles);
     gate_measuring = 1'b0;
-    $display("[%0d] idle gating: longest idle run %0d cycles, enables %s after %0d, limit %0d",
-             cycle, idle_longest, gate_failed ? "still high" : "low", GATE_IDLE_LIMIT,
-             GATE_IDLE_LIMIT);
+    $display(
+        "[%0d] idle gating: longest idle run %0d cycles, enables %s and %0d storage writes after %0d, limit %0d",
+        cycle, idle_longest, gate_failed ? "still high" : "low", store_writes, GATE_IDLE_LIMIT,
+        GATE_IDLE_LIMIT);
+    if (store_writes != 0) tb_errors++;
     if (idle_longest <= GATE_IDLE_LIMIT) begin
       tb_errors++;
       if (tb_errors <= REPORT_LIMIT * 5)
@@ -1094,7 +1139,7 @@ module tb_top;
     tb_errors++;
     if (tb_errors <= REPORT_LIMIT * 5)
       $error(
-          "idle gating: the clock-gate enables of the AES pool, GHASH unit and walker are not named, so they cannot be probed"
+          "idle gating: the clock-gate and storage write enables are not named, so they cannot be probed"
       );
 `endif
   endtask

@@ -377,21 +377,27 @@ module ume_front_end
 
   // Flag split registers inside the initialization region
   // The compare is registered to keep its carry chain off the allocation
-  // path, and a loaded burst is compared by page address so that it does not
-  // wait for the page index. The flags lag the region by one cycle, so a
-  // protected line is held for the cycle after the region moves.
+  // path, and a loaded burst is compared by page address against registered
+  // bounds so that it does not wait for the page index. The flags lag the
+  // region by up to two cycles, so a protected line is held for two cycles
+  // after the region or the window base moves.
   localparam int unsigned REGION_W = PAGE_ADDR_W + 2;
 
-  logic [REGION_W-1:0] init_lo;
-  logic [REGION_W-1:0] init_hi;
+  logic [REGION_W-1:0] init_lo_r;
+  logic [REGION_W-1:0] init_hi_r;
   logic ar_in_init_r;
   logic aw_in_init_r;
   page_idx_t init_page_r;
   logic [WIN_PAGES_W-1:0] init_pages_r;
+  logic [PAGE_ADDR_W-1:0] win_base_r;
+  logic region_moved;
+  logic region_steady_r;
   logic init_moved;
 
-  assign init_lo = REGION_W'(i_cfg.win_base) + REGION_W'(i_init_page);
-  assign init_hi = REGION_W'(i_cfg.win_base) + REGION_W'(i_init_page) + REGION_W'(i_init_pages);
+  always_ff @(posedge i_clk) begin
+    init_lo_r <= REGION_W'(i_cfg.win_base) + REGION_W'(i_init_page);
+    init_hi_r <= REGION_W'(i_cfg.win_base) + REGION_W'(i_init_page) + REGION_W'(i_init_pages);
+  end
 
   function automatic logic in_region(input logic [PAGE_ADDR_W-1:0] page_addr,
                                      input logic [REGION_W-1:0] lo, input logic [REGION_W-1:0] hi);
@@ -400,21 +406,32 @@ module ume_front_end
 
   always_ff @(posedge i_clk) begin
     if (ar_pop) begin
-      ar_in_init_r <= in_region(ar_q_r[0].addr[ADDR_W-1:PAGE_OFS_W], init_lo, init_hi);
+      ar_in_init_r <= in_region(ar_q_r[0].addr[ADDR_W-1:PAGE_OFS_W], init_lo_r, init_hi_r);
     end else begin
       ar_in_init_r <= init_hit(ar_sp_r.page_idx, 1'b1, i_init_page, i_init_pages);
     end
     if (aw_pop) begin
-      aw_in_init_r <= in_region(aw_q_r[0].addr[ADDR_W-1:PAGE_OFS_W], init_lo, init_hi);
+      aw_in_init_r <= in_region(aw_q_r[0].addr[ADDR_W-1:PAGE_OFS_W], init_lo_r, init_hi_r);
     end else begin
       aw_in_init_r <= init_hit(aw_sp_r.page_idx, 1'b1, i_init_page, i_init_pages);
     end
     init_page_r  <= i_init_page;
     init_pages_r <= i_init_pages;
+    win_base_r   <= i_cfg.win_base;
   end
 
-  assign init_moved = i_init_active && ((i_init_page != init_page_r) ||
-      (i_init_pages != init_pages_r));
+  assign region_moved = (i_init_page != init_page_r) || (i_init_pages != init_pages_r) ||
+      (i_cfg.win_base != win_base_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      region_steady_r <= 1'b0;
+    end else begin
+      region_steady_r <= !region_moved;
+    end
+  end
+
+  assign init_moved = i_init_active && (region_moved || !region_steady_r);
 
   // -------------------------------------------------------------------------
   // Read line operations

@@ -410,7 +410,7 @@ module ume_regs
         stat_event_r[s] <= stat_clear[s] ? '0 : i_stat_event[s];
         if (stat_clear[s]) begin
           stat_r[s] <= stat_r[s] & stat_keep;
-        end else begin
+        end else if (stat_event_r[s] != '0) begin
           stat_r[s] <= stat_sum[s][STAT_W] ? '1 : stat_sum[s][STAT_W-1:0];
         end
       end

@@ -735,11 +735,29 @@ module ume_top
   // A command over the whole window rebuilds the tree
   assign init_whole_window = (init_region_page == '0) && (init_region_pages == cfg.win_pages);
 
+  // Clock gate of the tree top
+  // Synthesis leaves the node registers ungated because their write enables
+  // arrive late, so the whole tree top is gated here. Its enable covers every
+  // input that moves one of its registers, both resets included.
+  logic tree_top_clk_en;
+  logic tree_top_gclk;
+
+  assign tree_top_clk_en = !rst_n || !cold_rst_n || top_wr_valid || init_top_valid || hwm_valid ||
+      init_tree_valid_set || init_clean_clear || q_clean_set || ctr_changed || (|err_valid) ||
+      err_clear;
+
+  ume_clock_gate u_tree_top_gate (
+      .i_clk    (i_clk),
+      .i_en     (tree_top_clk_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (tree_top_gclk)
+  );
+
   // On-chip tree levels, flags and error log
   ume_tree_top #(
       .ERR_SOURCES(ERR_SOURCES)
   ) u_tree_top (
-      .i_clk             (i_clk),
+      .i_clk             (tree_top_gclk),
       .i_rst_n           (rst_n),
       .i_cold_rst_n      (cold_rst_n),
       .i_rd_level        (top_rd_level),

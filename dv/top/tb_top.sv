@@ -18,6 +18,9 @@
 `ifndef UME_TB_REENC_EN
 `define UME_TB_REENC_EN u_dut.u_reenc.o_clk_en
 `endif
+`ifndef UME_TB_TREE_TOP_EN
+`define UME_TB_TREE_TOP_EN u_dut.tree_top_clk_en
+`endif
 // Writes of the register banks outside the RAM wrappers, whose inserted
 // clock gates follow these enables
 `ifndef UME_TB_STORE_WE
@@ -579,7 +582,7 @@ module tb_top;
   assert property (@(posedge clk) cycle > 1 && !dut_rst_n && $past(
       !dut_rst_n
   ) |-> &`UME_TB_AES_LANE_EN && `UME_TB_GHASH_EN && `UME_TB_WALKER_EN && `UME_TB_INIT_EN &&
-      `UME_TB_REENC_EN)
+      `UME_TB_REENC_EN && `UME_TB_TREE_TOP_EN)
   else begin
     tb_errors++;
     assert_hits[6]++;
@@ -594,12 +597,12 @@ module tb_top;
 `ifdef UME_TB_GATE_PATHS
     if (gate_measuring && idle_run > GATE_IDLE_LIMIT &&
         (`UME_TB_AES_EN || `UME_TB_GHASH_EN || `UME_TB_WALKER_EN || `UME_TB_INIT_EN ||
-         `UME_TB_REENC_EN)) begin
+         `UME_TB_REENC_EN || `UME_TB_TREE_TOP_EN)) begin
       if (!gate_failed) begin
         $error(
-            "idle gating: enables AES %b GHASH %b walker %b init %b re-encryption %b after %0d idle cycles, limit %0d",
+            "idle gating: enables AES %b GHASH %b walker %b init %b re-encryption %b tree top %b after %0d idle cycles, limit %0d",
             `UME_TB_AES_EN, `UME_TB_GHASH_EN, `UME_TB_WALKER_EN, `UME_TB_INIT_EN,
-            `UME_TB_REENC_EN, idle_run, GATE_IDLE_LIMIT);
+            `UME_TB_REENC_EN, `UME_TB_TREE_TOP_EN, idle_run, GATE_IDLE_LIMIT);
       end
       gate_failed = 1'b1;
     end

@@ -1901,8 +1901,20 @@ after any other cycle.
 
 The AES lanes, the GHASH unit and the walker each have a clock gate whose
 enable is high while any of its stages holds a valid item or a request waits
-for it. The idle-gating target below counts consecutive idle cycles. A RAM's
+for it. The initialization engine and the re-encryption engine each have one
+clock gate over the whole engine. Its enable is high while the engine is busy
+or a command or request waits for it, and for one more cycle after the
+initialization engine goes idle, so that its result pulses end. The tree top
+has a clock gate whose enable is high in every cycle that writes a node or
+changes its flags, high-water mark or error log, and while either reset is
+asserted. The idle-gating target below counts consecutive idle cycles. A RAM's
 enable is high only in cycles in which it makes an access.
+
+Storage banks held in flops (the tracker's line and pad buffers, the cache
+tags and fill buffers, the write-back buffers and the other arrays written by
+an enable) are clocked through gates that synthesis inserts, each enabled by
+the write enable of its bank. After 16 idle cycles no write enable of a RAM,
+a cache tag array, the tree top or the re-encryption line table is asserted.
 
 Clock-gate enables
 ~~~~~~~~~~~~~~~~~~
@@ -1928,8 +1940,14 @@ raise these signals.
    * - Walker and node cache
      - ``u_walker.o_clk_en``
      - 1
+   * - Initialization engine
+     - ``init_clk_en``
+     - 1
    * - Re-encryption engine
      - ``u_reenc.o_clk_en``
+     - 1
+   * - Tree top
+     - ``tree_top_clk_en``
      - 1
 
 Performance

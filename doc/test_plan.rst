@@ -618,8 +618,10 @@ is missed. The README gives the figures.
      - The same for writes, with the final flush.
      - passes
    * - ``top_idle_gating``
-     - The AES, GHASH and walker clock-gate enables after 16 idle cycles,
-       and all of them high in reset.
+     - The AES, GHASH, walker, initialization, re-encryption and tree-top
+       clock-gate enables and every storage write enable after 16 idle
+       cycles, with an initialization and a re-encryption started while
+       their engines are gated, and all the enables high in reset.
      - passes
 
 Formal proofs

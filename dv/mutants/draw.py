@@ -108,7 +108,7 @@ def main():
             handle.write(HEADER)
     with open(TABLE) as handle:
         existing = [line for line in handle.read().splitlines()[1:] if line]
-    next_id = len(existing) + 1
+    next_id = max((int(line.split("\t")[0][1:]) for line in existing), default=0) + 1
     with open(TABLE, "a") as handle:
         for key in picked:
             path, number, kind, code = keys[key]

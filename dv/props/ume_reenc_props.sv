@@ -18,6 +18,17 @@ module ume_reenc_props
     input logic o_aes_req_valid,
     input logic i_aes_req_ready,
     input aes_req_t o_aes_req,
+    input logic [AES_LANES-1:0] i_aes_rsp_valid,
+    input logic [AES_LANES-1:0] o_aes_rsp_ready,
+    input aes_rsp_t [AES_LANES-1:0] i_aes_rsp,
+    input logic o_gh_req_valid,
+    input logic i_gh_req_ready,
+    input gh_req_t o_gh_req,
+    input logic i_gh_rsp_valid,
+    input gh_rsp_t i_gh_rsp,
+    input logic o_mac_req_valid,
+    input logic i_mac_req_ready,
+    input mac_req_t o_mac_req,
     input logic o_dn_req_valid,
     input logic i_dn_req_ready,
     input dn_req_t o_dn_req,
@@ -25,7 +36,8 @@ module ume_reenc_props
     input dn_rsp_t i_dn_rsp,
     input logic i_mac_rsp_valid,
     input mac_rsp_t i_mac_rsp,
-    input logic o_err_valid
+    input logic o_err_valid,
+    input err_evt_t o_err
 );
 
   localparam int unsigned IV_FIELD_W = LINE_ADDR_W + MAJOR_W + MINOR_W;
@@ -97,6 +109,178 @@ module ume_reenc_props
     end
   end
 
+
+  // Answers per line of the page: the old line, its tag, masks, pads and hash
+  localparam int unsigned JOBS = 2 ** JOB_W;
+  localparam logic [BLOCKS_PER_LINE:0] ALL_BLOCKS = '1;
+
+  line_t text_r[LINES_PER_PAGE];
+  logic [LINES_PER_PAGE-1:0] read_ok_r;
+  logic [LINES_PER_PAGE-1:0] read_bad_r;
+  logic [LINES_PER_PAGE-1:0][BEATS_PER_LINE-1:0] beats_r;
+  mac_t tag_r[LINES_PER_PAGE];
+  logic [LINES_PER_PAGE-1:0] tag_got_r;
+  mac_t mask_r[2][LINES_PER_PAGE];
+  logic [BLOCKS_PER_LINE-1:0][BLOCK_W-1:0] pads_r[2][LINES_PER_PAGE];
+  logic [BLOCKS_PER_LINE:0] got_r[2][LINES_PER_PAGE];
+  mac_t hash_r[LINES_PER_PAGE];
+  logic [LINES_PER_PAGE-1:0] hash_got_r;
+  logic err_seen_r;
+  line_idx_t read_line_r[TAGS];
+  line_idx_t mac_line_r[2 ** TRK_TAG_W];
+  logic mac_write_r[2 ** TRK_TAG_W];
+  line_idx_t aes_job_line_r[JOBS];
+  logic aes_job_new_r[JOBS];
+  line_idx_t gh_job_line_r[JOBS];
+  logic gh_job_old_r[JOBS];
+
+  logic dn_read_fire;
+  logic mac_store_fire;
+  logic gh_fire;
+  line_idx_t gh_line;
+  logic gh_old;
+
+  assign dn_read_fire = o_dn_req_valid && i_dn_req_ready && o_dn_req.cls == DN_DATA_RD;
+  assign mac_store_fire = o_mac_req_valid && i_mac_req_ready && o_mac_req.write;
+  assign gh_fire = o_gh_req_valid && i_gh_req_ready;
+
+  function automatic logic checked(input line_idx_t line);
+    return read_ok_r[line] && tag_got_r[line] && hash_got_r[line] && got_r[0][line] == ALL_BLOCKS &&
+        ((hash_r[line] ^ mask_r[0][line]) == tag_r[line]);
+  endfunction
+
+  // Find the line whose old text a hash request carries
+  always_comb begin
+    gh_line = '0;
+    gh_old  = 1'b0;
+    for (int l = 0; l < LINES_PER_PAGE; l++) begin
+      if (read_ok_r[l] && o_gh_req.data == text_r[l]) begin
+        gh_line = line_idx_t'(l);
+        gh_old  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_seen_r <= 1'b0;
+      read_ok_r <= '0;
+    end else begin
+      if (accept) begin
+        err_seen_r <= 1'b0;
+        read_ok_r <= '0;
+        read_bad_r <= '0;
+        beats_r <= '0;
+        tag_got_r <= '0;
+        hash_got_r <= '0;
+        for (int l = 0; l < LINES_PER_PAGE; l++) begin
+          got_r[0][l] <= '0;
+          got_r[1][l] <= '0;
+        end
+      end else begin
+        if (o_err_valid) begin
+          err_seen_r <= 1'b1;
+        end
+
+        // Old line, beat by beat
+        if (dn_read_fire) begin
+          read_line_r[o_dn_req.tag] <= dn_line;
+          beats_r[dn_line] <= '0;
+          read_bad_r[dn_line] <= 1'b0;
+        end
+        if (i_dn_rsp_valid && !i_dn_rsp.write) begin
+          text_r[read_line_r[i_dn_rsp.tag]][i_dn_rsp.beat*DATA_W+:DATA_W] <= i_dn_rsp.data;
+          beats_r[read_line_r[i_dn_rsp.tag]][i_dn_rsp.beat] <= 1'b1;
+          if (i_dn_rsp.resp != RESP_OKAY) begin
+            read_bad_r[read_line_r[i_dn_rsp.tag]] <= 1'b1;
+          end else if (beats_r[read_line_r[i_dn_rsp.tag]] != '0 &&
+                       !read_bad_r[read_line_r[i_dn_rsp.tag]]) begin
+            read_ok_r[read_line_r[i_dn_rsp.tag]] <= 1'b1;
+          end
+        end
+
+        // Stored tag
+        if (o_mac_req_valid && i_mac_req_ready) begin
+          mac_line_r[o_mac_req.tag]  <= o_mac_req.line[LINE_IN_PAGE_W-1:0];
+          mac_write_r[o_mac_req.tag] <= o_mac_req.write;
+        end
+        if (i_mac_rsp_valid && !i_mac_rsp.error && !mac_write_r[i_mac_rsp.tag]) begin
+          tag_got_r[mac_line_r[i_mac_rsp.tag]] <= 1'b1;
+          tag_r[mac_line_r[i_mac_rsp.tag]] <= i_mac_rsp.mac;
+        end
+
+        // Masks and pads under the old and the new counter
+        if (aes_fire) begin
+          aes_job_line_r[o_aes_req.job] <= aes_line;
+          aes_job_new_r[o_aes_req.job] <= (o_aes_req.data[BLOCK_W-1-:IV_FIELD_W] !=
+                                           {page_addr_r, aes_line, old_major_r, minors_r[aes_line]});
+        end
+        for (int l = 0; l < AES_LANES; l++) begin
+          if (i_aes_rsp_valid[l] && o_aes_rsp_ready[l]) begin
+            for (int n = 0; n <= BLOCKS_PER_LINE; n++) begin
+              if (i_aes_rsp[l].counter == 3'(n + 1)) begin
+                got_r[aes_job_new_r[i_aes_rsp[l].job]][aes_job_line_r[i_aes_rsp[l].job]][n] <= 1'b1;
+              end
+            end
+            if (i_aes_rsp[l].counter == 3'd1) begin
+              mask_r[aes_job_new_r[i_aes_rsp[l].job]][aes_job_line_r[i_aes_rsp[l].job]] <=
+                  i_aes_rsp[l].result[BLOCK_W-1-:MAC_W];
+            end
+            for (int b = 0; b < BLOCKS_PER_LINE; b++) begin
+              if (i_aes_rsp[l].counter == 3'(b + 2)) begin
+                pads_r[aes_job_new_r[i_aes_rsp[l].job]][aes_job_line_r[i_aes_rsp[l].job]][b] <=
+                    i_aes_rsp[l].result;
+              end
+            end
+          end
+        end
+
+        // Hash of the old line
+        if (gh_fire) begin
+          gh_job_line_r[o_gh_req.job] <= gh_line;
+          gh_job_old_r[o_gh_req.job]  <= gh_old;
+        end
+        if (i_gh_rsp_valid && gh_job_old_r[i_gh_rsp.job]) begin
+          hash_got_r[gh_job_line_r[i_gh_rsp.job]] <= 1'b1;
+          hash_r[gh_job_line_r[i_gh_rsp.job]] <= i_gh_rsp.hash[BLOCK_W-1-:MAC_W];
+        end
+      end
+    end
+  end
+
+  // Read each other line again only after a failed read
+  a_read_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dn_read_fire |-> active_r && !read_ok_r[dn_line])
+  else $error("reenc props: line read again after a good read");
+
+  // Write a line only once its old copy has passed the check
+  a_write_after_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dn_write_fire |-> checked(dn_line))
+  else $error("reenc props: line written before its old copy was checked");
+
+  // The line written is the old plaintext under the new pads
+  a_write_new_pads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dn_write_fire |-> got_r[1][dn_line] == ALL_BLOCKS && o_dn_req.strb == '1 &&
+          o_dn_req.data == (text_r[dn_line] ^ blocks_to_line(pads_r[0][dn_line]) ^
+                            blocks_to_line(pads_r[1][dn_line])))
+  else $error("reenc props: line written with data other than the old text under the new pads");
+
+  // Nothing is written once an error is reported
+  a_quiet_after_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid || err_seen_r |-> !dn_write_fire && !mac_store_fire)
+  else $error("reenc props: write after a reported error");
+
+  // A failed check is reported with its line
+  a_fail_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid && o_err.cause == CAUSE_REENC_TAG |->
+          !checked(o_err.addr[LINE_OFS_W+:LINE_IN_PAGE_W]) &&
+          o_err.addr[ADDR_W-1:LINE_OFS_W+LINE_IN_PAGE_W] == page_addr_r)
+  else $error("reenc props: tag error reported for a line that passed");
+
   // Touch only the other lines of the page
   a_write_other_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -144,6 +328,17 @@ bind ume_reenc ume_reenc_props u_props (
     .o_aes_req_valid(o_aes_req_valid),
     .i_aes_req_ready(i_aes_req_ready),
     .o_aes_req      (o_aes_req),
+    .i_aes_rsp_valid(i_aes_rsp_valid),
+    .o_aes_rsp_ready(o_aes_rsp_ready),
+    .i_aes_rsp      (i_aes_rsp),
+    .o_gh_req_valid (o_gh_req_valid),
+    .i_gh_req_ready (i_gh_req_ready),
+    .o_gh_req       (o_gh_req),
+    .i_gh_rsp_valid (i_gh_rsp_valid),
+    .i_gh_rsp       (i_gh_rsp),
+    .o_mac_req_valid(o_mac_req_valid),
+    .i_mac_req_ready(i_mac_req_ready),
+    .o_mac_req      (o_mac_req),
     .o_dn_req_valid (o_dn_req_valid),
     .i_dn_req_ready (i_dn_req_ready),
     .o_dn_req       (o_dn_req),
@@ -151,5 +346,6 @@ bind ume_reenc ume_reenc_props u_props (
     .i_dn_rsp       (i_dn_rsp),
     .i_mac_rsp_valid(i_mac_rsp_valid),
     .i_mac_rsp      (i_mac_rsp),
-    .o_err_valid    (o_err_valid)
+    .o_err_valid    (o_err_valid),
+    .o_err          (o_err)
 );

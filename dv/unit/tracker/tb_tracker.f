@@ -4,3 +4,4 @@
 dv/common/ume_tb_crypto_pkg.sv
 dv/unit/tracker/tb_tracker.sv
 dv/props/ume_tracker_props.sv
+dv/props/ume_tracker_merge_props.sv

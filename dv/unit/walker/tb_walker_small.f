@@ -5,3 +5,4 @@ dv/common/ume_tb_crypto_pkg.sv
 dv/unit/walker/tb_walker_env.sv
 dv/unit/walker/tb_walker_small.sv
 dv/props/ume_walker_props.sv
+dv/props/ume_walker_bound_props.sv

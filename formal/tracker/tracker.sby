@@ -5,6 +5,8 @@ live
 reach
 chain
 chain_reach
+merge
+merge_reach
 
 [options]
 order: mode bmc
@@ -19,6 +21,10 @@ chain: mode bmc
 chain: depth 16
 chain_reach: mode cover
 chain_reach: depth 16
+merge: mode bmc
+merge: depth 18
+merge_reach: mode cover
+merge_reach: depth 18
 
 [engines]
 order: abc bmc3
@@ -27,6 +33,8 @@ live: abc bmc3
 chain: abc bmc3
 reach: smtbmc yices
 chain_reach: smtbmc yices
+merge: smtbmc yices
+merge_reach: smtbmc yices
 
 [script]
 order: read_slang --top tracker_formal -G DATA_CHECK=0 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
@@ -35,6 +43,8 @@ live: read_slang --top tracker_formal -G DATA_CHECK=0 -G FAIR=1 -G TWO_IDS=0 -G 
 reach: read_slang --top tracker_formal ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 chain: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 chain_reach: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+merge: read_slang --top tracker_formal -G DATA_CHECK=0 -G MERGE_CHECK=1 -G MAX_READS=0 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+merge_reach: read_slang --top tracker_formal -G DATA_CHECK=0 -G MERGE_CHECK=1 -G MAX_READS=0 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 prep -top tracker_formal
 memory_map
 opt -fast

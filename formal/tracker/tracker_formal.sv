@@ -6,6 +6,7 @@ module tracker_formal
     parameter bit FAIR = 1'b0,
     parameter bit DATA_CHECK = 1'b1,
     parameter bit CHAIN_CHECK = 1'b0,
+    parameter bit MERGE_CHECK = 1'b0,
     parameter bit TWO_IDS = 1'b1,
     parameter int unsigned AGE_LIMIT = 28,
     parameter int unsigned MAX_READS = 4,
@@ -19,6 +20,9 @@ module tracker_formal
     input logic any_wr_line,
     input logic any_wr_id,
     input logic [7:0] any_wr_byte,
+    input logic [LINE_BYTES-1:0] any_wr_bits,
+    input logic [LINE_BYTES-1:0] any_wr_strb,
+    input logic [LINE_BYTES-1:0] any_old_bits,
     input logic any_dn_ready,
     input logic any_dn_answer,
     input logic any_rsp_ready,
@@ -36,11 +40,23 @@ module tracker_formal
   localparam line_addr_t LINE_PASS = {28'h020, 6'd5};
 
   line_t any_wr_data;
+  line_t merge_data;
+  line_t old_data;
   logic rst_n = 1'b0;
   logic [7:0] now = '0;
 
-  // Written data differs in its low byte only, which the stand-in hash covers
-  assign any_wr_data = line_t'(any_wr_byte);
+  // Written data differs in its low byte only, which the stand-in hash covers.
+  // For the merge every byte carries one free bit, so every byte can differ.
+  always_comb begin
+    merge_data = '0;
+    old_data   = '0;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      merge_data[8*b] = any_wr_bits[b];
+      old_data[8*b]   = any_old_bits[b];
+    end
+  end
+
+  assign any_wr_data = MERGE_CHECK ? merge_data : line_t'(any_wr_byte);
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
@@ -88,6 +104,7 @@ module tracker_formal
   logic wr_data_valid_r;
   logic [PTR_W-1:0] wr_data_idx_r;
   line_t wr_data_r;
+  logic [LINE_BYTES-1:0] wr_strb_r;
   logic [PTR_W-1:0] rd_rsp_idx;
   logic [PTR_W-1:0] wr_rsp_idx;
   logic rd_rsp_valid;
@@ -191,7 +208,7 @@ module tracker_formal
       .i_wr_data_valid (wr_data_valid_r),
       .i_wr_data_idx   (wr_data_idx_r),
       .i_wr_data       (wr_data_r),
-      .i_wr_strb       ('1),
+      .i_wr_strb       (wr_strb_r),
       .o_rd_rsp_valid  (rd_rsp_valid),
       .i_rd_rsp_ready  (rsp_ready_env),
       .o_rd_rsp_idx    (rd_rsp_idx),
@@ -249,12 +266,14 @@ module tracker_formal
       wr_data_valid_r <= wr_valid && wr_alloc_ready;
       wr_data_idx_r <= wr_alloc_idx;
       wr_data_r <= any_wr_data;
+      wr_strb_r <= MERGE_CHECK ? any_wr_strb : '1;
     end
   end
 
   // -------------------------------------------------------------------------
   // Stand-ins, one request at a time each. Pads and masks are zero and the
-  // hash carries the low data bits, so a stale line fails its tag.
+  // hash carries the low data bits, so a stale line fails its tag. For the
+  // merge the protected line starts with free data and its matching tag.
   // -------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
@@ -265,8 +284,8 @@ module tracker_formal
       gh_busy_r   <= 1'b0;
       dn_busy_r   <= 1'b0;
       dn_beat_r   <= 1'b0;
-      mac_store_r <= '0;
-      dram_r[0]   <= '0;
+      mac_store_r <= MERGE_CHECK ? old_data[MAC_W-1:0] : '0;
+      dram_r[0]   <= MERGE_CHECK ? old_data : '0;
       dram_r[1]   <= '0;
     end else begin
       if (ctr_req_valid && !ctr_busy_r && ctr_ready_env) begin
@@ -308,7 +327,11 @@ module tracker_formal
         dn_held_r <= dn_req;
         dn_beat_r <= 1'b0;
         if (dn_req.cls == DN_DATA_WR) begin
-          dram_r[dn_req.line_addr==LINE_PASS] <= dn_req.data;
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            if (dn_req.strb[b]) begin
+              dram_r[dn_req.line_addr==LINE_PASS][8*b+:8] <= dn_req.data[8*b+:8];
+            end
+          end
         end
       end else if (dn_busy_r && dn_answer_env) begin
         dn_beat_r <= !dn_beat_r;
@@ -334,7 +357,7 @@ module tracker_formal
           src: MAC_SRC_TRACKER,
           tag: mac_held_r.tag,
           error: 1'b0,
-          mac: mac_store_r ^ mac_t'(CHAIN_CHECK && any_mac_flip)
+          mac: mac_store_r ^ mac_t'((CHAIN_CHECK || MERGE_CHECK) && any_mac_flip)
       };
   // Results leave in counter order, one lane each, while the lanes are taken
   always_comb begin
@@ -547,6 +570,87 @@ module tracker_formal
   end
 
   // -------------------------------------------------------------------------
+  // Partial writes: the new bytes, the old line and its check per entry
+  // -------------------------------------------------------------------------
+
+  localparam int unsigned WR_BIT = TRK_TAG_W - 1;
+  localparam int unsigned OLD_TAG_BIT = TRK_TAG_W - 2;
+
+  line_t new_data_r[ENTRIES];
+  logic [LINE_BYTES-1:0] new_strb_r[ENTRIES];
+  logic [ENTRIES-1:0] wr_prot_r;
+  line_t old_line_r[ENTRIES];
+  logic [ENTRIES-1:0][BEATS_PER_LINE-1:0] old_beats_r;
+  logic [ENTRIES-1:0] old_mac_got_r;
+  mac_t old_mac_r[ENTRIES];
+  logic [ENTRIES-1:0] old_hash_got_r;
+  mac_t old_hash_r[ENTRIES];
+  logic [ENTRIES-1:0] old_pass;
+  logic [ENTRIES-1:0] partial;
+  logic [PTR_W-1:0] dn_held_slot;
+  logic [PTR_W-1:0] mac_held_slot;
+  logic [PTR_W-1:0] gh_held_slot;
+  logic [PTR_W-1:0] dn_write_slot;
+  logic dn_old_answer;
+  logic mac_old_answer;
+  logic gh_old_answer;
+  logic dn_new_write;
+  line_t merged;
+
+  assign dn_held_slot = PTR_W'(dn_held_r.tag);
+  assign mac_held_slot = PTR_W'(mac_held_r.tag);
+  assign gh_held_slot = PTR_W'(gh_held_r.job);
+  assign dn_write_slot = PTR_W'(dn_req.tag);
+  assign dn_old_answer = dn_rsp_valid && !dn_rsp.write && dn_held_r.tag[WR_BIT] &&
+      dn_held_r.tag[OLD_TAG_BIT];
+  assign mac_old_answer = mac_rsp_valid && mac_held_r.tag[WR_BIT] && mac_held_r.tag[OLD_TAG_BIT];
+  assign gh_old_answer = gh_rsp_valid && gh_held_r.job[WR_BIT] && gh_held_r.job[OLD_TAG_BIT];
+  assign dn_new_write = dn_req_valid && !dn_busy_r && dn_ready_env && dn_req.cls == DN_DATA_WR &&
+      dn_req.tag[WR_BIT] && !dn_req.tag[OLD_TAG_BIT];
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      partial[e]  = wr_prot_r[e] && (new_strb_r[e] != '1);
+      old_pass[e] = old_mac_got_r[e] && old_hash_got_r[e] && (old_hash_r[e] == old_mac_r[e]);
+    end
+    merged = old_line_r[dn_write_slot];
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (new_strb_r[dn_write_slot][b]) begin
+        merged[8*b+:8] = new_data_r[dn_write_slot][8*b+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_fire) begin
+      wr_prot_r[wr_alloc_idx] <= !any_wr_line;
+      old_beats_r[wr_alloc_idx] <= '0;
+      old_mac_got_r[wr_alloc_idx] <= 1'b0;
+      old_hash_got_r[wr_alloc_idx] <= 1'b0;
+    end
+    if (wr_data_valid_r) begin
+      new_data_r[wr_data_idx_r] <= wr_data_r;
+      new_strb_r[wr_data_idx_r] <= wr_strb_r;
+    end
+    if (dn_old_answer) begin
+      old_beats_r[dn_held_slot][dn_rsp.beat] <= 1'b1;
+      if (dn_rsp.beat) begin
+        old_line_r[dn_held_slot][LINE_BITS-1:DATA_W] <= dn_rsp.data;
+      end else begin
+        old_line_r[dn_held_slot][DATA_W-1:0] <= dn_rsp.data;
+      end
+    end
+    if (mac_old_answer) begin
+      old_mac_got_r[mac_held_slot] <= 1'b1;
+      old_mac_r[mac_held_slot] <= mac_rsp.mac;
+    end
+    if (gh_old_answer) begin
+      old_hash_got_r[gh_held_slot] <= 1'b1;
+      old_hash_r[gh_held_slot] <= gh_rsp.hash[BLOCK_W-1-:MAC_W];
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Properties
   // -------------------------------------------------------------------------
 
@@ -563,7 +667,8 @@ module tracker_formal
       assert (!wr_rsp_valid || wr_order_ok);
 
       // A read fetches after the writes allocated before it have landed
-      if (!CHAIN_CHECK && dn_req_valid && !dn_busy_r && dn_ready_env && dn_req.cls == DN_DATA_RD) begin
+      if (!CHAIN_CHECK && !MERGE_CHECK && dn_req_valid && !dn_busy_r && dn_ready_env &&
+          dn_req.cls == DN_DATA_RD) begin
         assert (wr_ack_count_r[dn_req.line_addr==LINE_PASS] == rd_snap_r[PTR_W'(dn_req.tag)]);
         if (dn_req.line_addr == LINE_PROT) begin
           assert (mac_write_count_r == rd_snap_r[PTR_W'(dn_req.tag)]);
@@ -575,7 +680,7 @@ module tracker_formal
         assert (rd_rsp_resp == RESP_OKAY);
         assert (rd_rsp_data == expect_r[rd_rsp_idx]);
       end
-      if (!CHAIN_CHECK && wr_rsp_fire) begin
+      if (!CHAIN_CHECK && !MERGE_CHECK && wr_rsp_fire) begin
         assert (wr_rsp_resp == RESP_OKAY);
       end
 
@@ -603,7 +708,25 @@ module tracker_formal
         assert (aes_req.data[BLOCK_W-1-:IV_FIELD_W] == iv_r[aes_write][aes_slot]);
       end
 
-      if (CHAIN_CHECK) begin
+
+      // A partial protected write stores its strobed bytes over the old line,
+      // and only once that line has passed its check. Pads are zero here.
+      if (MERGE_CHECK && dn_new_write && wr_prot_r[dn_write_slot]) begin
+        if (partial[dn_write_slot]) begin
+          assert (old_pass[dn_write_slot] && old_beats_r[dn_write_slot] == '1);
+          assert (dn_req.data == merged);
+        end else begin
+          assert (dn_req.data == new_data_r[dn_write_slot]);
+        end
+      end
+      if (MERGE_CHECK && wr_rsp_fire && partial[wr_rsp_idx] && !old_pass[wr_rsp_idx]) begin
+        assert (wr_rsp_resp == RESP_SLVERR);
+      end
+
+      if (MERGE_CHECK) begin
+        cover (dn_new_write && partial[dn_write_slot]);
+        cover (wr_rsp_fire && partial[wr_rsp_idx] && wr_rsp_resp == RESP_SLVERR);
+      end else if (CHAIN_CHECK) begin
         cover (rd_rsp_fire && rd_prot_r[rd_rsp_idx] && rd_rsp_resp == RESP_OKAY);
         cover (rd_rsp_fire && rd_prot_r[rd_rsp_idx] && rd_rsp_resp == RESP_SLVERR && ctr_ok_r[rd_rsp_idx]);
       end else begin

@@ -17,7 +17,7 @@ which every test passed and ``dv/known_issues.txt`` listed no test. Model result
 in which every configuration that must pass passed and every earlier rule
 failed with its expected message. The two long configurations were not run. A
 model run named with "fails as expected" selects the rule before the fix and
-shows the failing case. Rows FV-01 to FV-05 state the properties that
+shows the failing case. Rows FV-01 to FV-09 state the properties that
 ``make formal`` proves and that the bind checkers in ``dv/props`` assert in
 every test, with the results of the last ``make formal``.
 
@@ -410,3 +410,50 @@ every test, with the results of the last ``make formal``.
        * ``a_walk_bound`` checks every verify walk in every test against
          twice the stated bound, with the node read and tree MAC times
          measured in the run.
+   * - FV-06
+     - A verify or update walk accepted at the walker's port is not answered
+       within the walk bound of the specification.
+     - major
+     - The bound is stated at the walker's ports in the specification, as V
+       for a verify walk with the allowed waits added, and as the update walk
+       bound for update walks.
+     - * No proof. The smallest legal walker (two slots, ten node entries)
+         has V near 300 cycles, far past the depth that bounded model
+         checking reaches in CI. See the gaps in the test plan.
+       * ``a_walk_within_bound`` checks every verify and update walk in every
+         test at the ports, with node read and tree MAC times measured in the
+         run.
+   * - FV-07
+     - Re-encryption writes a line before its old copy passed the check,
+       writes one twice, touches the written line, writes under a counter
+       other than the new major with minor 0, or writes after a failed check.
+     - critical
+     - Each line slot writes only after its old tag, hash, mask and pads
+       agree, and a failed check stops the page and is reported.
+     - * Proof ``reenc/check`` and ``reenc/reach`` in ``make formal``, with
+         free cipher and tag answers, bounded at 18 cycles (the first two
+         lines of a page). Passes.
+       * ``a_read_once``, ``a_write_after_check``, ``a_write_new_pads``,
+         ``a_quiet_after_error`` and ``a_fail_reported`` run in every test.
+   * - FV-08
+     - A partial protected write stores bytes other than its strobed bytes
+       over the old line, or stores after its old line failed its check.
+     - critical
+     - The tracker merges the strobed bytes onto the decrypted old line only
+       after the old line's tag matched, and answers SLVERR otherwise.
+     - * Proof ``tracker/merge`` and ``tracker/merge_reach`` in ``make
+         formal``, bounded at 18 cycles. Passes.
+       * ``a_merge_after_pass``, ``a_merge_bytes`` and
+         ``a_merge_fail_slverr`` run in every test.
+   * - FV-09
+     - Initialization gives a page a major other than the high-water mark
+       plus one or non-zero minors, leaves the mark below it, or writes a
+       line, MAC line, counter block or node outside its region.
+     - critical
+     - The engine takes the mark after the drain, raises it once, and
+       derives every address from the region and its span.
+     - * Proof ``init/check`` and ``init/reach`` in ``make formal``, bounded
+         at 32 cycles (the mark and the first counter block). Passes.
+       * ``a_hwm_raised``, ``a_write_after_raise``, ``a_data_in_region``,
+         ``a_ctr_in_region``, ``a_mac_in_region``, ``a_node_in_region`` and
+         ``a_done_region`` run in every test.

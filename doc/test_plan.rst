@@ -652,17 +652,9 @@ Results
 ~~~~~~~
 
 The time column gives the wall-clock time of each proof in the last
-``make formal``, model build included. That run took 7.5 minutes on its two
-jobs (340 seconds of CPU time) while the machine ran other jobs, and it has
-not been timed on idle cores. ``tracker/live`` and ``tracker/reach``
-were timed again alone after their last change. In the ``make formal`` run both counter cache proofs
-stopped at elaboration,
-because their file list does not yet name the counter cache's two new
-files (``ume_ctr_exec`` and ``ume_ctr_install``), so ``make formal`` fails.
-Their rows give the CPU time of the last run in which they passed, which
-with 179 seconds between them would keep ``make formal`` near its aim of 10
-minutes. An earlier run of the tracker proofs shared the machine with three
-simulations and took between two and five times as long.
+``make formal``, model build included. That run passed all 15 proofs in 13.2
+minutes on its two jobs (1,190 seconds of CPU time) while the machine ran
+other jobs at a load of 30 to 40, and it has not been timed on idle cores.
 
 .. list-table::
    :header-rows: 1
@@ -679,25 +671,25 @@ simulations and took between two and five times as long.
        completions of two IDs leave in allocation order per ID, and a read
        fetches only after every write allocated before it to its line has
        landed with its tag.
-     - 84 s
+     - 51 s
      - passes
    * - ``tracker/data``
      - abc bmc3, 16
      - Reads return the data of the last write allocated before them, with
        two IDs and per-ID order asserted (three reads and two writes).
-     - 202 s
+     - 109 s
      - passes
    * - ``tracker/live``
      - abc bmc3, 32
      - With stand-ins that always answer, a read and a write each leave
        within 28 cycles of allocation.
-     - 133 s
+     - 74 s
      - passes
    * - ``tracker/reach``
      - cover, 16
      - A protected and a passthrough read return written data, and a read
        completes ahead of an older open read of the other ID (step 9).
-     - 54 s
+     - 105 s
      - passes
    * - ``tracker/chain``
      - abc bmc3, 16
@@ -705,13 +697,13 @@ simulations and took between two and five times as long.
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 112 s
+     - 60 s
      - passes
    * - ``tracker/chain_reach``
      - cover, 16
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 92 s
+     - 57 s
      - passes
    * - ``ctr_cache/counter``
      - abc bmc3, 26
@@ -722,20 +714,64 @@ simulations and took between two and five times as long.
        the last one, and a read returns the last counter. Re-encryption gets
        the next major, and the high-water mark covers an overflow's major
        before its answer leaves.
-     - 120 s
-     - fails at elaboration
+     - 100 s
+     - passes
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
-     - 59 s
-     - fails at elaboration
+     - 82 s
+     - passes
    * - ``hwm/rise``
      - k-induction, 2
      - The high-water mark never falls outside a cold reset, and it is at
        least every major raised to it.
-     - 72 s
+     - 47 s
+     - passes
+   * - ``tracker/merge``
+     - smtbmc yices, 18
+     - With MAC answers that differ freely, a partial protected write is
+       stored only after its old line passed its check, as the strobed new
+       bytes over the old line, and a write whose old line failed answers
+       SLVERR.
+     - 132 s
+     - passes
+   * - ``tracker/merge_reach``
+     - cover, 18
+     - A partial write is stored over free old data (step 17), and one over
+       a failed line answers SLVERR (step 14).
+     - 35 s
+     - passes
+   * - ``reenc/check``
+     - abc bmc3, 18
+     - For a watched line, every request lies in the page and off the written
+       line, pads use the old counter or the new major with minor 0, the line
+       is read at most once, and it is written and its tag stored at most
+       once, only after its old copy passed the check, as the old text under both pads
+       with the tag of the new line. Nothing is written once an error is
+       reported, and only tag errors are reported.
+     - 241 s
+     - passes
+   * - ``reenc/reach``
+     - cover, 18
+     - A failed check is reported (step 13), and the watched line is written
+       (step 14) and its tag stored (step 17).
+     - 44 s
+     - passes
+   * - ``init/check``
+     - smtbmc yices, 32
+     - The mark rises once per command, to the mark at the command plus one.
+       Every write follows the rise and lies in the region: data lines, MAC
+       lines and counter blocks of its pages, each counter block holding the
+       new major, the command's key ID and minors 0, and tree nodes wholly
+       inside it. Data pads use the new major with minor 0.
+     - 291 s
+     - passes
+   * - ``init/reach``
+     - cover, 31
+     - The mark is raised (step 9) and a counter block is written (step 30).
+     - 83 s
      - passes
 
 Depths
@@ -770,9 +806,33 @@ depths were chosen as follows.
   forward path removed, so that two close increments read the same stale
   block, fails this proof at step 25.
 * ``hwm/rise`` is an unbounded proof by induction.
+* ``tracker/merge`` runs to 18 cycles (steps 0 to 17). The protected line
+  starts with free data and its matching tag, so the old bytes differ from
+  the new ones. A partial write is first stored at step 17 and a failed one
+  first answers SLVERR at step 14 (``tracker/merge_reach``). The proof
+  covers one merge and its failure, not a merge over a line that an earlier
+  write in the same run changed.
+* ``reenc/check`` runs to 18 cycles (steps 0 to 17). With the stand-ins the
+  first line of a page is written at step 14 and its new tag stored at step
+  17, and a failed check is first reported at step 13 (``reenc/reach``). The
+  proof therefore covers the first two lines of a page, which run in the two
+  line slots together, for any watched line, written line, page and
+  counters. A whole page takes about 1,000 cycles in the unit test, so the
+  end of a page and the claim that every other line is written are checked
+  only in simulation (``a_done_all_lines``).
+* ``init/check`` runs to 32 cycles (steps 0 to 31). A command first raises
+  the mark at step 9 and writes its first counter block at step 30
+  (``init/reach``), after the drain, the drops and 19 cycles that clear the
+  on-chip nodes. The proof covers the mark and the first counter block of
+  any region of a 16-page window, which is all that the solver reaches
+  within the time limit. Data lines, MAC lines and nodes are first written
+  after about 55 cycles and are checked in simulation only
+  (``a_data_in_region``, ``a_mac_in_region``, ``a_node_in_region``).
 
-The tracker harness follows every entry by the index that the tracker
-gives at allocation and at completion. Reads and writes carry one of two IDs
+The re-encryption harness watches one free line of the page, and the
+initialization harness one free page and line. The tracker harness follows
+every entry by the index that the tracker gives at allocation and at
+completion. Reads and writes carry one of two IDs
 (except in ``tracker/live``), every read is the last line of its burst, and
 each write's data is sent one cycle after its allocation under the index
 that the allocation returned.
@@ -792,7 +852,8 @@ unit owns.
    outside a cold reset (``hwm/rise``, ``a_hwm_rises``).
 #. Initialization gives every line of its region the mark taken at its
    command plus one, with minor zero, and raises the mark to it
-   (``a_pad_counter`` and ``a_hwm_raised`` of the initialization checker).
+   (``init/check``, and ``a_pad_counter`` and ``a_hwm_raised`` of the
+   initialization checker).
    Because every major handed out so far is at most the mark, the new
    counters are above every earlier counter of those lines.
 #. Every pad request of the tracker carries the line address and the counter
@@ -801,7 +862,8 @@ unit owns.
    partial write carries the old counter of that answer
    (``a_iv_from_counter`` only). Every pad request of re-encryption carries the
    line's old counter, to decrypt, or the new major with minor zero, to
-   encrypt (``a_pad_counter`` of the re-encryption checker).
+   encrypt (``reenc/check``, and ``a_pad_counter`` of the re-encryption
+   checker).
 
 The parts rest on these assumptions. A key slot is reloaded only after its
 traffic has drained, as the specification requires. A counter block read from
@@ -841,33 +903,77 @@ and top-level test. They observe unit ports only.
        ``a_hwm_covers``. The history of
        a region is dropped when the region is invalidated for initialization,
        and all history is dropped at reset.
+   * - ``ume_tracker_merge_props``
+     - ``ume_tracker``
+     - ``a_merge_after_pass``, ``a_merge_bytes``, ``a_merge_fail_slverr``.
+       The old line, its tag, hash and pads are followed by the write
+       entry's tag.
    * - ``ume_reenc_props``
      - ``ume_reenc``
      - ``a_write_other_line``, ``a_store_once``, ``a_done_all_lines`` (unless
        the page was stopped by an error, a failed MAC fill or the lock),
-       ``a_pad_counter``
+       ``a_pad_counter``, ``a_read_once``, ``a_write_after_check``,
+       ``a_write_new_pads``, ``a_quiet_after_error``, ``a_fail_reported``.
+       Every line of the page is followed, and the hash of an old line is
+       matched by the text it carries.
    * - ``ume_init_props``
      - ``ume_init``
-     - ``a_pad_counter``, ``a_hwm_raised``
+     - ``a_pad_counter``, ``a_hwm_raised``, ``a_write_after_raise``,
+       ``a_data_in_region``, ``a_ctr_in_region``, ``a_mac_in_region``,
+       ``a_node_in_region``, ``a_done_region`` (the first and last page of
+       the region)
    * - ``ume_tree_top_props``
      - ``ume_tree_top``
      - ``a_hwm_rises``, ``a_hwm_taken``
    * - ``ume_walker_props``
      - ``ume_walker``
      - ``a_walk_rsp_open``, ``a_walk_bound``
+   * - ``ume_walker_bound_props``
+     - ``ume_walker``
+     - ``a_walk_within_bound``, at the ports only, against the bounds of the
+       specification: 2V + (``DN_RETRIES`` + 1) x R for a verify walk and
+       7 x (walk slots) x (P + 5 + H + V) for an update walk, with R and H
+       the longest node read and tree MAC of the run so far
 
 Gaps
 ~~~~
 
-* No proof covers the walk bound. The walker states its bound in its
-  source, not yet in the specification. At the smallest size it is about 100
-  cycles with stand-ins that answer at once, which is beyond the depth that
-  bounded model checking of the walker reaches in CI's budget. A proof was
-  not attempted. ``a_walk_bound`` checks every verify walk in simulation
-  against twice the stated bound, with node read and tree MAC times measured
-  in the same run.
-* Re-encryption of a whole page (63 lines) and initialization are not proved
-  formally. Their checkers run in simulation only.
+* No proof covers the walk bound, and ``walker/bound`` is not in
+  ``formal/proofs.txt``. The harness in ``formal/walker`` drives the walker
+  at its ports only, with two walk slots, ten node entries (the least that
+  the walker accepts) and a node cache of two lines, reads the walker's
+  files from its file list, and asserts the specification's bounds on every
+  verify and update walk. At that size P is 28 and V is at least 257 + 5R +
+  H, near 300 cycles with stand-ins that answer in the next cycle, and the
+  update bound is several thousand. Two runs were made, each under a limit
+  of 900 seconds on a loaded machine. The cover task reached step 13 with no
+  walk answered, and the bounded check at depth 320 did not finish building
+  its model. A proof needs a depth past V, or an inductive invariant on the
+  walker's slots and node entries, which the port-level harness does not
+  have.
+  ``a_walk_bound`` and ``a_walk_within_bound`` check the bound in every
+  simulation.
+* The re-encryption proof covers the start of a page and the
+  initialization proof the start of a command, as their depths above
+  describe. The end of a page and of a command are checked in simulation
+  only.
+* The re-encryption, initialization and walker proofs read a clock gate
+  from ``formal/common`` that passes every edge, because the solver cannot
+  model the latch. They therefore assume that the clock enable covers every
+  change of state, which the idle-gating test checks only for the AES pool,
+  GHASH and walker. These proofs also tie to zero the fill bits that the
+  reader leaves undefined in indexed part-select writes, which are never
+  stored.
+* The re-encryption stand-ins answer one request at a time per channel with
+  free stalls, downstream answers are always OKAY, and the new major is above
+  the old one, as the counter cache gives it. AES results and read data
+  carry one free bit in each byte, and the hash stand-in is a fold of the
+  line, so results are free but consistent within a run. The tracker's
+  ``merge`` task uses the same one bit per byte for written and old data.
+* The initialization stand-ins answer with zero AES and hash results,
+  because no property reads them, and only the command raises the mark. The
+  window is 16 pages at fixed addresses, and commands, drains, drops and
+  walk handshakes are free.
 * The counter cache proof ties off the invalidate command and leaves the
   flush command free. The watched block starts in DRAM with a major below
   2^54. Majors come from the high-water mark, which starts at 0 and rises by
@@ -877,17 +983,17 @@ Gaps
   takes one request at a time, and its reads and writes take effect in
   acceptance order.
 * The tracker proof uses one protected and one passthrough line, one key
-  slot, full strobes, single-line read bursts, two IDs, AES stand-ins whose
-  pads and masks are zero, and no re-encryption or lock. The merge of a
-  partial protected write with its old line is therefore not proved, and
-  neither is the rule that a burst's lines leave together
+  slot, single-line read bursts, two IDs, AES stand-ins whose pads and masks
+  are zero, and no re-encryption or lock. Strobes are full except in the
+  ``merge`` tasks. The rule that a burst's lines leave together is not proved
   (``a_rd_burst_whole`` checks it in simulation). The tracker checker knows
   the expected data of a read only after a full-strobe write, so a read
   after a merged partial write is checked by the tests' reference model
   alone. Stand-ins answer at once unless stated. The counter
   and MAC stand-ins answer each request once under its tag, and the MAC
   stand-in returns the MAC last written, except in the chain tasks, where
-  counter answers and MACs are free.
+  counter answers and MACs are free, and in the merge tasks, where MACs
+  are free.
 * The counter cache proof sends a tag again only after its answer, and its
   walker stand-in answers each walk once under its tag. The tracker checker
   asserts the first (``a_ctr_tag_free``) and the walker checker the second

@@ -474,7 +474,6 @@ module ume_ctr_cache
 
   ume_meta_wbuf #(
       .ENTRIES    (WB_ENTRIES),
-      .FETCH      (1'b0),
       .UPDATE_WALK(1'b1)
   ) u_wbuf (
       .i_clk             (i_clk),

@@ -515,7 +515,8 @@ module ume_mac_cache
       .o_fatal_line(fill_fatal_line)
   );
 
-  // Write-back buffer, which fetches and merges a partly valid line before writing it
+  // Write-back buffer. A line that full writes allocated without a fetch is written
+  // back with the strobes of its valid tags alone, so eviction never reads DRAM.
   logic wb_alloc;
   logic wb_alloc_ready;
   page_idx_t [WB_ENTRIES-1:0] unused_wb_page;
@@ -531,7 +532,6 @@ module ume_mac_cache
 
   ume_meta_wbuf #(
       .ENTRIES    (WB_ENTRIES),
-      .FETCH      (1'b1),
       .UPDATE_WALK(1'b0),
       .RETRIES    (RETRIES)
   ) u_wbuf (

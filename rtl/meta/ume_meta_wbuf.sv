@@ -4,7 +4,6 @@ module ume_meta_wbuf
   import ume_pkg::*;
 #(
     parameter int unsigned ENTRIES = 4,
-    parameter bit FETCH = 1'b0,
     parameter bit UPDATE_WALK = 1'b1,
     parameter int unsigned RETRIES = DN_RETRIES,
     localparam int unsigned IDX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
@@ -52,8 +51,7 @@ module ume_meta_wbuf
   typedef enum logic [1:0] {
     RD_NONE,
     RD_DN,
-    RD_WALK,
-    RD_MERGE
+    RD_WALK
   } read_dest_e;
 
   // Entry state
@@ -66,17 +64,7 @@ module ume_meta_wbuf
   logic [ENTRIES-1:0] wr_done_r;
   logic [ENTRIES-1:0] walk_sent_r;
   logic [ENTRIES-1:0] walk_done_r;
-  logic [ENTRIES-1:0] fetch_done_r;
   logic [ENTRIES-1:0][RETRY_W-1:0] retries_r;
-
-  // One fetch at a time, merged through a line register
-  logic fetch_active_r;
-  logic fetch_wait_r;
-  logic [IDX_W-1:0] fetch_idx_r;
-  logic [1:0] fetch_beats_r;
-  logic fetch_err_r;
-  line_t fetch_line_r;
-  logic merge_write_r;
 
   // Output registers
   logic dn_valid_r;
@@ -117,34 +105,23 @@ module ume_meta_wbuf
   assign o_empty = ~|valid_r;
 
   // Pick work for the RAM read port
-  logic [ENTRIES-1:0] need_fetch;
   logic [ENTRIES-1:0] can_write;
   logic [ENTRIES-1:0] can_walk;
-  logic [IDX_W-1:0] fetch_pick;
   logic [IDX_W-1:0] write_pick;
   logic [IDX_W-1:0] walk_pick;
-  logic fetch_any;
   logic write_any;
   logic walk_any;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      need_fetch[i] = FETCH && valid_r[i] && (older_r[i] == '0) && !fetch_done_r[i];
-      can_write[i] = valid_r[i] && (older_r[i] == '0) && (fetch_done_r[i] || !FETCH)
-                     && !wr_busy_r[i] && !wr_done_r[i];
-      can_walk[i] = UPDATE_WALK && valid_r[i] && !walk_sent_r[i];
+      can_write[i] = valid_r[i] && (older_r[i] == '0) && !wr_busy_r[i] && !wr_done_r[i];
+      can_walk[i]  = UPDATE_WALK && valid_r[i] && !walk_sent_r[i];
     end
-    fetch_pick = '0;
     write_pick = '0;
     walk_pick  = '0;
-    fetch_any  = 1'b0;
     write_any  = 1'b0;
     walk_any   = 1'b0;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (need_fetch[i] && !(fetch_active_r && fetch_idx_r == IDX_W'(i))) begin
-        fetch_pick = IDX_W'(i);
-        fetch_any  = 1'b1;
-      end
       if (can_write[i]) begin
         write_pick = IDX_W'(i);
         write_any  = 1'b1;
@@ -158,40 +135,27 @@ module ume_meta_wbuf
 
   // Arbitrate the one-port RAM
   logic do_alloc;
-  logic do_merge_write;
-  logic do_merge_read;
   logic do_dn_read;
   logic do_walk_read;
-  logic do_fetch_send;
   logic dn_slot_free;
   logic walk_slot_free;
-  logic merge_read_ready;
 
-  assign dn_slot_free = !dn_valid_r && (rd_dest_r != RD_DN);
+  assign dn_slot_free   = !dn_valid_r && (rd_dest_r != RD_DN);
   assign walk_slot_free = !walk_valid_r && (rd_dest_r != RD_WALK);
-  assign merge_read_ready = fetch_active_r && !fetch_wait_r && !merge_write_r
-                            && (rd_dest_r != RD_MERGE);
 
   always_comb begin
     do_alloc = i_alloc_valid && free_any;
-    do_merge_write = !do_alloc && merge_write_r;
-    do_merge_read = !do_alloc && !do_merge_write && merge_read_ready;
-    do_dn_read = !do_alloc && !do_merge_write && !do_merge_read && dn_slot_free && write_any;
-    do_walk_read = !do_alloc && !do_merge_write && !do_merge_read && !do_dn_read
-                   && walk_slot_free && walk_any;
-    do_fetch_send = dn_slot_free && !do_dn_read && fetch_any && !fetch_active_r;
+    do_dn_read = !do_alloc && dn_slot_free && write_any;
+    do_walk_read = !do_alloc && !do_dn_read && walk_slot_free && walk_any;
   end
 
   always_comb begin
-    ram_en = do_alloc || do_merge_write || do_merge_read || do_dn_read || do_walk_read;
-    ram_we = do_alloc || do_merge_write;
+    ram_en = do_alloc || do_dn_read || do_walk_read;
+    ram_we = do_alloc;
     ram_addr = walk_pick;
     ram_wdata = i_alloc_data;
     if (do_alloc) begin
       ram_addr = free_idx;
-    end else if (do_merge_write || do_merge_read) begin
-      ram_addr  = fetch_idx_r;
-      ram_wdata = fetch_line_r;
     end else if (do_dn_read) begin
       ram_addr = write_pick;
     end
@@ -216,8 +180,6 @@ module ume_meta_wbuf
       rd_dest_r <= RD_DN;
     end else if (do_walk_read) begin
       rd_dest_r <= RD_WALK;
-    end else if (do_merge_read) begin
-      rd_dest_r <= RD_MERGE;
     end else begin
       rd_dest_r <= RD_NONE;
     end
@@ -234,10 +196,6 @@ module ume_meta_wbuf
   logic write_rsp;
   logic write_retry;
   logic write_fatal;
-  logic fetch_rsp;
-  logic fetch_beat_err;
-  logic fetch_last;
-  logic fetch_fatal;
 
   assign rsp_ours = i_dn_rsp_valid && i_dn_rsp.tag[JOB_W-1];
   assign rsp_idx = IDX_W'(i_dn_rsp.tag[TAG_IDX_W-1:0]);
@@ -245,20 +203,15 @@ module ume_meta_wbuf
   assign write_rsp = rsp_ours && i_dn_rsp.write;
   assign write_retry = write_rsp && !rsp_ok && (retries_r[rsp_idx] != RETRY_W'(RETRIES));
   assign write_fatal = write_rsp && !rsp_ok && (retries_r[rsp_idx] == RETRY_W'(RETRIES));
-  assign fetch_rsp = rsp_ours && !i_dn_rsp.write && fetch_active_r && fetch_wait_r;
-  assign fetch_beat_err = fetch_rsp && !rsp_ok;
-  assign fetch_last = fetch_rsp && (fetch_beats_r[i_dn_rsp.beat^1'b1] == 1'b1);
-  assign fetch_fatal = fetch_last && (fetch_err_r || fetch_beat_err)
-                       && (retries_r[fetch_idx_r] == RETRY_W'(RETRIES));
 
   // Entry bookkeeping
   logic [ENTRIES-1:0] retire;
   logic walk_rsp_ours;
   logic [IDX_W-1:0] walk_rsp_idx;
 
-  logic unused_walk_rsp;
+  logic unused_rsp;
 
-  assign unused_walk_rsp = ^{i_walk_rsp.fail, i_walk_rsp.level};
+  assign unused_rsp = ^{i_walk_rsp.fail, i_walk_rsp.level, i_dn_rsp.beat, i_dn_rsp.data};
   assign walk_rsp_ours = i_walk_rsp_valid && i_walk_rsp.tag[JOB_W-1] && (i_walk_rsp.op == WALK_UPDATE);
   assign walk_rsp_idx = IDX_W'(i_walk_rsp.tag[TAG_IDX_W-1:0]);
 
@@ -275,7 +228,6 @@ module ume_meta_wbuf
       wr_done_r <= '0;
       walk_sent_r <= '0;
       walk_done_r <= '0;
-      fetch_done_r <= '0;
       older_r <= '0;
     end else begin
       // Retire finished entries
@@ -297,7 +249,6 @@ module ume_meta_wbuf
         wr_done_r[free_idx] <= 1'b0;
         walk_sent_r[free_idx] <= !UPDATE_WALK;
         walk_done_r[free_idx] <= !UPDATE_WALK;
-        fetch_done_r[free_idx] <= &i_alloc_word_valid;
         for (int j = 0; j < ENTRIES; j++) begin
           older_r[free_idx][j] <= valid_r[j] && !retire[j] && (line_addr_r[j] == i_alloc_line_addr);
         end
@@ -310,11 +261,6 @@ module ume_meta_wbuf
       if (write_rsp) begin
         wr_busy_r[rsp_idx] <= 1'b0;
         wr_done_r[rsp_idx] <= !write_retry;
-      end
-
-      // Fetch finished, merged or given up
-      if (do_merge_write || fetch_fatal) begin
-        fetch_done_r[fetch_idx_r] <= 1'b1;
       end
 
       // Update walk issue and response
@@ -338,78 +284,9 @@ module ume_meta_wbuf
     if (write_retry) begin
       retries_r[rsp_idx] <= retries_r[rsp_idx] + 1'b1;
     end
-    if (fetch_last) begin
-      if ((fetch_err_r || fetch_beat_err) && !fetch_fatal) begin
-        retries_r[fetch_idx_r] <= retries_r[fetch_idx_r] + 1'b1;
-      end else begin
-        retries_r[fetch_idx_r] <= '0;
-      end
-    end
-    if (do_merge_write) begin
-      word_valid_r[fetch_idx_r] <= '1;
-    end
   end
 
-  // Fetch and merge of a partly valid line
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_active_r <= 1'b0;
-      fetch_wait_r <= 1'b0;
-      fetch_beats_r <= '0;
-      fetch_err_r <= 1'b0;
-      merge_write_r <= 1'b0;
-    end else begin
-      if (do_fetch_send) begin
-        fetch_active_r <= 1'b1;
-        fetch_wait_r <= 1'b1;
-        fetch_beats_r <= '0;
-        fetch_err_r <= 1'b0;
-      end
-      if (fetch_rsp) begin
-        fetch_beats_r[i_dn_rsp.beat] <= 1'b1;
-        fetch_err_r <= fetch_err_r || fetch_beat_err;
-      end
-      if (fetch_last) begin
-        fetch_wait_r <= 1'b0;
-        if (fetch_err_r || fetch_beat_err) begin
-          fetch_active_r <= 1'b0;
-        end
-      end
-      if (rd_dest_r == RD_MERGE) begin
-        merge_write_r <= 1'b1;
-      end
-      if (do_merge_write) begin
-        merge_write_r  <= 1'b0;
-        fetch_active_r <= 1'b0;
-      end
-    end
-  end
-
-  // The index is reset so that a buffer built without fetches still drives it
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_idx_r <= '0;
-    end else if (do_fetch_send) begin
-      fetch_idx_r <= fetch_pick;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fetch_rsp) begin
-      fetch_line_r[i_dn_rsp.beat*DATA_W+:DATA_W] <= i_dn_rsp.data;
-    end
-
-    // Keep the local words
-    if (rd_dest_r == RD_MERGE) begin
-      for (int w = 0; w < WORDS; w++) begin
-        if (word_valid_r[fetch_idx_r][w]) begin
-          fetch_line_r[w*MAC_W+:MAC_W] <= ram_rdata[w*MAC_W+:MAC_W];
-        end
-      end
-    end
-  end
-
-  // Write only the local words of a line whose fetch failed for good
+  // Strobe only the tags that the entry holds, in groups of eight bytes
   logic [LINE_BYTES-1:0] write_strb;
 
   always_comb begin
@@ -424,7 +301,7 @@ module ume_meta_wbuf
       dn_valid_r <= 1'b0;
     end else if (dn_valid_r && i_dn_ready) begin
       dn_valid_r <= 1'b0;
-    end else if (rd_dest_r == RD_DN || do_fetch_send) begin
+    end else if (rd_dest_r == RD_DN) begin
       dn_valid_r <= 1'b1;
     end
   end
@@ -436,12 +313,6 @@ module ume_meta_wbuf
       dn_r.line_addr <= line_addr_r[rd_idx_r];
       dn_r.data <= ram_rdata;
       dn_r.strb <= write_strb;
-    end else if (do_fetch_send) begin
-      dn_r.cls <= DN_META_RD;
-      dn_r.tag <= {1'b1, TAG_IDX_W'(fetch_pick)};
-      dn_r.line_addr <= line_addr_r[fetch_pick];
-      dn_r.data <= '0;
-      dn_r.strb <= '0;
     end
   end
 
@@ -471,7 +342,7 @@ module ume_meta_wbuf
   assign o_walk_valid = walk_valid_r;
   assign o_walk = walk_r;
 
-  // Report a write or fetch that ran out of retries
+  // Report a write that ran out of retries
   logic err_valid_r;
   err_evt_t err_r;
 
@@ -479,14 +350,14 @@ module ume_meta_wbuf
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
     end else begin
-      err_valid_r <= write_fatal || fetch_fatal;
+      err_valid_r <= write_fatal;
     end
   end
 
   always_ff @(posedge i_clk) begin
     err_r.cause <= CAUSE_DN_FATAL;
     err_r.level <= '0;
-    err_r.addr  <= {line_addr_r[write_fatal?rsp_idx : fetch_idx_r], {LINE_OFS_W{1'b0}}};
+    err_r.addr  <= {line_addr_r[rsp_idx], {LINE_OFS_W{1'b0}}};
   end
 
   assign o_err_valid = err_valid_r;
@@ -509,7 +380,10 @@ module ume_meta_wbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_rsp_ours |-> valid_r[walk_rsp_idx] && walk_sent_r[walk_rsp_idx] && !walk_done_r[walk_rsp_idx])
   else $error("wbuf: update walk response for an idle entry");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_ours && !i_dn_rsp.write |-> fetch_active_r && fetch_wait_r && rsp_idx == fetch_idx_r)
-  else $error("wbuf: unexpected fetch beat");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_ours |-> i_dn_rsp.write)
+  else $error("wbuf: read response for the write-back buffer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_alloc |-> i_alloc_word_valid != '0)
+  else $error("wbuf: line without a valid tag allocated");
 
 endmodule

@@ -127,8 +127,8 @@ module tb_mac_env #(
   int fatal_expected = 0;
   int fills = 0;
   int failed_fills = 0;
-  int merge_fetches = 0;
   int write_backs = 0;
+  int partial_write_backs = 0;
   int fatal_seen = 0;
 
   // Each port keeps its own tags and its own half of the lines
@@ -155,6 +155,7 @@ module tb_mac_env #(
   mline_t direct_mline;
   bit stream_on = 1'b0;
   mline_t stream_order[$];
+  logic [2:0] stream_word[mline_t];
 
   function automatic bit next_request(input int port, output mac_req_t next);
     if (port == 0 && direct_pending) begin
@@ -165,6 +166,7 @@ module tb_mac_env #(
           next.write = 1'b1;
           next.line = {direct_mline, 3'($urandom_range(7))};
           next.mac = {$urandom, $urandom};
+          stream_word[direct_mline] = next.line[2:0];
           tag_busy[0][t] = 1'b1;
           direct_pending = 1'b0;
           return 1'b1;
@@ -301,6 +303,25 @@ module tb_mac_env #(
       .dn_rsp          (dn_rsp)
   );
 
+  // Write-back strobes come in whole tags, and a stream line carries only the tag it wrote
+  task automatic check_strobes(input dn_req_t req);
+    mline_t mline;
+    logic [LINE_BYTES-1:0] expect_strb;
+    mline = line_of(req.line_addr);
+    if (req.strb == '0) fail($sformatf("line %0h written back with no strobe", mline));
+    for (int w = 0; w < 8; w++) begin
+      if (req.strb[8*w+:8] != '0 && req.strb[8*w+:8] != '1)
+        fail($sformatf("line %0h written back with part of tag %0d strobed", mline, w));
+    end
+    if (req.strb != '1) partial_write_backs++;
+    if (stream_on && stream_word.exists(mline)) begin
+      expect_strb = LINE_BYTES'(8'hff) << (8 * stream_word[mline]);
+      if (req.strb != expect_strb)
+        fail($sformatf("stream line %0h written back with strobes %h, expected %h", mline,
+                       req.strb, expect_strb));
+    end
+  endtask
+
   // Check each request as it is taken
   always @(posedge clk) begin
     if (rst_n && dn_valid && dn_ready) begin
@@ -308,8 +329,9 @@ module tb_mac_env #(
         wr_inflight[dn.line_addr]++;
         write_backs++;
         line_write_backs[line_of(dn.line_addr)]++;
+        check_strobes(dn);
       end else if (dn.cls == DN_META_RD) begin
-        if (dn.tag[JOB_W-1]) merge_fetches++;
+        if (dn.tag[JOB_W-1]) fail($sformatf("line %0h read for its write-back", dn.line_addr));
         else fills++;
         if (wr_inflight[dn.line_addr] != 0)
           fail($sformatf("line %0h fetched before its write-back was acknowledged", dn.line_addr));
@@ -618,8 +640,12 @@ module tb_mac_env #(
       fail($sformatf("fatal events %0d, expected %0d", fatal_seen, fatal_expected));
     $display("%s: %0d answered, %0d reads, %0d writes, %0d errors, %0d hits, %0d misses, %0d fatal",
              NAME, answered, read_answers, write_answers, error_answers, hits, misses, fatal_seen);
-    $display("%s: %0d fills (%0d failed for the tracker), %0d fetches to merge an eviction, %0d write-backs",
-             NAME, fills, failed_fills, merge_fetches, write_backs);
+    $display("%s: %0d fills (%0d failed for the tracker), %0d write-backs, %0d with partial strobes",
+             NAME, fills, failed_fills, write_backs, partial_write_backs);
+
+    // Expect partial write-backs once the lines outnumber the cache
+    if (NUM_LINES > SETS * WAYS && partial_write_backs == 0)
+      fail("no line was written back with partial strobes");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
@@ -641,7 +667,7 @@ module tb_mac_basic;
   ) env ();
 endmodule
 
-// Tiny cache: partial lines, write allocation, fetch and merge on read and on eviction
+// Tiny cache: partial lines, write allocation, fetch and merge on read, partial write-backs
 module tb_mac_evict;
   tb_mac_env #(
       .NAME("mac_evict"),

@@ -139,8 +139,11 @@ their own, because they answer in a fixed order or check the requests.
        ``mac_inv``, ``mac_stream``
      - meta
      - MAC cache at full and tiny geometry: partial lines, write allocation
-       without a fetch, merges on read and eviction, fill and write-back
-       errors, reset, invalidation and a stream over 1024 MAC lines.
+       without a fetch, merges on read, fill and write-back errors, reset,
+       invalidation and a stream over 1024 MAC lines. Every write-back must
+       strobe whole tags and no line may be read for a write-back. Where the
+       lines outnumber the cache, some write-backs must carry partial strobes,
+       and in the stream each carries exactly the tag that was written.
      - passes
    * - ``walker``
      - tree
@@ -585,7 +588,7 @@ traffic drains).
        evicted and the rest flushed. No MAC line is read, and DRAM holds the
        whole metadata image.
      - none
-     - fails, known issue
+     - passes
 
 Resets
 ~~~~~~
@@ -1041,8 +1044,12 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the RTL and runs the tests named in the row until one fails. The rows are
-shared among the units as ``dv/mutants/README.rst`` fixes. In the last run 29
-mutants were killed and one survivor is waived, within the limit of two.
+shared among the units as ``dv/mutants/README.rst`` fixes. The last full run
+took the 30 rows of that time, and 29 mutants were killed while M12 survived,
+waived as equivalent. M12 and M14 changed the fetch of the write-back buffer,
+which the MAC cache no longer makes, so they left the table with their lines
+together with the waiver. The table now holds 28 rows, three of them in meta,
+until a new draw adds two.
 
 .. list-table::
    :header-rows: 1
@@ -1057,9 +1064,9 @@ mutants were killed and one survivor is waived, within the limit of two.
      - ``key_table_load``, ``aes_pool_order``, ``aes_lane_vectors``
      - all killed
    * - meta
-     - M10 to M14
+     - M10, M11, M13
      - ``ctr_evict``, ``ctr_basic``, ``mac_evict``
-     - M12 waived as equivalent, the rest killed
+     - all killed, M11 again by ``ctr_basic`` on its moved line
    * - tree
      - M27 to M30
      - ``walker``
@@ -1084,10 +1091,6 @@ mutants were killed and one survivor is waived, within the limit of two.
      - M07 to M09
      - ``init``
      - all killed
-
-M12 changes the fetch pick of the write-back buffer, which is used only while
-no fetch is active, where both compares choose alike. ``waivers.txt`` records
-the equivalence proof.
 
 Coverage and cover points
 -------------------------
@@ -1234,7 +1237,7 @@ one retry.
      - hit
    * - ``cp_mac_partial_wb``
      - A MAC line is written back with partial strobes.
-     - missed, known issue
+     - hit
    * - ``cp_dn_interleave``
      - Downstream R beats of two IDs arrive interleaved.
      - hit
@@ -1260,12 +1263,11 @@ reasons, so ``make coverage`` reports them without failing. An update that
 meets a waiting expected MAC is reached only by the walker's unit test. No
 test sees an owed retry answered behind an older one. In
 ``top_owed_retry_order`` the engine takes no further read of a page under
-re-encryption from the twelfth until re-encryption has ended. A MAC
-line is never written back with partial strobes, because the MAC cache reads
-the line first, which ``top_mac_partial_wb`` reports as a failure.
+re-encryption from the twelfth until re-encryption has ended.
 ``top_reenc_tag``, ``top_tree_mismatch_levels`` and ``top_node_refetch_wait``
 reach the bins of ``cp_error_cause`` and ``cp_refetch_wait`` that no earlier
-test reached, in runs of ``make coverage`` limited to each test.
+test reached, and ``top_mac_partial_wb`` reaches ``cp_mac_partial_wb``, in
+runs of ``make coverage`` limited to each test.
 
 Coverage results
 ~~~~~~~~~~~~~~~~

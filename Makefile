@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
+FORMAL_JOBS ?= 4
 
 include tools/flow.mk
 include tools/synth.mk
@@ -47,7 +48,7 @@ elab:
 
 # Unit and top-level tests in the simulator
 test: cases
-	@SIM="$(SIM) $(SIM_FLAGS)" BUILD=$(BUILD)/test JOBS=$(JOBS) dv/run_tests.sh $(TEST_FILTER)
+	@SIM="$(SIM) $(SIM_FLAGS)" BUILD=$(BUILD)/test JOBS=$(JOBS) dv/run_tests.sh '$(TEST_FILTER)'
 
 # Line, branch and cover-point coverage under Verilator
 .PHONY: coverage
@@ -63,7 +64,7 @@ model:
 
 # Bounded and inductive proofs at small sizes
 formal:
-	@BUILD=$(BUILD)/formal JOBS=2 formal/run.sh $(PROOF_FILTER)
+	@BUILD=$(BUILD)/formal JOBS=$(FORMAL_JOBS) formal/run.sh '$(PROOF_FILTER)'
 
 clean:
 	rm -rf $(BUILD)

@@ -454,6 +454,21 @@ module ume_front_end
 
   assign init_moved = i_init_active && (region_moved || !region_steady_r);
 
+  // Hold only lines not yet offered, because an offered line must stay valid.
+  // An offered line was accepted before the region moved, so it is early.
+  logic ar_offered_r;
+  logic aw_offered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_offered_r <= 1'b0;
+      aw_offered_r <= 1'b0;
+    end else begin
+      ar_offered_r <= o_rd_alloc_valid && !i_rd_alloc_ready;
+      aw_offered_r <= o_wr_alloc_valid && !i_wr_alloc_ready;
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Read line operations
   // -------------------------------------------------------------------------
@@ -480,7 +495,8 @@ module ume_front_end
   assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[ar_sp_r.key_id] &&
       reload_waits(ar_sp_r.late, ar_sp_r.gen, slot_gen_r[ar_sp_r.key_id]);
 
-  assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold && !(ar_sp_r.prot && init_moved);
+  assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold &&
+      !(ar_sp_r.prot && init_moved && !ar_offered_r);
   assign o_rd_alloc.cls = (ar_refuse != REFUSE_NONE) ? TRK_REFUSED : (ar_sp_r.prot ? TRK_PROT : TRK_PASS);
   assign o_rd_alloc.line_addr = {ar_sp_r.page_addr, ar_sp_r.offset[OFS_W-1:LINE_OFS_W]};
   assign o_rd_alloc.page = ar_sp_r.page_idx;
@@ -537,7 +553,7 @@ module ume_front_end
   // are ready by the time its data arrives. A held first part takes no
   // entry, only a place in the beat queue.
   assign o_wr_alloc_valid = aw_sp_valid_r && !aw_sp_r.held && !aw_hold && !wq_full &&
-      !(aw_sp_r.prot && init_moved);
+      !(aw_sp_r.prot && init_moved && !aw_offered_r);
   assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (aw_sp_r.prot ? TRK_PROT : TRK_PASS);
   assign o_wr_alloc.line_addr = {aw_sp_r.page_addr, aw_sp_r.offset[OFS_W-1:LINE_OFS_W]};
   assign o_wr_alloc.page = aw_sp_r.page_idx;

@@ -41,7 +41,7 @@ read_sdc $sdc
 set_thread_count $threads
 
 # Build, write and report
-synthesize
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 report_cell_usage
 report_checks -path_count 3

@@ -1,0 +1,45 @@
+# Equivalence of a routed netlist to its RTL
+
+EQUIV_TOP ?= $(PNR_TOP)
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQUIV_HINTS ?= $(wildcard $(BUILD)/synth/$(EQUIV_TOP)/stages)
+EQUIV_WORK = $(CURDIR)/$(BUILD)/equiv/$(EQUIV_TOP)
+EQUIV_BUDGET ?= 3600
+EQUIV_LIBS = $(SYNTH_UNIT_LIBS)
+
+.PHONY: equiv
+
+# make equiv [PNR_TOP=<module>] [EQUIV_NETLIST=<file>]
+equiv:
+	@test -s $(EQUIV_NETLIST) || { echo "equiv: no netlist $(EQUIV_NETLIST)"; exit 1; }
+	@rm -rf $(EQUIV_WORK) && mkdir -p $(EQUIV_WORK)/in
+	@cp $(EQUIV_NETLIST) $(EQUIV_WORK)/in/net.v
+	@echo "equiv: writing the reference of $(EQUIV_TOP)"
+	@$(SYNTH) ref --top $(EQUIV_TOP) -D UME_ASAP7_CELLS $(addprefix --lib ,$(EQUIV_LIBS)) \
+	  --findings $(EQUIV_WORK)/in/findings.txt -o $(EQUIV_WORK)/in/ref.v $(RTL_SRCS) \
+	  > $(EQUIV_WORK)/ref.log 2>&1 || { tail -20 $(EQUIV_WORK)/ref.log; echo "equiv: no reference"; exit 1; }
+	@if [ -n "$(EQUIV_HINTS)" ]; then cp -r $(EQUIV_HINTS) $(EQUIV_WORK)/in/hints; fi
+	@x_rule=free; \
+	  if grep -q -E '^(x|undriven|full_case|parallel_case)\b' $(EQUIV_WORK)/in/findings.txt; then \
+	    x_rule=dont_care; fi; \
+	  { echo "input_paths:"; \
+	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	    echo "verilog_design1_top: '$(EQUIV_TOP)'"; \
+	    echo "verilog_design2_top: '$(EQUIV_TOP)'"; \
+	    echo "liberty_files: [$$(echo $(abspath $(EQUIV_LIBS)) | sed 's/\([^ ]*\)/'"'"'\1'"'"'/g; s/ /, /g')]"; \
+	    echo "mode: replace"; \
+	    echo "golden_x: $$x_rule"; \
+	    echo "coarse_cells: true"; \
+	    echo "clock: ['i_clk']"; \
+	    echo "report_json: 'report.json'"; \
+	    echo "log_file: 'eqcheck.log'"; \
+	    echo "threads: $(JOBS)"; \
+	    echo "budget_wall_s: $(EQUIV_BUDGET)"; \
+	    if [ -d $(EQUIV_WORK)/in/hints ]; then echo "hints: ['in/hints']"; fi; \
+	  } > $(EQUIV_WORK)/job.yaml
+	@echo "equiv: proving $(EQUIV_NETLIST) against the RTL of $(EQUIV_TOP), log in $(EQUIV_WORK)/eqcheck.log"
+	@cd $(EQUIV_WORK) && start=$$SECONDS; $(EQUIV) --config job.yaml > run.log 2>&1; status=$$?; \
+	  tail -5 run.log | sed 's/^/equiv: /'; \
+	  if [ $$status -ne 0 ]; then echo "equiv: $(EQUIV_TOP) FAILED with exit $$status"; exit 1; fi; \
+	  echo "equiv: $(EQUIV_TOP) equivalent ($$(( SECONDS - start )) s)"

@@ -7,6 +7,9 @@ PYTHON ?= python3
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/equiv.mk
+include tools/gate_sim.mk
 
 RTL_F := rtl/ume.f
 MODELS_F := rtl/models.f

@@ -1,0 +1,43 @@
+# Layout of the engine or one of its units
+
+PNR_DIR := $(realpath $(dir $(DESIGN_CONFIG)))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ume_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# Take the synthesized netlist
+export SYNTH_NETLIST_FILES ?= $(PNR_NETLIST)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(PNR_DIR)/ume.sdc
+
+# RAM macros
+PNR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros have empty GDS views, so their cells are allowed to be empty
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Repair hold to 20 ps, because routed wires at the fast corner took back the
+# last fraction of a picosecond that repair had left on a short flop loop
+export HOLD_SLACK_MARGIN = 20
+
+# Put pins on every track, because units carry wide buses between them
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Write the corner and routing figures after the final report
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl

@@ -68,5 +68,21 @@ model:
 formal:
 	@BUILD=$(BUILD)/formal JOBS=2 formal/run.sh $(PROOF_FILTER)
 
+# Layout of one block, its figures and its equivalence to the RTL, outside CI
+pnr:
+	@$(MAKE) --no-print-directory pnr-layout
+	@$(MAKE) --no-print-directory pnr-report
+	@$(MAKE) --no-print-directory equiv
+
+# The same for each unit, synthesized alone
+PNR_UNITS ?= ume_aes_pool ume_ghash ume_tracker ume_front_end ume_ctr_cache ume_mac_cache \
+  ume_walker ume_tree_top ume_key_table ume_reenc ume_init ume_dn_arbiter ume_regs
+.PHONY: pnr-units
+pnr-units:
+	@fail=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit \
+	    && $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || fail=1; \
+	done; exit $$fail
+
 clean:
 	rm -rf $(BUILD)

@@ -8,6 +8,11 @@ GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_SIM = $(SIM) $(SIM_FLAGS) -nospecify $(GATE_CELLS) $(GATE_NETLIST)
 
+# Start the test's flops at seeded random values. From unknown values the cell
+# models carry an unknown through muxes that the RTL resolves, and the bring-up
+# stalls on unknown handshakes; the reset run below covers the start from X.
+GATE_TEST_INIT ?= -initreg random:$(GATE_SEED)
+
 .PHONY: gate-sim gate-sim-test gate-sim-reset
 
 gate-sim: gate-sim-test gate-sim-reset
@@ -17,7 +22,7 @@ gate-sim-test:
 	@test -s $(GATE_NETLIST) || { echo "gate-sim: no netlist $(GATE_NETLIST), run synthesis first"; exit 1; }
 	@mkdir -p $(GATE_WORK)
 	@echo "gate-sim: $(GATE_TEST) seed $(GATE_SEED) on $(GATE_NETLIST), log in $(GATE_WORK)/$(GATE_TEST).log"
-	@start=$$SECONDS; $(GATE_SIM) -f dv/gate/top_gate.f +scenario=dv/tests/cases/$(GATE_TEST).txt \
+	@start=$$SECONDS; $(GATE_SIM) $(GATE_TEST_INIT) -f dv/gate/top_gate.f +scenario=dv/tests/cases/$(GATE_TEST).txt \
 	  --top tb_top --seed $(GATE_SEED) > $(GATE_WORK)/$(GATE_TEST).log 2>&1; status=$$?; \
 	  if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(GATE_WORK)/$(GATE_TEST).log; then \
 	    tail -20 $(GATE_WORK)/$(GATE_TEST).log; echo "gate-sim: $(GATE_TEST) FAILED"; exit 1; fi; \

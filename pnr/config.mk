@@ -35,6 +35,7 @@ export MACRO_PLACE_HALO = 2 2
 # Repair hold to 20 ps, because routed wires at the fast corner took back the
 # last fraction of a picosecond that repair had left on a short flop loop
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(PNR_DIR)/hold.tcl
 
 # Put pins on every track, because units carry wide buses between them
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -68,14 +68,18 @@ def read_drc(path):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("give the reports folder and the top module")
+    if len(sys.argv) not in (3, 4):
+        fail("give the reports folder, the top module and optionally the corners")
     reports = Path(sys.argv[1])
     top = sys.argv[2]
+    expected = sys.argv[3].split() if len(sys.argv) == 4 else ["WC", "BC"]
     figures = read_signoff(reports / "6_signoff.rpt")
     drc = read_drc(reports / "5_route_drc.rpt")
 
     corners = list(dict.fromkeys(corner for corner, _ in figures["slack"]))
+    for corner in expected:
+        if corner not in corners:
+            fail(f"no slack at corner {corner}")
     for corner in corners:
         for check in ("setup", "hold"):
             if (corner, check) not in figures["slack"]:

@@ -44,8 +44,9 @@ module ume_tracker_rsp
     output axi_resp_e           o_wr_rsp_resp
 );
 
-  logic [READ_ENTRIES-1:0] rsp_out;
+  logic [READ_ENTRIES-1:0] rsp_out_r;
   logic [READ_ENTRIES-1:0] rsp_want;
+  logic [READ_ENTRIES-1:0] rsp_grant;
   logic rsp_pick_valid;
   logic issue;
   logic [RD_IDX_W-1:0] rsp_out_idx_r;
@@ -62,23 +63,29 @@ module ume_tracker_rsp
   // Answer an entry once the older entries of its ID have answered, and
   // once a burst has started, only its next line. The entry being taken
   // counts as gone, so the next one is read while it leaves.
-  assign rsp_out = (rsp_pending_r || rsp_hold_r) ? (READ_ENTRIES'(1) << rsp_out_idx_r) : '0;
-
   always_comb begin
     for (int e = 0; e < READ_ENTRIES; e++) begin
-      rsp_want[e] = i_rd_done[e] && !rsp_out[e] && ((i_rd_same_id[e] & ~rsp_out) == '0) &&
+      rsp_want[e] = i_rd_done[e] && !rsp_out_r[e] && ((i_rd_same_id[e] & ~rsp_out_r) == '0) &&
           (!rsp_lock_r || (i_rd_id[e] == rsp_lock_id_r));
     end
   end
 
-  ume_tracker_pick #(
-      .ENTRIES(READ_ENTRIES)
-  ) u_rd_pick (
-      .i_want (rsp_want),
-      .i_older(i_rd_older),
-      .o_valid(rsp_pick_valid),
-      .o_idx  (o_issue_idx)
-  );
+  // Pick the oldest wanted entry as a one-hot grant
+  always_comb begin
+    for (int e = 0; e < READ_ENTRIES; e++) begin
+      rsp_grant[e] = rsp_want[e] && ((rsp_want & i_rd_older[e]) == '0);
+    end
+  end
+
+  assign rsp_pick_valid = (rsp_want != '0);
+
+  // Encode the grant for the buffer read address
+  always_comb begin
+    o_issue_idx = '0;
+    for (int unsigned e = 0; e < READ_ENTRIES; e++) begin
+      o_issue_idx |= rsp_grant[e] ? RD_IDX_W'(e) : '0;
+    end
+  end
 
   // Hashing goes first on the shared read port, because every later step
   // waits for it
@@ -90,6 +97,19 @@ module ume_tracker_rsp
   // so the late ready drives no buffer enable. The line out is kept in the
   // hold register, and a line read but not issued is read again.
   assign o_read = rsp_pick_valid && !rsp_hold_r && !i_port_busy;
+
+  // Keep the entry on the way out as a one-hot mask. It is set on issue and
+  // cleared when the line leaves without a new issue, so the want terms read
+  // a flop and not a decoder on the critical buffer read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_out_r <= '0;
+    end else if (issue) begin
+      rsp_out_r <= rsp_grant;
+    end else if (i_rd_rsp_ready) begin
+      rsp_out_r <= '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,6 +173,12 @@ module ume_tracker_rsp
       o_rd_rsp_valid && !i_rd_rsp_ready |=> o_rd_rsp_valid && $stable(
       {o_rd_rsp_data, o_rd_rsp_resp}
   ));
+
+  a_rsp_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsp_grant));
+  a_rsp_out_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_out_r == ((rsp_pending_r || rsp_hold_r) ? (READ_ENTRIES'(1) << rsp_out_idx_r) : '0));
 
   // Nothing is lost or duplicated: every completion is a complete entry with
   // nothing outstanding, and no older entry of its ID is still waiting

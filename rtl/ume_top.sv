@@ -984,6 +984,33 @@ module ume_top
       .o_gclk   (init_gclk)
   );
 
+  // Initialization AES requests
+  // Queue the engine's AES requests two deep in front of the pool. The pool's
+  // ready carries the warm reset input and the lane arbitration, which leaves
+  // too little of the cycle for the engine's line and count registers.
+  logic init_aes_valid;
+  logic init_aes_ready;
+  aes_req_t init_aes_req;
+  logic init_aes_empty;
+  logic init_aes_full;
+
+  ume_front_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(aes_req_t))
+  ) u_init_aes_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_push (init_aes_valid && init_aes_ready),
+      .i_data (init_aes_req),
+      .i_pop  (aes_req_valid[AES_CL_INIT] && aes_req_ready[AES_CL_INIT]),
+      .o_data (aes_req[AES_CL_INIT]),
+      .o_empty(init_aes_empty),
+      .o_full (init_aes_full)
+  );
+
+  assign init_aes_ready = !init_aes_full;
+  assign aes_req_valid[AES_CL_INIT] = !init_aes_empty;
+
   // Initialization engine
   ume_init u_init (
       .i_clk           (init_gclk),
@@ -1028,9 +1055,9 @@ module ume_top
       .o_top_node      (init_top_node),
       .o_tree_valid_set(init_tree_valid_set),
       .o_clean_clear   (init_clean_clear),
-      .o_aes_req_valid (aes_req_valid[AES_CL_INIT]),
-      .i_aes_req_ready (aes_req_ready[AES_CL_INIT]),
-      .o_aes_req       (aes_req[AES_CL_INIT]),
+      .o_aes_req_valid (init_aes_valid),
+      .i_aes_req_ready (init_aes_ready),
+      .o_aes_req       (init_aes_req),
       .i_aes_rsp_valid (aes_rsp_valid[AES_CL_INIT]),
       .o_aes_rsp_ready (aes_rsp_ready[AES_CL_INIT]),
       .i_aes_rsp       (aes_rsp),

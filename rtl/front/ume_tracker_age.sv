@@ -19,15 +19,17 @@ module ume_tracker_age #(
   logic [ENTRIES-1:0][ENTRIES-1:0] older_r;
 
   // A new entry is younger than every valid one, and no entry is younger
-  // than a slot that is reused
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      older_r <= '0;
-    end else if (i_alloc) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        older_r[e][i_alloc_idx] <= 1'b0;
+  // than a slot that is reused. Write a row only when it changes, so that
+  // each row can sit behind one clock gate.
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_row
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        older_r[e] <= '0;
+      end else if (i_alloc && (i_alloc_idx == IDX_W'(e))) begin
+        older_r[e] <= i_valid & ~(ENTRIES'(1) << e);
+      end else if (i_alloc && older_r[e][i_alloc_idx]) begin
+        older_r[e] <= older_r[e] & ~(ENTRIES'(1) << i_alloc_idx);
       end
-      older_r[i_alloc_idx] <= i_valid & ~(ENTRIES'(1) << i_alloc_idx);
     end
   end
 

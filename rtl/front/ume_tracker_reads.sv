@@ -258,13 +258,21 @@ module ume_tracker_reads
         gh_got_r[e] <= 1'b0;
         fail_r[e] <= 1'b0;
       end else begin
-        same_id_r[e] <= same_id_r[e] & ~free_vec;
-        dep_r[e] <= dep_r[e] & ~i_wr_clear;
+        // Load the wide fields only when they change, so that their clock
+        // can be gated
+        if ((same_id_r[e] & free_vec) != '0) begin
+          same_id_r[e] <= same_id_r[e] & ~free_vec;
+        end
+        if ((dep_r[e] & i_wr_clear) != '0) begin
+          dep_r[e] <= dep_r[e] & ~i_wr_clear;
+        end
         if (ctr_rsp && (i_ctr_rsp.status == CTR_ST_OK)) begin
           major_r[e] <= i_ctr_rsp.major;
           minor_r[e] <= i_ctr_rsp.minor_new;
         end
-        aes_got_r[e] <= aes_got_r[e] | aes_got;
+        if (aes_got != '0) begin
+          aes_got_r[e] <= aes_got_r[e] | aes_got;
+        end
         if (i_dn_rsp_valid && (dn_rsp_idx == IDX_W'(e))) begin
           beats_r[e][i_dn_rsp.beat] <= 1'b1;
           if (i_dn_rsp.resp != RESP_OKAY) begin
@@ -275,7 +283,7 @@ module ume_tracker_reads
           mac_got_r[e] <= 1'b1;
           mac_err_r[e] <= i_mac_rsp.error;
           tagx_r[e] <= tagx_r[e] ^ aes_mask ^ i_mac_rsp.mac;
-        end else begin
+        end else if (aes_got[0]) begin
           tagx_r[e] <= tagx_r[e] ^ aes_mask;
         end
         if (i_gh_rsp_valid && (gh_rsp_idx == IDX_W'(e))) begin

@@ -450,13 +450,21 @@ module ume_tracker_writes
         old_gh_got_r[e] <= 1'b0;
         old_fail_r[e] <= 1'b0;
       end else begin
-        same_id_r[e] <= same_id_r[e] & ~free_vec;
-        dep_rd_r[e] <= dep_rd_r[e] & ~i_rd_clear;
+        // Load the wide fields only when they change, so that their clock
+        // can be gated
+        if ((same_id_r[e] & free_vec) != '0) begin
+          same_id_r[e] <= same_id_r[e] & ~free_vec;
+        end
+        if ((dep_rd_r[e] & i_rd_clear) != '0) begin
+          dep_rd_r[e] <= dep_rd_r[e] & ~i_rd_clear;
+        end
         if (i_data && (i_data_idx == IDX_W'(e))) begin
           strb_r[e] <= i_data_strb;
           part_r[e] <= (cls_r[e] == TRK_PROT) && (i_data_strb != '1);
         end
-        dep_wr_r[e] <= dep_wr_r[e] & ~o_clear;
+        if ((dep_wr_r[e] & o_clear) != '0) begin
+          dep_wr_r[e] <= dep_wr_r[e] & ~o_clear;
+        end
         if (ctr_rsp && (i_ctr_rsp.status == CTR_ST_OK)) begin
           major_r[e] <= i_ctr_rsp.major;
           minor_r[e] <= i_ctr_rsp.minor_new;
@@ -464,8 +472,12 @@ module ume_tracker_writes
           old_major_r[e] <= i_ctr_rsp.major_old;
           old_minor_r[e] <= i_ctr_rsp.minor_old;
         end
-        aes_got_r[e] <= aes_got_r[e] | aes_got;
-        old_aes_got_r[e] <= old_aes_got_r[e] | old_aes_got;
+        if (aes_got != '0) begin
+          aes_got_r[e] <= aes_got_r[e] | aes_got;
+        end
+        if (old_aes_got != '0) begin
+          old_aes_got_r[e] <= old_aes_got_r[e] | old_aes_got;
+        end
 
         // Old line beats, judged on the last one
         if (old_rsp) begin
@@ -485,7 +497,7 @@ module ume_tracker_writes
         if (mac_rsp && !i_mac_rsp.error) begin
           old_mac_got_r[e] <= 1'b1;
           old_tagx_r[e] <= old_tagx_r[e] ^ old_aes_mask ^ i_mac_rsp.mac;
-        end else begin
+        end else if (old_aes_got[0]) begin
           old_tagx_r[e] <= old_tagx_r[e] ^ old_aes_mask;
         end
         if (mac_rsp && i_mac_rsp.error && (old_mac_tries_r[e] != TRIES_W'(DN_RETRIES))) begin
@@ -499,7 +511,7 @@ module ume_tracker_writes
         if (i_gh_rsp_valid && !gh_rsp_old && (gh_rsp_idx == IDX_W'(e))) begin
           gh_got_r[e] <= 1'b1;
           tagx_r[e]   <= tagx_r[e] ^ aes_mask ^ i_gh_rsp.hash[BLOCK_W-1-:MAC_W];
-        end else begin
+        end else if (aes_got[0]) begin
           tagx_r[e] <= tagx_r[e] ^ aes_mask;
         end
         if (dn_rsp && (cls_r[e] != TRK_PROT)) begin

@@ -64,11 +64,57 @@ module ume_walk_port
   logic [REQ_W-1:0] port_pick;
   logic [REQ_W-1:0] port_next_r, port_next_nxt;
   logic [REQ_W-1:0] update_next_r, update_next_nxt;
+  logic [REQS-1:0] rr_grant;
+  logic [REQS-1:0] write_grant;
+  logic [REQS-1:0] pick_grant;
+  level_t [REQS-1:0] req_level;
+  logic [REQS-1:0][NODE_IDX_W-1:0] req_index;
+  logic [REQS-1:0][JOB_W-1:0] req_tag;
+  logic [SLOTS-1:0] slot_write;
+  logic [REQS-1:0] req_token;
 
   // Levels a requester may still need
   function automatic level_t need(input level_t level);
     return TOP_LEVEL - level;
   endfunction
+
+  // Lowest request at or above the pointer, else the lowest one
+  function automatic logic [REQS-1:0] round_robin(input logic [REQS-1:0] req,
+                                                  input logic [REQ_W-1:0] next);
+    logic [REQS-1:0] upper;
+    logic [REQS-1:0] grant;
+    logic seen_upper;
+    logic seen_any;
+    for (int r = 0; r < REQS; r++) begin
+      upper[r] = req[r] && (REQ_W'(r) >= next);
+    end
+    seen_upper = 1'b0;
+    seen_any = 1'b0;
+    for (int r = 0; r < REQS; r++) begin
+      grant[r] = (upper != '0) ? (upper[r] && !seen_upper) : (req[r] && !seen_any);
+      seen_upper |= upper[r];
+      seen_any |= req[r];
+    end
+    return grant;
+  endfunction
+
+  // Form every requester's command before the pick, so the pick only
+  // selects it
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      req_level[s] = i_slot[s].level + 1'b1;
+      req_index[s] = NODE_IDX_W'(i_slot[s].index >> 3);
+      req_tag[s] = {KIND_SLOT, TAG_ID_W'(s)};
+      req_token[s] = i_slot[s].token;
+      slot_write[s] = i_slot[s].state == SLOT_UP_WRITE;
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      req_level[SLOTS+e] = i_entry[e].level + 1'b1;
+      req_index[SLOTS+e] = NODE_IDX_W'(i_entry[e].index >> 3);
+      req_tag[SLOTS+e] = {KIND_ENTRY, TAG_ID_W'(e)};
+      req_token[SLOTS+e] = i_entry[e].token;
+    end
+  end
 
   always_comb begin
     logic granted;
@@ -155,31 +201,23 @@ module ume_walk_port
           (i_entry[e].token || (!i_acquired && i_room_ok[need(i_entry[e].level)] &&
           (i_entry[e].for_update || i_verify_ok[need(i_entry[e].level)])));
     end
-    for (int r = REQS - 1; r >= 0; r--) begin
-      if (port_req[r]) begin
-        picked = 1'b1;
-        port_pick = REQ_W'(r);
-      end
-    end
-    for (int r = REQS - 1; r >= 0; r--) begin
-      if (port_req[r] && (REQ_W'(r) >= port_next_r)) begin
-        port_pick = REQ_W'(r);
-      end
+    // Pick one-hot, round robin from the pointer, so the command fields
+    // pass one AND-OR level
+    picked = |port_req;
+    rr_grant = round_robin(port_req, port_next_r);
+    write_grant = round_robin(port_update, update_next_r);
+    pick_grant = (|port_update) ? write_grant : rr_grant;
+    for (int r = 0; r < REQS; r++) begin
+      if (pick_grant[r]) port_pick = REQ_W'(r);
     end
 
     // Pick the update write alone to keep the MAC mux off the arbiter path
     write_pick = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (port_update[s]) write_pick = SLOT_W'(s);
-    end
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (port_update[s] && (REQ_W'(s) >= update_next_r)) write_pick = SLOT_W'(s);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (write_grant[s]) write_pick = SLOT_W'(s);
     end
     o_cmd_entry = i_slot[write_pick].index[2:0];
     o_cmd_mac   = i_slot[write_pick].mac;
-    if (|port_update) begin
-      port_pick = REQ_W'(write_pick);
-    end
 
     // Track the first new verify walk that found too few entries
     waiter_valid_nxt = waiter_valid_r && port_want[SLOT_W'(waiter_r)];
@@ -196,37 +234,37 @@ module ume_walk_port
       waiter_valid_nxt = 1'b0;
     end
 
-    if (!granted && picked && (port_pick < REQ_W'(SLOTS))) begin
-      slot_id = SLOT_W'(port_pick);
+    if (!granted && picked) begin
       o_cmd_valid = 1'b1;
-      o_cmd_tag = {KIND_SLOT, TAG_ID_W'(slot_id)};
-      o_cmd_level = i_slot[slot_id].level + 1'b1;
-      o_cmd_index = NODE_IDX_W'(i_slot[slot_id].index >> 3);
-      if (i_slot[slot_id].state == SLOT_UP_WRITE) begin
+      for (int r = 0; r < REQS; r++) begin
+        o_cmd_tag |= pick_grant[r] ? req_tag[r] : '0;
+        o_cmd_level |= pick_grant[r] ? req_level[r] : '0;
+        o_cmd_index |= pick_grant[r] ? req_index[r] : '0;
+      end
+      if ((pick_grant[SLOTS-1:0] & slot_write) != '0) begin
         o_cmd_op = NODE_WRITE;
       end
+    end
+    if (!granted && picked && (pick_grant[SLOTS-1:0] != '0)) begin
+      slot_id = SLOT_W'(port_pick);
       if (i_cmd_ready) begin
-        if (i_slot[slot_id].state == SLOT_UP_WRITE) begin
+        if (slot_write[slot_id]) begin
           update_next_nxt = port_pick + 1'b1;
         end else begin
           port_next_nxt = port_pick + 1'b1;
         end
         o_slot_grant = 1'b1;
         o_slot = slot_id;
-        o_slot_write = i_slot[slot_id].state == SLOT_UP_WRITE;
-        o_acquired = !i_slot[slot_id].token;
+        o_slot_write = slot_write[slot_id];
+        o_acquired = (pick_grant & ~req_token) != '0;
       end
     end else if (!granted && picked) begin
       entry_id = MSHR_W'(port_pick - REQ_W'(SLOTS));
-      o_cmd_valid = 1'b1;
-      o_cmd_tag = {KIND_ENTRY, TAG_ID_W'(entry_id)};
-      o_cmd_level = i_entry[entry_id].level + 1'b1;
-      o_cmd_index = i_entry[entry_id].index >> 3;
       if (i_cmd_ready) begin
         port_next_nxt = port_pick + 1'b1;
         o_entry_grant = 1'b1;
         o_entry = entry_id;
-        if (!i_entry[entry_id].token) begin
+        if ((pick_grant & ~req_token) != '0) begin
           o_acquired = 1'b1;
         end
       end

@@ -145,13 +145,12 @@ module ume_init
   logic run_done;
 
   // Region checks
-  logic [END_W-1:0] cmd_end;
+  logic [END_W-1:0] cmd_end_r;
   logic whole;
   logic whole_r;
 
-  assign cmd_end = END_W'(cmd_page_r) + END_W'(cmd_pages_r);
   assign whole = (cmd_page_r == '0) && (cmd_pages_r == i_cfg.win_pages);
-  assign refuse = (cmd_pages_r == '0) || (cmd_end > END_W'(i_cfg.win_pages)) ||
+  assign refuse = (cmd_pages_r == '0) || (cmd_end_r > END_W'(i_cfg.win_pages)) ||
       (!i_tree_valid && !whole) || !i_slot_valid[key_id_r] || !i_tree_key_valid || i_locked ||
       i_quiesce_req;
 
@@ -237,6 +236,7 @@ module ume_init
     if (state_r == ST_IDLE && i_cmd_valid) begin
       cmd_page_r <= i_cmd_page;
       cmd_pages_r <= i_cmd_pages;
+      cmd_end_r <= END_W'(i_cmd_page) + END_W'(i_cmd_pages);
       key_id_r <= i_cmd_key_id;
     end
     if (state_r == ST_DRAIN) begin
@@ -271,11 +271,11 @@ module ume_init
       for (int level = 0; level < 8; level++) begin
         span_r.lo[level] <= WIN_PAGES_W'((END_W'(cmd_page_r) + ((END_W'(1) << (3 * level)) - 1'b1))
                                           >> (3 * level));
-        if (cmd_end == END_W'(i_cfg.win_pages)) begin
-          span_r.hi[level] <= WIN_PAGES_W'((cmd_end + ((END_W'(1) << (3 * level)) - 1'b1)) >>
+        if (cmd_end_r == END_W'(i_cfg.win_pages)) begin
+          span_r.hi[level] <= WIN_PAGES_W'((cmd_end_r + ((END_W'(1) << (3 * level)) - 1'b1)) >>
                                             (3 * level));
         end else begin
-          span_r.hi[level] <= WIN_PAGES_W'(cmd_end >> (3 * level));
+          span_r.hi[level] <= WIN_PAGES_W'(cmd_end_r >> (3 * level));
         end
       end
     end

@@ -161,11 +161,13 @@ package ume_front_pkg;
     // First operation runs to the end of its line
     to_line_end = (7'(LINE_BYTES) - {1'b0, split.offset[LINE_OFS_W-1:0]}) >> burst.size;
     split.beats = left;
+    split.last = 1'b1;
+    split.rest = '0;
     if (!one_op && (BEATS_W'(to_line_end) < left)) begin
       split.beats = BEATS_W'(to_line_end);
+      split.last = 1'b0;
+      split.rest = left - BEATS_W'(to_line_end);
     end
-    split.last = (split.beats == left);
-    split.rest = left - split.beats;
     split.line_beats = BEATS_W'(8'(LINE_BYTES) >> burst.size);
     split.rejoin = write && !split.bad && wrap_lines && (split.offset[LINE_OFS_W-1:0] != '0);
     split.held = split.rejoin;

@@ -570,6 +570,9 @@ module ume_tracker
   ) u_rsp (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_rd_alloc    (rd_alloc_fire),
+      .i_rd_alloc_idx(rd_tail),
+      .i_rd_alloc_id (i_rd_alloc_id),
       .i_rd_done     (rd_done),
       .i_rd_same_id  (rd_same_id),
       .i_rd_older    (rd_older),

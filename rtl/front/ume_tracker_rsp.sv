@@ -12,6 +12,9 @@ module ume_tracker_rsp
     input logic i_rst_n,
 
     // Read entries
+    input logic                                          i_rd_alloc,
+    input logic      [    RD_IDX_W-1:0]                  i_rd_alloc_idx,
+    input logic      [        ID_W-1:0]                  i_rd_alloc_id,
     input logic      [READ_ENTRIES-1:0]                  i_rd_done,
     input logic      [READ_ENTRIES-1:0][READ_ENTRIES-1:0] i_rd_same_id,
     input logic      [READ_ENTRIES-1:0][READ_ENTRIES-1:0] i_rd_older,
@@ -47,6 +50,12 @@ module ume_tracker_rsp
   logic [READ_ENTRIES-1:0] rsp_out_r;
   logic [READ_ENTRIES-1:0] rsp_want;
   logic [READ_ENTRIES-1:0] rsp_grant;
+  logic [READ_ENTRIES-1:0] rsp_lock_ok_r;
+  logic [READ_ENTRIES-1:0] rsp_lock_ok_nxt;
+  logic [ID_W-1:0] issue_id;
+  logic issue_last;
+  logic rsp_lock_nxt;
+  logic [ID_W-1:0] rsp_lock_id_nxt;
   logic rsp_pick_valid;
   logic issue;
   logic [RD_IDX_W-1:0] rsp_out_idx_r;
@@ -66,7 +75,7 @@ module ume_tracker_rsp
   always_comb begin
     for (int e = 0; e < READ_ENTRIES; e++) begin
       rsp_want[e] = i_rd_done[e] && !rsp_out_r[e] && ((i_rd_same_id[e] & ~rsp_out_r) == '0) &&
-          (!rsp_lock_r || (i_rd_id[e] == rsp_lock_id_r));
+          rsp_lock_ok_r[e];
     end
   end
 
@@ -98,6 +107,33 @@ module ume_tracker_rsp
   // hold register, and a line read but not issued is read again.
   assign o_read = rsp_pick_valid && !rsp_hold_r && !i_port_busy;
 
+  // Match every entry against the next burst lock a cycle ahead, so the
+  // pick reads one flop per entry instead of an ID compare
+  always_comb begin
+    issue_id = '0;
+    for (int e = 0; e < READ_ENTRIES; e++) begin
+      issue_id |= rsp_grant[e] ? i_rd_id[e] : '0;
+    end
+    issue_last = (rsp_grant & i_rd_last) != '0;
+    rsp_lock_nxt = issue ? !issue_last : rsp_lock_r;
+    rsp_lock_id_nxt = issue ? issue_id : rsp_lock_id_r;
+    for (int e = 0; e < READ_ENTRIES; e++) begin
+      if (i_rd_alloc && (i_rd_alloc_idx == RD_IDX_W'(e))) begin
+        rsp_lock_ok_nxt[e] = !rsp_lock_nxt || (i_rd_alloc_id == rsp_lock_id_nxt);
+      end else begin
+        rsp_lock_ok_nxt[e] = !rsp_lock_nxt || (i_rd_id[e] == rsp_lock_id_nxt);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_lock_ok_r <= '1;
+    end else if (issue || i_rd_alloc) begin
+      rsp_lock_ok_r <= rsp_lock_ok_nxt;
+    end
+  end
+
   // Keep the entry on the way out as a one-hot mask. It is set on issue and
   // cleared when the line leaves without a new issue, so the want terms read
   // a flop and not a decoder on the critical buffer read.
@@ -118,9 +154,7 @@ module ume_tracker_rsp
       rsp_lock_r <= 1'b0;
     end else begin
       rsp_pending_r <= issue;
-      if (issue) begin
-        rsp_lock_r <= !i_rd_last[o_issue_idx];
-      end
+      rsp_lock_r <= rsp_lock_nxt;
       if (rsp_pending_r && !i_rd_rsp_ready) begin
         rsp_hold_r <= 1'b1;
       end else if (i_rd_rsp_ready) begin
@@ -132,7 +166,7 @@ module ume_tracker_rsp
   always_ff @(posedge i_clk) begin
     if (issue) begin
       rsp_out_idx_r <= o_issue_idx;
-      rsp_lock_id_r <= i_rd_id[o_issue_idx];
+      rsp_lock_id_r <= issue_id;
       rsp_resp_r  <= i_rd_resp[o_issue_idx];
       rsp_plain_r <= (i_rd_cls[o_issue_idx] == TRK_PROT);
       rsp_zero_r  <= (i_rd_resp[o_issue_idx] != RESP_OKAY);
@@ -168,6 +202,14 @@ module ume_tracker_rsp
   assign o_wr_rsp_resp = i_wr_resp[o_wr_rsp_idx];
 
 `ifndef SYNTHESIS
+  logic [READ_ENTRIES-1:0] rsp_lock_match;
+
+  always_comb begin
+    for (int e = 0; e < READ_ENTRIES; e++) begin
+      rsp_lock_match[e] = (i_rd_id[e] == rsp_lock_id_r);
+    end
+  end
+
   a_rd_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_rsp_valid && !i_rd_rsp_ready |=> o_rd_rsp_valid && $stable(
@@ -176,6 +218,9 @@ module ume_tracker_rsp
 
   a_rsp_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsp_grant));
+  a_rsp_lock_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_lock_ok_r == ~({READ_ENTRIES{rsp_lock_r}} & ~rsp_lock_match));
   a_rsp_out_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_out_r == ((rsp_pending_r || rsp_hold_r) ? (READ_ENTRIES'(1) << rsp_out_idx_r) : '0));

@@ -83,17 +83,14 @@ module ume_walk_port
                                                   input logic [REQ_W-1:0] next);
     logic [REQS-1:0] upper;
     logic [REQS-1:0] grant;
-    logic seen_upper;
-    logic seen_any;
+    logic [REQS-1:0] below;
     for (int r = 0; r < REQS; r++) begin
       upper[r] = req[r] && (REQ_W'(r) >= next);
     end
-    seen_upper = 1'b0;
-    seen_any = 1'b0;
     for (int r = 0; r < REQS; r++) begin
-      grant[r] = (upper != '0) ? (upper[r] && !seen_upper) : (req[r] && !seen_any);
-      seen_upper |= upper[r];
-      seen_any |= req[r];
+      below = (REQS'(1) << r) - 1'b1;
+      grant[r] = (upper != '0) ? (upper[r] && ((upper & below) == '0)) :
+          (req[r] && ((req & below) == '0));
     end
     return grant;
   endfunction
@@ -259,7 +256,9 @@ module ume_walk_port
         o_acquired = (pick_grant & ~req_token) != '0;
       end
     end else if (!granted && picked) begin
-      entry_id = MSHR_W'(port_pick - REQ_W'(SLOTS));
+      for (int e = 0; e < MSHRS; e++) begin
+        if (pick_grant[SLOTS+e]) entry_id = MSHR_W'(e);
+      end
       if (i_cmd_ready) begin
         port_next_nxt = port_pick + 1'b1;
         o_entry_grant = 1'b1;

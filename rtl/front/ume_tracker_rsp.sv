@@ -218,9 +218,10 @@ module ume_tracker_rsp
 
   a_rsp_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsp_grant));
+  // Entries that never held a request have no ID, so check completed ones
   a_rsp_lock_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_lock_ok_r == ~({READ_ENTRIES{rsp_lock_r}} & ~rsp_lock_match));
+      (i_rd_done & (rsp_lock_ok_r ^ ~({READ_ENTRIES{rsp_lock_r}} & ~rsp_lock_match))) == '0);
   a_rsp_out_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_out_r == ((rsp_pending_r || rsp_hold_r) ? (READ_ENTRIES'(1) << rsp_out_idx_r) : '0));

@@ -62,6 +62,7 @@ module ume_walk_port
   logic waiter_valid_r, waiter_valid_nxt;
   logic [REQ_W-1:0] waiter_r, waiter_nxt;
   logic [REQ_W-1:0] port_pick;
+  logic [REQ_W-1:0] pick_next;
   logic [REQ_W-1:0] port_next_r, port_next_nxt;
   logic [REQ_W-1:0] update_next_r, update_next_nxt;
   logic [REQS-1:0] rr_grant;
@@ -204,8 +205,10 @@ module ume_walk_port
     rr_grant = round_robin(port_req, port_next_r);
     write_grant = round_robin(port_update, update_next_r);
     pick_grant = (|port_update) ? write_grant : rr_grant;
+    pick_next = '0;
     for (int r = 0; r < REQS; r++) begin
       if (pick_grant[r]) port_pick = REQ_W'(r);
+      pick_next |= pick_grant[r] ? REQ_W'(r + 1) : '0;
     end
 
     // Pick the update write alone to keep the MAC mux off the arbiter path
@@ -246,9 +249,9 @@ module ume_walk_port
       slot_id = SLOT_W'(port_pick);
       if (i_cmd_ready) begin
         if (slot_write[slot_id]) begin
-          update_next_nxt = port_pick + 1'b1;
+          update_next_nxt = pick_next;
         end else begin
-          port_next_nxt = port_pick + 1'b1;
+          port_next_nxt = pick_next;
         end
         o_slot_grant = 1'b1;
         o_slot = slot_id;
@@ -260,7 +263,7 @@ module ume_walk_port
         if (pick_grant[SLOTS+e]) entry_id = MSHR_W'(e);
       end
       if (i_cmd_ready) begin
-        port_next_nxt = port_pick + 1'b1;
+        port_next_nxt = pick_next;
         o_entry_grant = 1'b1;
         o_entry = entry_id;
         if ((pick_grant & ~req_token) != '0) begin

@@ -8,9 +8,8 @@ GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_SIM = $(SIM) $(SIM_FLAGS) -nospecify $(GATE_CELLS) $(GATE_NETLIST)
 
-# Start the test's flops at seeded random values. From unknown values the cell
-# models carry an unknown through muxes that the RTL resolves, and the bring-up
-# stalls on unknown handshakes; the reset run below covers the start from X.
+# Start the test's flops at seeded random values. Give GATE_TEST_INIT= to start
+# them unknown, which also catches control state that is read before it is reset.
 GATE_TEST_INIT ?= -initreg random:$(GATE_SEED)
 
 .PHONY: gate-sim gate-sim-test gate-sim-reset

@@ -727,12 +727,8 @@ module ume_mac_cache
     end
   end
 
-  // Reset the tags because the invalidate sweep compares every way, valid or not,
-  // and an unknown tag would make its drop of the valid bits unknown
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_r <= '0;
-    end else if (inst_write) begin
+    if (inst_write) begin
       tag_r[inst_set][inst_way] <= mshr_mline[inst_mshr][MLINE_W-1:SET_W];
     end
   end

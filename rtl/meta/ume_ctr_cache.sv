@@ -623,10 +623,10 @@ module ume_ctr_cache
       .o_hit_set       (inv_hit_set)
   );
 
-  // Find the ways of a set that fall in the range, and drop them in the next cycle
+  // Find the valid ways of a set that fall in the range, and drop them in the next cycle
   always_ff @(posedge i_clk) begin
     for (int w = 0; w < WAYS; w++) begin
-      inv_hit_r[w] <= in_range({tag_r[inv_set][w], inv_set}, inv_first, inv_end);
+      inv_hit_r[w] <= valid_r[inv_set][w] && in_range({tag_r[inv_set][w], inv_set}, inv_first, inv_end);
     end
   end
 

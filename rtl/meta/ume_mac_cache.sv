@@ -674,10 +674,10 @@ module ume_mac_cache
     return (page >= first) && (WIN_PAGES_W'(page) < last);
   endfunction
 
-  // Find the ways of a set that fall in the range, and drop them in the next cycle
+  // Find the valid ways of a set that fall in the range, and drop them in the next cycle
   always_ff @(posedge i_clk) begin
     for (int w = 0; w < WAYS; w++) begin
-      inv_hit_r[w] <=
+      inv_hit_r[w] <= line_valid_r[inv_set][w] &&
           in_range(page_idx_t'({tag_r[inv_set][w], inv_set} >> PAGE_SHIFT), inv_first, inv_end);
     end
   end

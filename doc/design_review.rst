@@ -9,13 +9,18 @@ limits, errors with mode changes, and the budgets. Rows DR-15 to DR-20 come
 from a second reading of the fixed architecture. Rows DR-21 to DR-25 are
 counterexamples that the protocol models found in rules the review had not
 stated. Rows DR-26 and DR-27 come from working cases through the
-initialization of part of the window, which changed the architecture.
+initialization of part of the window, which changed the architecture. Row
+DR-28 comes from a top-level test of write data held by the master during
+re-encryption, which changed the rules that the specification sets for
+masters.
 
 The last column names the tests and runs that cover each row and their result
 on the committed design. Test results are those of the last ``make test``, in
-which every test passed and ``dv/known_issues.txt`` listed no test. Model results are those of the last ``make model``,
-in which every configuration that must pass passed and every earlier rule
-failed with its expected message. The two long configurations were not run. A
+which every test passed apart from those listed in ``dv/known_issues.txt``.
+Model results are those of the last ``make model``, in which every
+configuration that must pass passed and every earlier rule failed with its
+expected message. The two long configurations were run alone afterwards with
+the built owed-retry rule and passed. A
 model run named with "fails as expected" selects the rule before the fix and
 shows the failing case. Rows FV-01 to FV-09 state the properties that
 ``make formal`` proves and that the bind checkers in ``dv/props`` assert in
@@ -356,6 +361,25 @@ every test, with the results of the last ``make formal``.
      - * ``walker`` passes with dirty straddling and inside nodes before the
          drop. A copy whose drop also removes straddling nodes fails it.
        * ``top_init_straddle`` passes.
+   * - DR-28
+     - A master sends an AW to line 5 of a page and holds its W beats until a
+       later read of another page returns. Another ID overflows line 0 of the
+       page, and a read of the page follows. Re-encryption waits for the held
+       write, the read of the page waits for re-encryption, and because
+       counter requests leave the tracker in allocation order, the read of
+       the other page waits behind it. Nothing moves.
+     - major
+     - None in the design. The specification now forbids a master to hold
+       the W beats of an accepted AW until a response to a later request, and
+       lists the case among its known limitations. Ordering counter requests
+       per page would remove it, and that change to the protocol was not
+       made.
+     - * ``top_wdata_held_other_page`` fails (listed in
+         ``dv/known_issues.txt``). The reads of the other page finish only
+         after the held data arrives.
+       * ``top_overflow_w_held`` and ``top_wdata_held_overflow`` pass. A
+         held W burst delays re-encryption of its page, which ends after the
+         data arrives.
    * - FV-01
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.

@@ -38,12 +38,10 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, in which every run passed and ``dv/known_issues.txt``
-listed no test. Rows marked "passes, own run" were added later and give the
-result of running that test alone with ``TEST_FILTER``. The tests marked as a
-known issue were added after that run and fail as ``dv/known_issues.txt``
-states. A test passes only when it passes on every seed. A test marked planned
-does not exist yet.
+committed design, run by ``.ci/run`` from a clean clone. It ended with 214
+passed and 0 failed, and the one run listed in ``dv/known_issues.txt``
+(``top_wdata_held_other_page``) failed as listed. A test passes only when it
+passes on every seed. A test marked planned does not exist yet.
 
 Unit tests
 ----------
@@ -193,7 +191,7 @@ their own, because they answer in a fixed order or check the requests.
        tracker that meet within two cycles, then at random at a high rate.
        Every failure is reported in the cycle after it reaches the report
        register, and failures that meet form one report.
-     - passes, own run
+     - passes
    * - ``dn_arbiter``, ``dn_arbiter_full``
      - dn
      - Random traffic, metadata credits under slow reads, write shares, the
@@ -495,32 +493,12 @@ traffic drains).
        attempt and locks.
      - DR-07
      - passes
-   * - ``top_dn_fatal_three``
-     - Three lines of one burst that fail every attempt, their last failures
-       a cycle apart, then a full and two partial writes whose last failures
-       meet, then three counter block write-backs of a flush. The log,
-       ``STAT_DN_ERRORS`` and the interrupt, and a log that stays empty after
-       a clear.
-     - DR-07
-     - passes, own run
    * - ``top_overflow_w_held``
      - An AW to a page whose W beats are held for 6,000 cycles while another
        ID overflows the page and reads of it go on. Re-encryption is still
        busy 4,500 cycles in, and the page ends under the new major.
      - DR-03
-     - passes, own run
-   * - ``top_wdata_held_overflow``
-     - The same with reads of the page and of another page paced over the
-       hold, and reads of the held line and the overflowed line at the end.
-     - DR-03
-     - passes, own run
-   * - ``top_wdata_held_other_page``
-     - As ``top_wdata_held_overflow``, then reads of another page accepted
-       behind a read of the overflowed page. They must finish before the
-       held write's B, which a master that keeps the rule of the
-       specification's waits for write data does not need.
-     - DR-03
-     - fails, known issue
+     - passes
    * - ``top_dn_read_error``
      - Errors on passthrough reads and writes, protected data reads and
        metadata fills, answered without lock or retry.
@@ -668,18 +646,18 @@ Q-channel, initialization and key reload
        the region wait in the front end when the command starts. They are
        served before it, later requests to the region are refused, and the
        region then reads as zeros under the new key ID.
-     - passes, own run
+     - passes
    * - ``top_init_held_in_front``
      - Every read and write entry taken by slow lines, and a read and a write
        of the region accepted at the port while no entry is free. Both are
        served before the command.
-     - passes, own run
+     - passes
    * - ``top_init_reload_held``
      - A write outside the region held for a reload of the command's slot,
        while a slow read keeps the reload waiting. The command does not wait
        for the held write, the reload waits for the command, and the write
        is then stored under the new key.
-     - passes, own run
+     - passes
    * - ``top_init_straddle``
      - A region across a level-1 and a level-2 node edge with traffic around
        it, then a replay of a line from before the command, with its MAC line
@@ -766,9 +744,8 @@ Results
 ~~~~~~~
 
 The time column gives the wall-clock time of each proof in the last
-``make formal``, model build included. That run passed all 15 proofs in 13.2
-minutes on its two jobs (1,190 seconds of CPU time) while the machine ran
-other jobs at a load of 30 to 40, and it has not been timed on idle cores.
+``make formal``, model build included, run by ``.ci/run`` on four jobs while
+two synthesis runs shared the machine. It passed all 15 proofs.
 
 .. list-table::
    :header-rows: 1
@@ -785,25 +762,25 @@ other jobs at a load of 30 to 40, and it has not been timed on idle cores.
        completions of two IDs leave in allocation order per ID, and a read
        fetches only after every write allocated before it to its line has
        landed with its tag.
-     - 51 s
+     - 43 s
      - passes
    * - ``tracker/data``
      - abc bmc3, 16
      - Reads return the data of the last write allocated before them, with
        two IDs and per-ID order asserted (three reads and two writes).
-     - 109 s
+     - 70 s
      - passes
    * - ``tracker/live``
      - abc bmc3, 32
      - With stand-ins that always answer, a read and a write each leave
        within 28 cycles of allocation.
-     - 74 s
+     - 48 s
      - passes
    * - ``tracker/reach``
      - cover, 16
      - A protected and a passthrough read return written data, and a read
        completes ahead of an older open read of the other ID (step 9).
-     - 105 s
+     - 73 s
      - passes
    * - ``tracker/chain``
      - abc bmc3, 16
@@ -811,13 +788,13 @@ other jobs at a load of 30 to 40, and it has not been timed on idle cores.
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 60 s
+     - 42 s
      - passes
    * - ``tracker/chain_reach``
      - cover, 16
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 57 s
+     - 42 s
      - passes
    * - ``ctr_cache/counter``
      - abc bmc3, 26
@@ -829,20 +806,20 @@ other jobs at a load of 30 to 40, and it has not been timed on idle cores.
        returns the last counter. Re-encryption gets
        the next major, and the high-water mark covers an overflow's major
        before its answer leaves.
-     - 100 s
+     - 59 s
      - passes
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
-     - 82 s
+     - 67 s
      - passes
    * - ``hwm/rise``
      - k-induction, 2
      - The high-water mark never falls outside a cold reset, and it is at
        least every major raised to it.
-     - 47 s
+     - 34 s
      - passes
    * - ``tracker/merge``
      - smtbmc yices, 18
@@ -850,13 +827,13 @@ other jobs at a load of 30 to 40, and it has not been timed on idle cores.
        stored only after its old line passed its check, as the strobed new
        bytes over the old line, and a write whose old line failed answers
        SLVERR.
-     - 132 s
+     - 99 s
      - passes
    * - ``tracker/merge_reach``
      - cover, 18
      - A partial write is stored over free old data (step 17), and one over
        a failed line answers SLVERR (step 14).
-     - 35 s
+     - 38 s
      - passes
    * - ``reenc/check``
      - abc bmc3, 18
@@ -866,13 +843,13 @@ other jobs at a load of 30 to 40, and it has not been timed on idle cores.
        once, only after its old copy passed the check, as the old text under both pads
        with the tag of the new line. Nothing is written once an error is
        reported, and only tag errors are reported.
-     - 241 s
+     - 189 s
      - passes
    * - ``reenc/reach``
      - cover, 18
      - A failed check is reported (step 13), and the watched line is written
        (step 14) and its tag stored (step 17).
-     - 44 s
+     - 41 s
      - passes
    * - ``init/check``
      - smtbmc yices, 32
@@ -881,12 +858,12 @@ other jobs at a load of 30 to 40, and it has not been timed on idle cores.
        lines and counter blocks of its pages, each counter block holding the
        new major, the command's key ID and minors 0, and tree nodes wholly
        inside it. Data pads use the new major with minor 0.
-     - 291 s
+     - 208 s
      - passes
    * - ``init/reach``
      - cover, 31
      - The mark is raised (step 9) and a counter block is written (step 30).
-     - 83 s
+     - 87 s
      - passes
 
 Depths
@@ -1156,12 +1133,14 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the RTL and runs the tests named in the row until one fails. The rows are
-shared among the units as ``dv/mutants/README.rst`` fixes. The last full run
-took the 30 rows of that time, and 29 mutants were killed while M12 survived,
-waived as equivalent. M12 and M14 changed the fetch of the write-back buffer,
-which the MAC cache no longer makes, so they left the table with their lines
-together with the waiver. The table now holds 28 rows, three of them in meta,
-until a new draw adds two.
+shared among the units as ``dv/mutants/README.rst`` fixes. M12 and M14 changed
+the fetch of the write-back buffer, which the MAC cache no longer makes, and
+M04 and M05 changed register decode lines that now read the registered decode,
+so these four rows left the table with their lines, together with the waiver
+of M12. ``draw.py`` then added M31 and M32 in the register block and M33 and
+M34 in meta. The last full run, by ``.ci/run``, took all 30 rows: 29 mutants
+were killed, and M32 survived and is waived as equivalent (its cast keeps
+every bit of a register that is already that narrow).
 
 .. list-table::
    :header-rows: 1

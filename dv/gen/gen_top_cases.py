@@ -3791,7 +3791,7 @@ def scenario_tree_mismatch_levels():
     s = Scenario("tree_mismatch_levels", 1086)
     m = s.model
     s.quiet_timing()
-    for level, bit in ((1, 64 + 7 * 63 + 1), (3, 500), (4, 500)):
+    for level, bit in ((1, 64 + 7 * 63 + 1), (2, 500), (3, 500), (4, 500), (5, 500)):
         s.bring_up(16, [5], 5)
         child = m.ctr_addr(0) if level == 1 else m.node_addr(level - 1, 0)
         s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)

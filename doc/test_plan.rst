@@ -554,8 +554,8 @@ traffic drains).
      - none
      - passes
    * - ``top_tree_mismatch_levels``
-     - A counter block, a level-2 node and a level-3 node tampered in DRAM,
-       each caught by a cold walk with ``TREE_MAC`` at level 1, 3 and 4.
+     - A counter block and level-1 to level-4 nodes tampered in DRAM, each
+       caught by a cold walk with ``TREE_MAC`` at level 1, 2, 3, 4 and 5.
      - none
      - passes
    * - ``top_owed_retry_order``
@@ -1155,7 +1155,7 @@ every bit of a register that is already that narrow).
      - ``key_table_load``, ``aes_pool_order``, ``aes_lane_vectors``
      - all killed
    * - meta
-     - M10, M11, M13
+     - M10, M11, M13, M33, M34
      - ``ctr_evict``, ``ctr_basic``, ``mac_evict``
      - all killed, M11 again by ``ctr_basic`` on its moved line
    * - tree
@@ -1175,7 +1175,7 @@ every bit of a register that is already that narrow).
      - ``dn_arbiter``
      - all killed
    * - regs
-     - M04 to M06
+     - M06, M31, M32
      - ``regs``
      - all killed
    * - init
@@ -1352,24 +1352,22 @@ meets a waiting expected MAC is reached only by the walker's unit test. No
 test sees an owed retry answered behind an older one. In
 ``top_owed_retry_order`` the engine takes no further read of a page under
 re-encryption from the twelfth until re-encryption has ended.
-``top_reenc_tag``, ``top_tree_mismatch_levels`` and ``top_node_refetch_wait``
-reach the bins of ``cp_error_cause`` and ``cp_refetch_wait`` that no earlier
-test reached, and ``top_mac_partial_wb`` reaches ``cp_mac_partial_wb``, in
-runs of ``make coverage`` limited to each test.
+In the last full run the tree levels 2 and 5 of ``cp_error_cause`` were
+missed, although other tests had hit them in earlier full runs. Why those
+tests no longer reach them was not looked into. ``top_tree_mismatch_levels``
+was then extended to levels 2 and
+5, and a run of ``make coverage`` limited to that test gave the result in the
+table. The full run was not repeated.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone on 8 cores. It took 879 s and ran all 200 runs of 49
-testbenches. Every run passed except seed 1 of ``mac_stream``, which failed
-under Verilator only, with one MAC line never written back. The testbench was
-at fault. A line whose install waits for room in the write-back buffer is
-skipped, so a later line of its set can be installed first and become older
-than it. The stream check now ages the lines of a set by the order of their
-answers, and both seeds of ``mac_stream`` pass under ``make coverage
-TEST_FILTER=mac_stream``, which did not rerun the other testbenches. The unit ``top`` holds ``ume_top`` and
-``rtl/top``. The per-module figures are in the output of ``make coverage``.
+a clean clone on 8 cores while two synthesis runs shared the machine. It took
+1,180 s and ran all 215 runs of 51 testbenches. 214 passed, and
+``top_wdata_held_other_page`` failed as listed. The unit ``top`` holds
+``ume_top`` and ``rtl/top``. The per-module figures are in the output of
+``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -1385,32 +1383,32 @@ TEST_FILTER=mac_stream``, which did not rerun the other testbenches. The unit ``
      - 262 of 262, 100%
      - 120 of 120, 100%
    * - front
-     - 961 of 972, 98.9%
-     - 386 of 390, 99.0%
+     - 1015 of 1021, 99.4%
+     - 410 of 410, 100%
    * - init
-     - 708 of 709, 99.9%
-     - 304 of 306, 99.3%
+     - 723 of 724, 99.9%
+     - 308 of 310, 99.4%
    * - lib
      - 28 of 28, 100%
      - 16 of 16, 100%
    * - meta
-     - 1248 of 1260, 99.0%
-     - 471 of 472, 99.8%
+     - 1072 of 1081, 99.2%
+     - 407 of 408, 99.8%
    * - reenc
      - 339 of 340, 99.7%
      - 143 of 144, 99.3%
    * - regs
-     - 264 of 265, 99.6%
+     - 268 of 269, 99.6%
      - 89 of 92, 96.7%
    * - top
-     - 94 of 94, 100%
-     - 36 of 36, 100%
+     - 99 of 99, 100%
+     - 38 of 38, 100%
    * - tree
-     - 1190 of 1255, 94.8%
-     - 350 of 356, 98.3%
+     - 1184 of 1243, 95.3%
+     - 364 of 370, 98.4%
    * - Total
-     - 5396 of 5487, 98.3%
-     - 2053 of 2070, 99.2%
+     - 5292 of 5369, 98.6%
+     - 2033 of 2046, 99.4%
 
 Runs outside the tests
 ----------------------

@@ -109,6 +109,8 @@ module ume_node_cache
   logic [WAY_W-1:0] s1_fill_way;
   logic [LINE_W-1:0] s1_line_idx;
   logic s1_victim;
+  node_tag_t [WAYS-1:0] s1_set_tag;
+  node_tag_t s1_victim_tag;
 
   assign s1_set = s1_node_r.index[SET_W-1:0] ^ SET_W'(s1_node_r.level);
 
@@ -118,7 +120,8 @@ module ume_node_cache
     s1_any_free = 1'b0;
     s1_free_way = '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
-      s1_way_hit[w] = valid_r[LINE_W'(s1_set * WAYS + w)] && (tag_r[LINE_W'(s1_set * WAYS + w)] == s1_node_r);
+      s1_set_tag[w]  = tag_r[LINE_W'(s1_set*WAYS+w)];
+      s1_way_hit[w]  = valid_r[LINE_W'(s1_set*WAYS+w)] && (s1_set_tag[w] == s1_node_r);
       s1_way_free[w] = !valid_r[LINE_W'(s1_set*WAYS+w)];
       if (s1_way_hit[w]) begin
         s1_hit = 1'b1;
@@ -132,6 +135,10 @@ module ume_node_cache
   end
 
   assign s1_fill_way = s1_any_free ? s1_free_way : next_victim_r[s1_set];
+
+  // Take the victim's tag from the set read for the compare, so the fill way
+  // only picks one of its ways
+  assign s1_victim_tag = (s1_op_r == NODE_FLUSH) ? tag_r[LINE_W'(s1_node_r.index)] : s1_set_tag[s1_fill_way];
 
   // Pick the line for each operation
   always_comb begin
@@ -148,6 +155,42 @@ module ume_node_cache
       end
       default: ;
     endcase
+  end
+
+  // Region drop, compared a cycle after the swept set's tags are read
+  // Reading the tags of a set and comparing them with the region did not fit
+  // in one cycle. A way that a fill takes in the read cycle is skipped,
+  // because fills during the sweep only bring nodes outside the region.
+  logic drop_valid_r;
+  logic [SET_W-1:0] drop_set_r;
+  node_tag_t [WAYS-1:0] drop_tag_r;
+  logic [WAYS-1:0] drop_filled_r;
+  logic [WAYS-1:0] drop_inside;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_valid_r <= 1'b0;
+    end else begin
+      drop_valid_r <= i_drop_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_drop_valid) begin
+      drop_set_r <= i_drop_set;
+      for (int w = 0; w < WAYS; w++) begin
+        drop_tag_r[w] <= tag_r[LINE_W'(i_drop_set*WAYS+w)];
+        drop_filled_r[w] <= s1_valid_r && (s1_op_r == NODE_FILL) && (s1_set == i_drop_set) &&
+            (s1_fill_way == WAY_W'(w));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      drop_inside[w] = !drop_filled_r[w] &&
+          span_inside(i_span, drop_tag_r[w].level, page_idx_t'(drop_tag_r[w].index));
+    end
   end
 
   // RAM port
@@ -219,7 +262,7 @@ module ume_node_cache
       s2_node_r <= s1_node_r;
       s2_hit_r <= s1_hit;
       s2_victim_r <= s1_victim;
-      s2_victim_tag_r <= tag_r[s1_line_idx];
+      s2_victim_tag_r <= s1_victim_tag;
       s2_line_idx_r <= s1_line_idx;
       s2_entry_r <= s1_entry_r;
       s2_mac_r <= s1_mac_r;
@@ -235,15 +278,11 @@ module ume_node_cache
       next_victim_r <= '0;
     end else begin
       // Drop inside nodes, clean or dirty, with no write-back
-      if (i_drop_valid) begin
+      if (drop_valid_r) begin
         for (int w = 0; w < WAYS; w++) begin
-          if (span_inside(
-                  i_span,
-                  tag_r[LINE_W'(i_drop_set*WAYS+w)].level,
-                  page_idx_t'(tag_r[LINE_W'(i_drop_set*WAYS+w)].index)
-              )) begin
-            valid_r[LINE_W'(i_drop_set*WAYS+w)] <= 1'b0;
-            dirty_r[LINE_W'(i_drop_set*WAYS+w)] <= 1'b0;
+          if (drop_inside[w]) begin
+            valid_r[LINE_W'(drop_set_r*WAYS+w)] <= 1'b0;
+            dirty_r[LINE_W'(drop_set_r*WAYS+w)] <= 1'b0;
           end
         end
       end
@@ -287,7 +326,7 @@ module ume_node_cache
   assign o_rsp_victim = s2_victim_r;
   assign o_rsp_victim_level = s2_victim_tag_r.level;
   assign o_rsp_victim_index = s2_victim_tag_r.index;
-  assign o_busy = s1_valid_r || s2_valid_r;
+  assign o_busy = s1_valid_r || s2_valid_r || drop_valid_r;
 
   // Invariants
   property p_fill_is_new;

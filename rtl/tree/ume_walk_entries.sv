@@ -76,10 +76,10 @@ module ume_walk_entries
     input level_t    [1:0] i_overwrite_level,
     input page_idx_t [1:0] i_overwrite_index,
     input mac_t      [1:0] i_overwrite_mac,
+    input logic            i_overwrite_hold,
 
-    // Node cache grant
-    input logic              i_grant,
-    input logic [MSHR_W-1:0] i_grant_entry,
+    // Node cache grant, one-hot
+    input logic [MSHRS-1:0] i_grant,
 
     output entry_t [MSHRS-1:0] o_entry,
     output logic               o_busy
@@ -172,35 +172,43 @@ module ume_walk_entries
       .o_verify_ok(o_verify_ok)
   );
 
-  // Match a missing node against the entries
+  // Match a missing node against the entries, lowest first and one-hot
+  logic [MSHRS-1:0] cam_match;
+  logic [MSHRS-1:0] cam_pick;
+  logic [MSHRS-1:0] free;
+  logic [MSHRS-1:0] free_pick;
+  logic [MSHRS-1:0] resolved;
   logic cam_hit;
   logic [MSHR_W-1:0] cam_idx;
   logic cam_resolved;
   logic any_free;
   logic [MSHR_W-1:0] free_idx;
   logic lookup_alloc;
+  logic lookup_join;
 
   always_comb begin
-    cam_hit  = 1'b0;
-    cam_idx  = '0;
-    any_free = 1'b0;
-    free_idx = '0;
-    for (int e = MSHRS - 1; e >= 0; e--) begin
-      if (entry_r[e].valid && (entry_r[e].level == i_lookup_level) && (entry_r[e].index == i_lookup_index)) begin
-        cam_hit = 1'b1;
-        cam_idx = MSHR_W'(e);
-      end
-      if (!entry_r[e].valid) begin
-        any_free = 1'b1;
-        free_idx = MSHR_W'(e);
-      end
+    for (int e = 0; e < MSHRS; e++) begin
+      cam_match[e] = entry_r[e].valid && (entry_r[e].level == i_lookup_level) && (entry_r[e].index == i_lookup_index);
+      free[e] = !entry_r[e].valid;
+      resolved[e] = entry_r[e].result != RESULT_NONE;
     end
-    cam_resolved = entry_r[cam_idx].result != RESULT_NONE;
+    cam_pick = cam_match & (~cam_match + 1'b1);
+    free_pick = free & (~free + 1'b1);
+    cam_hit = |cam_match;
+    any_free = |free;
+    cam_resolved = |(cam_pick & resolved);
+    cam_idx = '0;
+    free_idx = '0;
+    for (int e = 0; e < MSHRS; e++) begin
+      cam_idx |= cam_pick[e] ? MSHR_W'(e) : '0;
+      free_idx |= free_pick[e] ? MSHR_W'(e) : '0;
+    end
   end
 
   // Join an unresolved entry, allocate one or try again later
+  assign lookup_join    = cam_hit && !cam_resolved;
   assign lookup_alloc   = !cam_hit && !i_lookup_blocked && any_free;
-  assign o_lookup_retry = !(cam_hit && !cam_resolved) && !lookup_alloc;
+  assign o_lookup_retry = !lookup_join && !lookup_alloc;
   assign o_lookup_link  = lookup_alloc ? free_idx : cam_idx;
 
   // Pick the lowest entry waiting on an on-chip parent
@@ -247,6 +255,31 @@ module ume_walk_entries
     end
   end
 
+  // Expected MACs that an update rewrote, applied a cycle later
+  // The match against every entry follows the slot table's pick of the update
+  // and did not fit in the same cycle. Checks wait in the cycle of the update
+  // and, for the matching entries, in the cycle of the overwrite.
+  logic [1:0] overwrite_valid_r;
+  level_t [1:0] overwrite_level_r;
+  logic [1:0][NODE_IDX_W-1:0] overwrite_index_r;
+  mac_t [1:0] overwrite_mac_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overwrite_valid_r <= '0;
+    end else begin
+      overwrite_valid_r <= i_overwrite_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      overwrite_level_r[k] <= i_overwrite_level[k];
+      overwrite_index_r[k] <= NODE_IDX_W'(i_overwrite_index[k]);
+      overwrite_mac_r[k]   <= i_overwrite_mac[k];
+    end
+  end
+
   always_comb begin
     logic [MSHR_W-1:0] entry_id;
     logic overwrite_hit;
@@ -283,39 +316,6 @@ module ume_walk_entries
       entry_nxt[o_fill_entry].valid = 1'b0;
     end
 
-    // Take the parent's MAC on a hit
-    entry_id = i_lookup_entry;
-    if (i_lookup_valid && i_lookup_hit && i_lookup_from_entry) begin
-      entry_nxt[entry_id].expected =
-          lanes_to_mac(i_lookup_node.entry[entry_r[entry_id].index[2:0]]);
-      entry_nxt[entry_id].parent = PARENT_EXP;
-      entry_nxt[entry_id].token = 1'b0;
-    end
-
-    // Allocate an entry on a miss and link the requester to it
-    entry_id = o_lookup_link;
-    if (i_lookup_valid && !i_lookup_hit && lookup_alloc) begin
-      entry_nxt[entry_id] = '0;
-      entry_nxt[entry_id].valid = 1'b1;
-      entry_nxt[entry_id].level = i_lookup_level;
-      entry_nxt[entry_id].index = i_lookup_index;
-      entry_nxt[entry_id].fetch_req = 1'b1;
-      entry_nxt[entry_id].parent = (i_lookup_level == TOP_LEVEL) ? PARENT_TOP : PARENT_NEED;
-      entry_nxt[entry_id].token = i_lookup_level != TOP_LEVEL;
-      entry_nxt[entry_id].for_update = i_lookup_for_update;
-      entry_nxt[entry_id].line_addr = i_lookup_line_addr;
-    end
-    if (i_lookup_valid && !i_lookup_hit && i_lookup_from_entry) begin
-      // A verify walk keeps its reservation while it retries, so it never has
-      // to win entries back in the middle of its chain
-      entry_nxt[i_lookup_entry].token  = o_lookup_retry && !i_lookup_for_update;
-      entry_nxt[i_lookup_entry].parent = o_lookup_retry ? PARENT_NEED : PARENT_LINK;
-      entry_nxt[i_lookup_entry].link   = o_lookup_link;
-    end
-    if (i_lookup_valid && !i_lookup_hit && i_lookup_for_update && !o_lookup_retry) begin
-      entry_nxt[entry_id].for_update = 1'b1;
-    end
-
     // Write the expected MAC read from the on-chip level
     for (int e = 0; e < MSHRS; e++) begin
       if (top_read_go && top_read_hit[e]) begin
@@ -330,19 +330,21 @@ module ume_walk_entries
     end
 
     // Apply the broadcast to linked entries
+    // A pass is broadcast from the commit engine's held entry, which is the
+    // fill entry, so the expected MAC write leaves out the failed-entry pick.
     for (int e = 0; e < MSHRS; e++) begin
-      if (o_cast_valid && entry_r[e].valid && (entry_r[e].parent == PARENT_LINK) &&
-          (entry_r[e].link == o_cast_entry)) begin
+      if (o_cast_pass && entry_r[e].valid && (entry_r[e].parent == PARENT_LINK) &&
+          (entry_r[e].link == o_fill_entry)) begin
+        entry_nxt[e].parent   = PARENT_EXP;
+        entry_nxt[e].expected = lanes_to_mac(o_cast_node.entry[entry_r[e].index[2:0]]);
+      end else if (o_cast_valid && !o_cast_pass && entry_r[e].valid && (entry_r[e].parent == PARENT_LINK) &&
+                   (entry_r[e].link == o_cast_entry)) begin
         entry_nxt[e].parent = PARENT_EXP;
-        if (o_cast_pass) begin
-          entry_nxt[e].expected = lanes_to_mac(o_cast_node.entry[entry_r[e].index[2:0]]);
-        end else begin
-          entry_nxt[e].result = RESULT_FAIL;
-          entry_nxt[e].fail_level = o_cast_level;
-          entry_nxt[e].raise = 1'b0;
-          entry_nxt[e].fetch_req = 1'b0;
-          entry_nxt[e].hash_req = 1'b0;
-        end
+        entry_nxt[e].result = RESULT_FAIL;
+        entry_nxt[e].fail_level = o_cast_level;
+        entry_nxt[e].raise = 1'b0;
+        entry_nxt[e].fetch_req = 1'b0;
+        entry_nxt[e].hash_req = 1'b0;
       end
     end
 
@@ -356,10 +358,9 @@ module ume_walk_entries
     // Overwrite expected MACs of children whose entry an update rewrote
     for (int k = 0; k < 2; k++) begin
       for (int e = 0; e < MSHRS; e++) begin
-        if (i_overwrite_valid[k] && entry_r[e].valid && (entry_r[e].parent == PARENT_EXP) &&
-            (entry_r[e].level == i_overwrite_level[k]) &&
-            (entry_r[e].index == NODE_IDX_W'(i_overwrite_index[k]))) begin
-          entry_nxt[e].expected = i_overwrite_mac[k];
+        if (overwrite_valid_r[k] && entry_r[e].valid && (entry_r[e].parent == PARENT_EXP) &&
+            (entry_r[e].level == overwrite_level_r[k]) && (entry_r[e].index == overwrite_index_r[k])) begin
+          entry_nxt[e].expected = overwrite_mac_r[k];
         end
       end
     end
@@ -368,11 +369,11 @@ module ume_walk_entries
     for (int e = 0; e < MSHRS; e++) begin
       overwrite_hit = 1'b0;
       for (int k = 0; k < 2; k++) begin
-        overwrite_hit |= i_overwrite_valid[k] && (entry_r[e].level == i_overwrite_level[k]) &&
-            (entry_r[e].index == NODE_IDX_W'(i_overwrite_index[k]));
+        overwrite_hit |= overwrite_valid_r[k] && (entry_r[e].level == overwrite_level_r[k]) &&
+            (entry_r[e].index == overwrite_index_r[k]);
       end
       if (entry_r[e].valid && (entry_r[e].result == RESULT_NONE) && (entry_r[e].parent == PARENT_EXP) &&
-          entry_r[e].mac_valid && !overwrite_hit) begin
+          entry_r[e].mac_valid && !overwrite_hit && !i_overwrite_hold) begin
         if (entry_r[e].mac == entry_r[e].expected) begin
           entry_nxt[e].result = RESULT_PASS;
         end else begin
@@ -385,10 +386,10 @@ module ume_walk_entries
     end
 
     // Node cache grant
-    if (i_grant) begin
-      entry_nxt[i_grant_entry].parent = PARENT_WAIT;
-      if (!entry_r[i_grant_entry].token) begin
-        entry_nxt[i_grant_entry].token = 1'b1;
+    for (int e = 0; e < MSHRS; e++) begin
+      if (i_grant[e]) begin
+        entry_nxt[e].parent = PARENT_WAIT;
+        entry_nxt[e].token  = 1'b1;
       end
     end
 
@@ -402,6 +403,61 @@ module ume_walk_entries
     if (fetch_stage) begin
       entry_nxt[fetch_stage_entry].fetch_req  = 1'b0;
       entry_nxt[fetch_stage_entry].fetch_busy = 1'b1;
+    end
+
+    // Answers to lookups come last, so the match decides only the final
+    // select. The requester waits on the port and an allocated entry was
+    // free, so no write above touches these fields of the same entry.
+
+    // Take the parent's MAC on a hit
+    entry_id = i_lookup_entry;
+    if (i_lookup_valid && i_lookup_hit && i_lookup_from_entry) begin
+      entry_nxt[entry_id].expected =
+          lanes_to_mac(i_lookup_node.entry[entry_r[entry_id].index[2:0]]);
+      entry_nxt[entry_id].parent = PARENT_EXP;
+      entry_nxt[entry_id].token = 1'b0;
+    end
+
+    // Link the requester to the entry it joined or allocated
+    if (i_lookup_valid && !i_lookup_hit && i_lookup_from_entry) begin
+      // A verify walk keeps its reservation while it retries, so it never has
+      // to win entries back in the middle of its chain
+      entry_nxt[entry_id].token  = o_lookup_retry && !i_lookup_for_update;
+      entry_nxt[entry_id].parent = o_lookup_retry ? PARENT_NEED : PARENT_LINK;
+      entry_nxt[entry_id].link   = o_lookup_link;
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      if (i_lookup_valid && !i_lookup_hit && i_lookup_for_update && lookup_join && cam_pick[e]) begin
+        entry_nxt[e].for_update = 1'b1;
+      end
+    end
+
+    // Allocate an entry on a miss
+    // The MAC and the expected MAC are left as they are, because each is
+    // read only after its own write, and the allocate select then drives
+    // 128 fewer flops of every entry.
+    for (int e = 0; e < MSHRS; e++) begin
+      if (i_lookup_valid && !i_lookup_hit && lookup_alloc && free_pick[e]) begin
+        entry_nxt[e].valid = 1'b1;
+        entry_nxt[e].level = i_lookup_level;
+        entry_nxt[e].index = i_lookup_index;
+        entry_nxt[e].fetch_req = 1'b1;
+        entry_nxt[e].fetch_busy = 1'b0;
+        entry_nxt[e].beat_err = 1'b0;
+        entry_nxt[e].retries = '0;
+        entry_nxt[e].hash_req = 1'b0;
+        entry_nxt[e].hash_busy = 1'b0;
+        entry_nxt[e].mac_valid = 1'b0;
+        entry_nxt[e].parent = (i_lookup_level == TOP_LEVEL) ? PARENT_TOP : PARENT_NEED;
+        entry_nxt[e].link = '0;
+        entry_nxt[e].token = i_lookup_level != TOP_LEVEL;
+        entry_nxt[e].result = RESULT_NONE;
+        entry_nxt[e].fail_level = '0;
+        entry_nxt[e].raise = 1'b0;
+        entry_nxt[e].cause = CAUSE_NONE;
+        entry_nxt[e].for_update = i_lookup_for_update;
+        entry_nxt[e].line_addr = i_lookup_line_addr;
+      end
     end
   end
 
@@ -434,9 +490,8 @@ module ume_walk_entries
     entry_overwrite = 1'b0;
     for (int k = 0; k < 2; k++) begin
       for (int e = 0; e < MSHRS; e++) begin
-        entry_overwrite |= i_overwrite_valid[k] && entry_r[e].valid && (entry_r[e].parent == PARENT_EXP) &&
-            (entry_r[e].level == i_overwrite_level[k]) &&
-            (entry_r[e].index == NODE_IDX_W'(i_overwrite_index[k]));
+        entry_overwrite |= overwrite_valid_r[k] && entry_r[e].valid && (entry_r[e].parent == PARENT_EXP) &&
+            (entry_r[e].level == overwrite_level_r[k]) && (entry_r[e].index == overwrite_index_r[k]);
       end
     end
   end

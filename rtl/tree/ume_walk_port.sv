@@ -44,11 +44,9 @@ module ume_walk_port
     output logic              o_scan,
     output logic [SLOT_W-1:0] o_scan_slot,
     output logic              o_scan_last,
-    output logic              o_slot_grant,
-    output logic [SLOT_W-1:0] o_slot,
+    output logic [ SLOTS-1:0] o_slot_grant,
     output logic              o_slot_write,
-    output logic              o_entry_grant,
-    output logic [MSHR_W-1:0] o_entry,
+    output logic [ MSHRS-1:0] o_entry_grant,
     output logic              o_acquired
 );
 
@@ -61,7 +59,6 @@ module ume_walk_port
   logic [ REQS-1:0] port_update;
   logic waiter_valid_r, waiter_valid_nxt;
   logic [REQ_W-1:0] waiter_r, waiter_nxt;
-  logic [REQ_W-1:0] port_pick;
   logic [REQ_W-1:0] pick_next;
   logic [REQ_W-1:0] port_next_r, port_next_nxt;
   logic [REQ_W-1:0] update_next_r, update_next_nxt;
@@ -71,7 +68,6 @@ module ume_walk_port
   level_t [REQS-1:0] req_level;
   logic [REQS-1:0][NODE_IDX_W-1:0] req_index;
   logic [REQS-1:0][JOB_W-1:0] req_tag;
-  logic [SLOTS-1:0] slot_write;
   logic [REQS-1:0] req_token;
 
   // Levels a requester may still need
@@ -102,14 +98,13 @@ module ume_walk_port
     for (int s = 0; s < SLOTS; s++) begin
       req_level[s] = i_slot[s].level + 1'b1;
       req_index[s] = NODE_IDX_W'(i_slot[s].index >> 3);
-      req_tag[s] = {KIND_SLOT, TAG_ID_W'(s)};
+      req_tag[s]   = {KIND_SLOT, TAG_ID_W'(s)};
       req_token[s] = i_slot[s].token;
-      slot_write[s] = i_slot[s].state == SLOT_UP_WRITE;
     end
     for (int e = 0; e < MSHRS; e++) begin
       req_level[SLOTS+e] = i_entry[e].level + 1'b1;
       req_index[SLOTS+e] = NODE_IDX_W'(i_entry[e].index >> 3);
-      req_tag[SLOTS+e] = {KIND_ENTRY, TAG_ID_W'(e)};
+      req_tag[SLOTS+e]   = {KIND_ENTRY, TAG_ID_W'(e)};
       req_token[SLOTS+e] = i_entry[e].token;
     end
   end
@@ -117,9 +112,8 @@ module ume_walk_port
   always_comb begin
     logic granted;
     logic picked;
-    logic [SLOT_W-1:0] slot_id;
-    logic [MSHR_W-1:0] entry_id;
-    logic [SLOT_W-1:0] write_pick;
+    logic writing;
+    logic [SLOTS-1:0] slot_pick;
 
     o_cmd_valid = 1'b0;
     o_cmd_op = NODE_LOOKUP;
@@ -133,24 +127,20 @@ module ume_walk_port
     o_scan = 1'b0;
     o_scan_slot = '0;
     o_scan_last = 1'b0;
-    o_slot_grant = 1'b0;
-    o_slot = '0;
+    o_slot_grant = '0;
     o_slot_write = 1'b0;
-    o_entry_grant = 1'b0;
-    o_entry = '0;
+    o_entry_grant = '0;
     o_acquired = 1'b0;
     port_req = '0;
     port_want = '0;
     port_update = '0;
     waiter_valid_nxt = 1'b0;
     waiter_nxt = '0;
-    port_pick = '0;
     port_next_nxt = port_next_r;
     update_next_nxt = update_next_r;
     granted = 1'b0;
     picked = 1'b0;
-    slot_id = '0;
-    entry_id = '0;
+    writing = 1'b0;
 
     // Commit first
     if (i_commit_fill && i_wb_credit) begin
@@ -180,8 +170,6 @@ module ume_walk_port
         end
       end
     end
-    slot_id  = '0;
-    entry_id = '0;
 
     // Lookups and update writes share the rest of the port round robin.
     // Verify walks never hold the last UPDATE_RESERVE node entries, and a
@@ -199,25 +187,26 @@ module ume_walk_port
           (i_entry[e].token || (!i_acquired && i_room_ok[need(i_entry[e].level)] &&
           (i_entry[e].for_update || i_verify_ok[need(i_entry[e].level)])));
     end
+
     // Pick one-hot, round robin from the pointer, so the command fields
-    // pass one AND-OR level
+    // pass one AND-OR level. Only update writes set port_update, so the pick
+    // is an update write exactly when one waits.
     picked = |port_req;
+    writing = |port_update;
     rr_grant = round_robin(port_req, port_next_r);
     write_grant = round_robin(port_update, update_next_r);
-    pick_grant = (|port_update) ? write_grant : rr_grant;
+    pick_grant = writing ? write_grant : rr_grant;
+    slot_pick = pick_grant[SLOTS-1:0];
     pick_next = '0;
     for (int r = 0; r < REQS; r++) begin
-      if (pick_grant[r]) port_pick = REQ_W'(r);
       pick_next |= pick_grant[r] ? REQ_W'(r + 1) : '0;
     end
 
-    // Pick the update write alone to keep the MAC mux off the arbiter path
-    write_pick = '0;
+    // Select the update write alone to keep the MAC mux off the arbiter path
     for (int s = 0; s < SLOTS; s++) begin
-      if (write_grant[s]) write_pick = SLOT_W'(s);
+      o_cmd_entry |= write_grant[s] ? i_slot[s].index[2:0] : '0;
+      o_cmd_mac |= write_grant[s] ? i_slot[s].mac : '0;
     end
-    o_cmd_entry = i_slot[write_pick].index[2:0];
-    o_cmd_mac   = i_slot[write_pick].mac;
 
     // Track the first new verify walk that found too few entries
     waiter_valid_nxt = waiter_valid_r && port_want[SLOT_W'(waiter_r)];
@@ -230,7 +219,7 @@ module ume_walk_port
         end
       end
     end
-    if (!granted && picked && i_cmd_ready && waiter_valid_r && (port_pick == waiter_r)) begin
+    if (!granted && i_cmd_ready && waiter_valid_r && slot_pick[SLOT_W'(waiter_r)]) begin
       waiter_valid_nxt = 1'b0;
     end
 
@@ -241,40 +230,24 @@ module ume_walk_port
         o_cmd_level |= pick_grant[r] ? req_level[r] : '0;
         o_cmd_index |= pick_grant[r] ? req_index[r] : '0;
       end
-      if ((pick_grant[SLOTS-1:0] & slot_write) != '0) begin
+      if (writing) begin
         o_cmd_op = NODE_WRITE;
       end
     end
-    if (!granted && picked && (pick_grant[SLOTS-1:0] != '0)) begin
-      slot_id = SLOT_W'(port_pick);
-      if (i_cmd_ready) begin
-        if (slot_write[slot_id]) begin
-          update_next_nxt = pick_next;
-        end else begin
-          port_next_nxt = pick_next;
-        end
-        o_slot_grant = 1'b1;
-        o_slot = slot_id;
-        o_slot_write = slot_write[slot_id];
-        o_acquired = (pick_grant & ~req_token) != '0;
-      end
-    end else if (!granted && picked) begin
-      for (int e = 0; e < MSHRS; e++) begin
-        if (pick_grant[SLOTS+e]) entry_id = MSHR_W'(e);
-      end
-      if (i_cmd_ready) begin
+
+    // Hand the grant to its requester one-hot, so no index is encoded and
+    // decoded again between the arbiter and the tables
+    if (!granted && i_cmd_ready) begin
+      o_slot_grant = slot_pick;
+      o_slot_write = writing;
+      o_entry_grant = pick_grant[REQS-1:SLOTS];
+      o_acquired = (pick_grant & ~req_token) != '0;
+      if (writing) begin
+        update_next_nxt = pick_next;
+      end else if (picked) begin
         port_next_nxt = pick_next;
-        o_entry_grant = 1'b1;
-        o_entry = entry_id;
-        if ((pick_grant & ~req_token) != '0) begin
-          o_acquired = 1'b1;
-        end
       end
     end
-    picked   = 1'b0;
-
-    slot_id  = '0;
-    entry_id = '0;
   end
 
   always_ff @(posedge i_clk) begin

@@ -75,10 +75,10 @@ module ume_walk_slots
     output level_t    [1:0] o_overwrite_level,
     output page_idx_t [1:0] o_overwrite_index,
     output mac_t      [1:0] o_overwrite_mac,
+    output logic            o_overwrite_hold,
 
     // Node cache grants and the flush scan
-    input  logic              i_grant,
-    input  logic [SLOT_W-1:0] i_grant_slot,
+    input  logic [ SLOTS-1:0] i_grant,
     input  logic              i_grant_write,
     input  logic              i_scan,
     input  logic [SLOT_W-1:0] i_scan_slot,
@@ -196,25 +196,42 @@ module ume_walk_slots
   assign accept = i_walk_req_valid && o_walk_req_ready;
   assign accept_slot = (i_walk_req.op == WALK_UPDATE) ? any_idx : general_idx;
 
-  // Pick the lowest slot with an update write to the on-chip levels
+  // Pick the lowest slot with an update write to the on-chip levels, one-hot
+  // so the slot's fields pass one AND-OR level
+  logic [SLOTS-1:0] top_wait;
+  logic [SLOTS-1:0] top_grant;
+  logic [SLOTS-1:0] top_below_root;
   logic top_pick;
-  logic [SLOT_W-1:0] top_slot;
+  logic top_root;
+  level_t top_slot_level;
+  page_idx_t top_slot_index;
+  mac_t top_slot_mac;
 
   always_comb begin
-    top_pick = 1'b0;
-    top_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if ((slot_r[s].state == SLOT_UP_WRITE) && (slot_r[s].level >= TOP_LEVEL) &&
-          ((slot_r[s].level == 3'd7) || (!update_valid_r && !update_reserved_r))) begin
-        top_pick = 1'b1;
-        top_slot = SLOT_W'(s);
-      end
+    for (int s = 0; s < SLOTS; s++) begin
+      top_wait[s] = (slot_r[s].state == SLOT_UP_WRITE) && (slot_r[s].level >= TOP_LEVEL) &&
+          ((slot_r[s].level == 3'd7) || (!update_valid_r && !update_reserved_r));
+      top_below_root[s] = (slot_r[s].state == SLOT_UP_WRITE) && (slot_r[s].level >= TOP_LEVEL) &&
+          (slot_r[s].level != 3'd7);
     end
+    top_grant = top_wait & (~top_wait + 1'b1);
+    top_pick = |top_wait;
+    top_slot_level = '0;
+    top_slot_index = '0;
+    top_slot_mac = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      top_slot_level |= top_grant[s] ? slot_r[s].level : '0;
+      top_slot_index |= top_grant[s] ? slot_r[s].index : '0;
+      top_slot_mac |= top_grant[s] ? slot_r[s].mac : '0;
+    end
+    top_root = top_slot_level == 3'd7;
   end
 
-  // Hold off the update port while a write below the root hashes its node
+  // Hold off the update port while any write below the root waits for the
+  // on-chip port. This also holds it for a cycle in which the root write wins
+  // the on-chip port, which keeps the lowest-slot pick off the arbiter path.
   assign o_top_write  = top_pick;
-  assign o_top_update = top_pick && (slot_r[top_slot].level != 3'd7);
+  assign o_top_update = |top_below_root;
 
   always_comb begin
     o_top_level = '0;
@@ -222,12 +239,18 @@ module ume_walk_slots
     o_top_entry = '0;
     o_top_mac   = '0;
     if (top_pick) begin
-      o_top_level = (slot_r[top_slot].level == 3'd7) ? LEVEL_ROOT : slot_r[top_slot].level + 1'b1;
-      o_top_index = TOP_IDX_W'(slot_r[top_slot].index >> 3);
-      o_top_entry = (slot_r[top_slot].level == 3'd7) ? {2'b00, slot_r[top_slot].index[0]} : slot_r[top_slot].index[2:0];
-      o_top_mac = slot_r[top_slot].mac;
+      o_top_level = top_root ? LEVEL_ROOT : top_slot_level + 1'b1;
+      o_top_index = TOP_IDX_W'(top_slot_index >> 3);
+      o_top_entry = top_root ? {2'b00, top_slot_index[0]} : top_slot_index[2:0];
+      o_top_mac   = top_slot_mac;
     end
   end
+
+  // Hold node checks in any cycle that may rewrite an expected MAC. The
+  // test for the on-chip write leaves out the lowest-slot pick, so it also
+  // holds them while a root write goes first.
+  assign o_overwrite_hold = o_overwrite_valid[0] ||
+      ((|top_below_root) && !update_valid_r && !update_reserved_r);
 
   // Keep the on-chip node addresses ready, because an update walk that climbs
   // to level 6 or 7 has no time left for the metadata base add.
@@ -242,7 +265,8 @@ module ume_walk_slots
     logic [1:0] kill_valid;
     level_t [1:0] kill_level;
     page_idx_t [1:0] kill_index;
-    logic [1:0][SLOT_W-1:0] kill_slot;
+    logic [1:0][SLOTS-1:0] kill_self;
+    logic [SLOT_W-1:0] top_id;
     logic [SLOT_W-1:0] slot_id;
     logic overwrite_hit;
     tree_node_t modified;
@@ -259,7 +283,8 @@ module ume_walk_slots
     kill_valid = '0;
     kill_level = '0;
     kill_index = '0;
-    kill_slot = '0;
+    kill_self = '0;
+    top_id = '0;
     o_overwrite_valid = '0;
     o_overwrite_level = '0;
     o_overwrite_index = '0;
@@ -322,7 +347,7 @@ module ume_walk_slots
       kill_valid[0] = 1'b1;
       kill_level[0] = i_lookup_level;
       kill_index[0] = page_idx_t'(i_lookup_index);
-      kill_slot[0] = slot_id;
+      kill_self[0] = SLOTS'(1) << slot_id;
       o_overwrite_valid[0] = 1'b1;
       o_overwrite_level[0] = slot_r[slot_id].level;
       o_overwrite_index[0] = slot_r[slot_id].index;
@@ -342,37 +367,40 @@ module ume_walk_slots
     end
 
     // Update writes to the on-chip levels
-    slot_id = top_slot;
-    if (top_pick && (slot_r[slot_id].level == 3'd7)) begin
-      slot_nxt[slot_id].state = SLOT_DONE;
-    end else if (top_pick) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      top_id |= top_grant[s] ? SLOT_W'(s) : '0;
+      if (top_grant[s] && (slot_r[s].level == 3'd7)) begin
+        slot_nxt[s].state = SLOT_DONE;
+      end else if (top_grant[s]) begin
+        slot_nxt[s].level = slot_r[s].level + 1'b1;
+        slot_nxt[s].line_addr = ((slot_r[s].level == TOP_LEVEL) ? level6_line_r : level7_line_r) |
+            line_addr_t'(TOP_IDX_W'(slot_r[s].index >> 3));
+        slot_nxt[s].index = slot_r[s].index >> 3;
+        slot_nxt[s].state = SLOT_UP_HASH;
+        slot_nxt[s].hash_busy = 1'b1;
+        slot_nxt[s].mac_valid = 1'b0;
+      end
+    end
+    if (top_pick && !top_root) begin
       modified = i_top_node;
-      modified.entry[slot_r[slot_id].index[2:0]] = mac_to_lanes(slot_r[slot_id].mac);
+      modified.entry[top_slot_index[2:0]] = mac_to_lanes(top_slot_mac);
       update_valid_nxt = 1'b1;
-      update_job_nxt = slot_job(slot_id);
+      update_job_nxt = slot_job(top_id);
       update_line_nxt = modified;
-      slot_nxt[slot_id].level = slot_r[slot_id].level + 1'b1;
-      slot_nxt[slot_id].line_addr =
-          ((slot_r[slot_id].level == TOP_LEVEL) ? level6_line_r : level7_line_r) |
-          line_addr_t'(TOP_IDX_W'(slot_r[slot_id].index >> 3));
-      slot_nxt[slot_id].index = slot_r[slot_id].index >> 3;
-      slot_nxt[slot_id].state = SLOT_UP_HASH;
-      slot_nxt[slot_id].hash_busy = 1'b1;
-      slot_nxt[slot_id].mac_valid = 1'b0;
       kill_valid[1] = 1'b1;
-      kill_level[1] = slot_r[slot_id].level + 1'b1;
-      kill_index[1] = slot_r[slot_id].index >> 3;
-      kill_slot[1] = slot_id;
+      kill_level[1] = top_slot_level + 1'b1;
+      kill_index[1] = top_slot_index >> 3;
+      kill_self[1] = top_grant;
       o_overwrite_valid[1] = 1'b1;
-      o_overwrite_level[1] = slot_r[slot_id].level;
-      o_overwrite_index[1] = slot_r[slot_id].index;
-      o_overwrite_mac[1] = slot_r[slot_id].mac;
+      o_overwrite_level[1] = top_slot_level;
+      o_overwrite_index[1] = top_slot_index;
+      o_overwrite_mac[1] = top_slot_mac;
     end
 
     // Stop update walks whose node a later update has rewritten
     for (int k = 0; k < 2; k++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (kill_valid[k] && (SLOT_W'(s) != kill_slot[k]) && (slot_r[s].op == WALK_UPDATE) &&
+        if (kill_valid[k] && !kill_self[k][s] && (slot_r[s].op == WALK_UPDATE) &&
             (slot_r[s].state inside {SLOT_UP_HASH, SLOT_UP_WRITE, SLOT_UP_FETCH}) &&
             (slot_r[s].level == kill_level[k]) && (slot_r[s].index == kill_index[k])) begin
           slot_nxt[s].state  = SLOT_UP_DRAIN;
@@ -468,12 +496,14 @@ module ume_walk_slots
         slot_nxt[i_scan_slot].state = SLOT_FL_DRAIN;
       end
     end
-    if (i_grant) begin
-      slot_nxt[i_grant_slot].state = i_grant_write ? SLOT_UP_WRITE_WAIT : SLOT_LOOKUP_WAIT;
-      slot_nxt[i_grant_slot].token = 1'b1;
-      if (i_grant_write) begin
-        update_reserved_nxt = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (i_grant[s]) begin
+        slot_nxt[s].state = (slot_r[s].state == SLOT_UP_WRITE) ? SLOT_UP_WRITE_WAIT : SLOT_LOOKUP_WAIT;
+        slot_nxt[s].token = 1'b1;
       end
+    end
+    if (i_grant_write) begin
+      update_reserved_nxt = 1'b1;
     end
 
     // Walk responses and error events

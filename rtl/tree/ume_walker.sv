@@ -361,11 +361,9 @@ module ume_walker
   logic port_scan;
   logic [SLOT_W-1:0] port_scan_slot;
   logic port_scan_last;
-  logic port_slot_grant;
-  logic [SLOT_W-1:0] port_slot;
+  logic [SLOTS-1:0] port_slot_grant;
   logic port_slot_write;
-  logic port_entry_grant;
-  logic [MSHR_W-1:0] port_entry;
+  logic [MSHRS-1:0] port_entry_grant;
   logic top_update;
 
   ume_walk_port #(
@@ -400,10 +398,8 @@ module ume_walker
       .o_scan_slot   (port_scan_slot),
       .o_scan_last   (port_scan_last),
       .o_slot_grant  (port_slot_grant),
-      .o_slot        (port_slot),
       .o_slot_write  (port_slot_write),
       .o_entry_grant (port_entry_grant),
-      .o_entry       (port_entry),
       .o_acquired    (acquired_nxt)
   );
 
@@ -451,6 +447,7 @@ module ume_walker
   level_t [1:0] overwrite_level;
   page_idx_t [1:0] overwrite_index;
   mac_t [1:0] overwrite_mac;
+  logic overwrite_hold;
 
   // Hold a miss on a node that a write-back or an update walk still carries
   logic update_held;
@@ -512,8 +509,8 @@ module ume_walker
       .o_overwrite_level  (overwrite_level),
       .o_overwrite_index  (overwrite_index),
       .o_overwrite_mac    (overwrite_mac),
+      .o_overwrite_hold   (overwrite_hold),
       .i_grant            (port_slot_grant),
-      .i_grant_slot       (port_slot),
       .i_grant_write      (port_slot_write),
       .i_scan             (port_scan),
       .i_scan_slot        (port_scan_slot),
@@ -593,8 +590,8 @@ module ume_walker
       .i_overwrite_level  (overwrite_level),
       .i_overwrite_index  (overwrite_index),
       .i_overwrite_mac    (overwrite_mac),
+      .i_overwrite_hold   (overwrite_hold),
       .i_grant            (port_entry_grant),
-      .i_grant_entry      (port_entry),
       .o_entry            (entry_r),
       .o_busy             (entries_busy)
   );

@@ -287,6 +287,7 @@ module ume_top
   logic [WIN_PAGES_W-1:0] init_cmd_pages;
   key_id_t init_cmd_key_id;
   logic init_busy;
+  logic init_accepted;
   key_id_t init_key_id;
   logic init_done;
   logic init_refused;
@@ -481,6 +482,7 @@ module ume_top
       .i_slot_hold       (slot_hold),
       .i_slot_start      (slot_start),
       .i_init_begin      (init_cmd_valid && init_cmd_ready),
+      .i_init_accepted   (init_accepted),
       .i_init_active     (init_region_valid),
       .i_init_closed     (init_region_closed),
       .i_init_page       (init_region_page),
@@ -960,9 +962,9 @@ module ume_top
   );
 
   // Clock gate of the initialization engine
-  // The enable stays high for one cycle after busy falls, so that the done,
-  // refused and failed pulses of the last step clear. It also stays high for
-  // the first cycle after reset, in which the engine opens its command port.
+  // The enable stays high for one cycle after busy falls, so that the
+  // registers of the last step settle. It also stays high for the first cycle
+  // after reset, in which the engine opens its command port.
   logic init_clk_en;
   logic init_gclk;
   logic init_busy_r;
@@ -1022,6 +1024,7 @@ module ume_top
       .i_cmd_pages     (init_cmd_pages),
       .i_cmd_key_id    (init_cmd_key_id),
       .o_busy          (init_busy),
+      .o_accepted      (init_accepted),
       .o_key_id        (init_key_id),
       .o_done          (init_done),
       .o_refused       (init_refused),

@@ -13,6 +13,7 @@ module ume_init_props
     input logic [WIN_PAGES_W-1:0] i_cmd_pages,
     input key_id_t i_cmd_key_id,
     input logic o_busy,
+    input logic o_accepted,
     input logic o_done,
     input major_t i_hwm,
     input logic o_hwm_valid,
@@ -131,6 +132,11 @@ module ume_init_props
     end
   end
 
+  // A start passes its checks in the cycle after it is taken, before the mark rises
+  a_accepted_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accepted |-> $past(start) && !raised_r)
+  else $error("init props: start accepted without being taken");
+
   // Data pads use the next major and minor zero
   a_pad_counter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -192,6 +198,7 @@ bind ume_init ume_init_props u_props (
     .i_cmd_pages    (i_cmd_pages),
     .i_cmd_key_id   (i_cmd_key_id),
     .o_busy         (o_busy),
+    .o_accepted     (o_accepted),
     .o_done         (o_done),
     .i_hwm          (i_hwm),
     .o_hwm_valid    (o_hwm_valid),

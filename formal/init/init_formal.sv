@@ -61,6 +61,7 @@ module init_formal
   // Engine under proof
   logic cmd_ready;
   logic busy;
+  logic accepted;
   logic done;
   logic refused;
   logic failed;
@@ -106,6 +107,7 @@ module init_formal
       .i_cmd_pages     (WIN_PAGES_W'(any_cmd_pages)),
       .i_cmd_key_id    (any_cmd_key_id),
       .o_busy          (busy),
+      .o_accepted      (accepted),
       .o_key_id        (),
       .o_done          (done),
       .o_refused       (refused),
@@ -233,6 +235,7 @@ module init_formal
   localparam int unsigned LEVELS = TREE_DRAM_LEVELS;
 
   logic accept;
+  logic taken_r;
   logic active_r;
   logic raised_r;
   page_idx_t first_r;
@@ -292,6 +295,7 @@ module init_formal
   assign watch_inside = (END_W'(watch_page_r) >= END_W'(first_r)) && (END_W'(watch_page_r) < end_r);
 
   always_ff @(posedge clk) begin
+    taken_r <= rst_n && accept;
     if (!rst_n) begin
       active_r <= 1'b0;
       raised_r <= 1'b0;
@@ -329,6 +333,11 @@ module init_formal
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      // A start passes its checks in the cycle after it is taken, before any other step
+      if (accepted) begin
+        assert (taken_r && active_r && !raised_r);
+      end
+
       // The mark rises once per command, to the mark at the command plus one
       if (hwm_valid) begin
         assert (active_r && !raised_r);

@@ -69,6 +69,7 @@ module ume_front_end
     input logic      [   NUM_KEYS-1:0] i_slot_hold,
     input logic      [   NUM_KEYS-1:0] i_slot_start,
     input logic                        i_init_begin,
+    input logic                        i_init_accepted,
     input logic                        i_init_active,
     input logic                        i_init_closed,
     input page_idx_t                   i_init_page,
@@ -139,8 +140,6 @@ module ume_front_end
   logic ar_conflict;
   logic aw_conflict;
   logic [NUM_KEYS-1:0] slot_gen_r;
-  logic init_gen_r;
-  logic init_gen_in;
 
   split_t ar_sp_r;
   split_t aw_sp_r;
@@ -159,18 +158,6 @@ module ume_front_end
     end
   end
 
-  // Count initialization commands, so a request knows whether it came
-  // before the current command's INIT_BUSY rose
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_gen_r <= 1'b0;
-    end else begin
-      init_gen_r <= init_gen_r ^ i_init_begin;
-    end
-  end
-
-  assign init_gen_in = init_gen_r ^ i_init_begin;
-
   assign ar_in = '{
           id: i_s_arid,
           addr: i_s_araddr,
@@ -180,7 +167,6 @@ module ume_front_end
           key_id: i_s_aruser,
           late: i_slot_hold[i_s_aruser] || i_slot_start[i_s_aruser],
           gen: slot_gen_r[i_s_aruser] ^ i_slot_start[i_s_aruser],
-          init_gen: init_gen_in,
           first_line:
           burst_lines
           (
@@ -201,7 +187,6 @@ module ume_front_end
           key_id: i_s_awuser,
           late: i_slot_hold[i_s_awuser] || i_slot_start[i_s_awuser],
           gen: slot_gen_r[i_s_awuser] ^ i_slot_start[i_s_awuser],
-          init_gen: init_gen_in,
           first_line:
           burst_lines
           (
@@ -785,20 +770,78 @@ module ume_front_end
   logic aw_slice_early;
   logic ar_rest_early;
   logic aw_rest_early;
+  init_mark_t ar_slice_mark_r;
+  init_mark_t aw_slice_mark_r;
+  init_mark_t ar_q_mark_r[2];
+  init_mark_t aw_q_mark_r[2];
+  init_mark_t ar_sp_mark_r;
+  init_mark_t aw_sp_mark_r;
+  init_mark_t ar_slice_aged;
+  init_mark_t aw_slice_aged;
+  init_mark_t ar_q_aged[2];
+  init_mark_t aw_q_aged[2];
+  init_mark_t ar_sp_aged;
+  init_mark_t aw_sp_aged;
 
-  assign ar_early = ar_sp_r.init_gen != init_gen_r;
-  assign aw_early = aw_sp_r.init_gen != init_gen_r;
+  // Age the marks of the waiting bursts
+  always_comb begin
+    ar_slice_aged = age_mark(ar_slice_mark_r, i_init_begin, i_init_accepted);
+    aw_slice_aged = age_mark(aw_slice_mark_r, i_init_begin, i_init_accepted);
+    for (int q = 0; q < 2; q++) begin
+      ar_q_aged[q] = age_mark(ar_q_mark_r[q], i_init_begin, i_init_accepted);
+      aw_q_aged[q] = age_mark(aw_q_mark_r[q], i_init_begin, i_init_accepted);
+    end
+    ar_sp_aged = age_mark(ar_sp_mark_r, i_init_begin, i_init_accepted);
+    aw_sp_aged = age_mark(aw_sp_mark_r, i_init_begin, i_init_accepted);
+  end
+
+  // Move each mark with its burst. A burst accepted in the cycle of a start
+  // or later is not marked, because STATUS.INIT_BUSY is already set.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_slice_mark_r <= '0;
+      aw_slice_mark_r <= '0;
+      ar_q_mark_r <= '{default: '0};
+      aw_q_mark_r <= '{default: '0};
+      ar_sp_mark_r <= '0;
+      aw_sp_mark_r <= '0;
+    end else begin
+      ar_slice_mark_r <= ar_load ? '0 : ar_slice_aged;
+      aw_slice_mark_r <= aw_load ? '0 : aw_slice_aged;
+
+      ar_q_mark_r <= ar_q_aged;
+      if (ar_pop) begin
+        ar_q_mark_r[0] <= ar_q_aged[1];
+      end
+      if (ar_push) begin
+        ar_q_mark_r[1'(ar_count_r-2'(ar_pop))] <= ar_slice_aged;
+      end
+      aw_q_mark_r <= aw_q_aged;
+      if (aw_pop) begin
+        aw_q_mark_r[0] <= aw_q_aged[1];
+      end
+      if (aw_push) begin
+        aw_q_mark_r[1'(aw_count_r-2'(aw_pop))] <= aw_slice_aged;
+      end
+
+      ar_sp_mark_r <= ar_pop ? ar_q_aged[0] : ar_sp_aged;
+      aw_sp_mark_r <= aw_pop ? aw_q_aged[0] : aw_sp_aged;
+    end
+  end
+
+  assign ar_early = ar_sp_mark_r.early;
+  assign aw_early = aw_sp_mark_r.early;
   assign ar_head_held = ar_sp_valid_r && ar_hold;
   assign aw_head_held = aw_sp_valid_r && aw_hold;
-  assign ar_slice_early = ar_slice_valid_r && (ar_slice_r.init_gen != init_gen_r);
-  assign aw_slice_early = aw_slice_valid_r && (aw_slice_r.init_gen != init_gen_r);
+  assign ar_slice_early = ar_slice_valid_r && ar_slice_mark_r.early;
+  assign aw_slice_early = aw_slice_valid_r && aw_slice_mark_r.early;
 
   always_comb begin
     ar_rest_early = ar_sp_valid_r && ar_early;
     aw_rest_early = aw_sp_valid_r && aw_early;
     for (int q = 0; q < 2; q++) begin
-      if (ar_count_r > 2'(q) && (ar_q_r[q].init_gen != init_gen_r)) ar_rest_early = 1'b1;
-      if (aw_count_r > 2'(q) && (aw_q_r[q].init_gen != init_gen_r)) aw_rest_early = 1'b1;
+      if (ar_count_r > 2'(q) && ar_q_mark_r[q].early) ar_rest_early = 1'b1;
+      if (aw_count_r > 2'(q) && aw_q_mark_r[q].early) aw_rest_early = 1'b1;
     end
   end
 
@@ -850,6 +893,9 @@ module ume_front_end
   a_held_then_rejoin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wq_pop && wq_head.held |-> !wq_head.last);
+  a_accepted_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init_accepted |-> $past(i_init_begin));
 `endif
 
 endmodule

@@ -22,7 +22,6 @@ package ume_front_pkg;
     key_id_t key_id;
     logic late;
     logic gen;
-    logic init_gen;
     line_ofs_t first_line;
     line_ofs_t last_line;
   } burst_t;
@@ -55,13 +54,19 @@ package ume_front_pkg;
     logic last;
   } wr_wait_t;
 
+  // Whether a waiting burst came before the running initialization command,
+  // and whether it came before a start that is still being checked
+  typedef struct packed {
+    logic early;
+    logic before_start;
+  } init_mark_t;
+
   // Burst being split into line operations, with its current operation
   typedef struct packed {
     logic [ID_W-1:0] id;
     key_id_t key_id;
     logic late;
     logic gen;
-    logic init_gen;
     logic [PAGE_ADDR_W-1:0] page_addr;
     page_idx_t page_idx;
     logic [OFS_W-1:0] offset;
@@ -134,7 +139,6 @@ package ume_front_pkg;
     split.key_id = burst.key_id;
     split.late = burst.late;
     split.gen = burst.gen;
-    split.init_gen = burst.init_gen;
     split.page_addr = page_addr;
     split.page_idx = page_idx_t'(win_ofs);
     split.offset = burst.addr[OFS_W-1:0] & ~((OFS_W'(1) << burst.size) - 1'b1);
@@ -218,6 +222,16 @@ package ume_front_pkg;
   // for the request
   function automatic logic reload_waits(input logic late, input logic gen, input logic gen_now);
     return late && (gen == gen_now);
+  endfunction
+
+  // Age a mark by one cycle. A start marks every waiting burst, and the mark
+  // becomes early only if the engine accepts the start in the next cycle.
+  function automatic init_mark_t age_mark(input init_mark_t mark, input logic start,
+                                          input logic accepted);
+    init_mark_t aged;
+    aged.early = mark.early || (mark.before_start && accepted);
+    aged.before_start = start;
+    return aged;
   endfunction
 
   function automatic logic init_hit(input page_idx_t page, input logic active,

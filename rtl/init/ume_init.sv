@@ -19,6 +19,7 @@ module ume_init
     input  logic      [WIN_PAGES_W-1:0] i_cmd_pages,
     input  key_id_t                     i_cmd_key_id,
     output logic                        o_busy,
+    output logic                        o_accepted,
     output key_id_t                     o_key_id,
     output logic                        o_done,
     output logic                        o_refused,
@@ -138,6 +139,7 @@ module ume_init
 
   // Command sequencing
   logic refuse;
+  logic start;
   logic [CLEAR_W-1:0] clear_step_r;
   logic ctr_dropped_r;
   logic mac_dropped_r;
@@ -174,7 +176,7 @@ module ume_init
     end else begin
       case (state_r)
         ST_IDLE: begin
-          if (i_cmd_valid && active_r) begin
+          if (start) begin
             state_r <= ST_CHECK;
           end
         end
@@ -233,7 +235,7 @@ module ume_init
   logic [MAJOR_LO_W:0] major_lo_r;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE && i_cmd_valid) begin
+    if (start) begin
       cmd_page_r <= i_cmd_page;
       cmd_pages_r <= i_cmd_pages;
       cmd_end_r <= END_W'(i_cmd_page) + END_W'(i_cmd_pages);
@@ -283,9 +285,15 @@ module ume_init
 
   assign o_span = span_r;
 
-  // A start that arrives while a command runs is taken and dropped
+  // A start that arrives while a command runs is taken and dropped. Busy
+  // lasts until the result pulse, so that it falls as the result is recorded.
   assign o_cmd_ready = active_r;
-  assign o_busy = (state_r != ST_IDLE);
+  assign o_busy = (state_r != ST_IDLE) || o_done || o_refused || o_failed;
+  assign start = i_cmd_valid && active_r && !o_busy;
+
+  // Tell the front end in the check cycle, so it marks the waiting requests
+  // before the region is refused
+  assign o_accepted = (state_r == ST_CHECK) && !refuse;
   assign o_key_id = key_id_r;
   assign o_region_valid = (state_r != ST_IDLE) && (state_r != ST_CHECK);
   assign o_region_page = cmd_page_r;
@@ -406,6 +414,8 @@ module ume_init
   end
 
   // Command handshake
+  a_check_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> state_r == ST_CHECK);
   a_cmd_dropped_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid && o_busy |=> $stable(
       cmd_page_r

@@ -65,6 +65,9 @@ module tb_front_end;
   logic [NUM_KEYS-1:0] slot_hold = '0;
   logic [NUM_KEYS-1:0] slot_start = '0;
   int unsigned reloads[NUM_KEYS];
+  logic init_begin = 1'b0;
+  logic init_accepted = 1'b0;
+  logic init_early;
   logic init_active = 1'b0;
   page_idx_t init_page = '0;
   logic [WIN_PAGES_W-1:0] init_pages = '0;
@@ -160,7 +163,8 @@ module tb_front_end;
       .i_slot_valid      (slot_valid),
       .i_slot_hold       (slot_hold),
       .i_slot_start      (slot_start),
-      .i_init_begin      (1'b0),
+      .i_init_begin      (init_begin),
+      .i_init_accepted   (init_accepted),
       .i_init_active     (init_active),
       .i_init_closed     (1'b0),
       .i_init_page       (init_page),
@@ -196,7 +200,7 @@ module tb_front_end;
       .o_wr_refuse_valid (wr_refuse_valid),
       .o_wr_refuse_reason(wr_refuse_reason),
       .o_slot_busy       (slot_busy),
-      .o_init_early      (),
+      .o_init_early      (init_early),
       .o_busy            (busy)
   );
 
@@ -876,6 +880,50 @@ module tb_front_end;
     fail_pass_writes = 1'b0;
   endtask
 
+  // Pulse an initialization start, and accept it in the next cycle or not
+  task automatic start_init(input bit accept);
+    init_begin <= 1'b1;
+    @(posedge clk);
+    init_begin <= 1'b0;
+    init_accepted <= accept;
+    @(posedge clk);
+    init_accepted <= 1'b0;
+    init_active <= accept;
+  endtask
+
+  // Requests waiting in the front end when a start is refused are served by
+  // the next accepted command, and requests taken after it are refused
+  task automatic phase_init_refused();
+    rd_alloc_block = 1'b1;
+    wr_alloc_block = 1'b1;
+    queue_burst(1'b0, 6'd28, prot_addr(5, 0), 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd29, prot_addr(6, 64), 8'd1, 3'd5, INCR);
+    while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    start_init(1'b0);
+    repeat (4) @(posedge clk);
+    if (init_early) begin
+      errors++;
+      $error("a refused start marked the waiting requests");
+    end
+    init_page <= 22'd5;
+    init_pages <= 23'd2;
+    start_init(1'b1);
+    repeat (4) @(posedge clk);
+    if (!init_early) begin
+      errors++;
+      $error("an accepted start did not mark the waiting requests");
+    end
+    rd_alloc_block = 1'b0;
+    wr_alloc_block = 1'b0;
+    while (init_early) @(posedge clk);
+    queue_burst(1'b0, 6'd28, prot_addr(6, 0), 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd28, prot_addr(7, 0), 8'd1, 3'd5, INCR);
+    drain("requests waiting through a refused start");
+    init_active <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // A slot on hold keeps its requests waiting
   task automatic phase_hold();
     int unsigned allocs_before = rd_allocs;
@@ -1111,6 +1159,7 @@ module tb_front_end;
     repeat (2) @(posedge clk);
     phase_directed();
     phase_refusals();
+    phase_init_refused();
     phase_hold();
     phase_reload_nesting();
     phase_order();

@@ -14,7 +14,7 @@ module tb_init;
   always @(posedge clk) cycle++;
 
   cfg_t cfg;
-  logic cmd_valid, cmd_ready, busy, done, refused, failed;
+  logic cmd_valid, cmd_ready, busy, accepted, done, refused, failed;
   page_idx_t cmd_page;
   logic [WIN_PAGES_W-1:0] cmd_pages;
   key_id_t cmd_key_id, busy_key_id;
@@ -55,6 +55,7 @@ module tb_init;
       .i_cmd_pages     (cmd_pages),
       .i_cmd_key_id    (cmd_key_id),
       .o_busy          (busy),
+      .o_accepted      (accepted),
       .o_key_id        (busy_key_id),
       .o_done          (done),
       .o_refused       (refused),
@@ -510,6 +511,23 @@ module tb_init;
     node_drop_done <= rst_n && node_drop && !node_drop_done && ($urandom_range(5) == 0);
   end
 
+  // Busy falls right after the result pulse, and only a start that is not
+  // refused passes its checks
+  int accepts = 0;
+  logic result_r;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_r <= 1'b0;
+    end else begin
+      if ((done || refused || failed) && !busy) fail("result given after busy fell");
+      if (result_r && busy) fail("busy outlasted the result");
+      if (accepted && refused) fail("start both accepted and refused");
+      if (accepted) accepts++;
+      result_r <= done || refused || failed;
+    end
+  end
+
   task automatic send_command(input page_idx_t page, input logic [WIN_PAGES_W-1:0] pages,
                               input key_id_t key_id);
     @(negedge clk);
@@ -525,15 +543,18 @@ module tb_init;
   task automatic expect_refusal(input string what, input page_idx_t page,
                                 input logic [WIN_PAGES_W-1:0] pages, input key_id_t key_id);
     int writes_before;
+    int accepts_before;
     bit seen;
     writes_before = dn_writes;
+    accepts_before = accepts;
     seen = 1'b0;
     send_command(page, pages, key_id);
     repeat (10) begin
       @(posedge clk);
       if (refused) seen = 1'b1;
     end
-    if (!seen || busy || dn_writes != writes_before) fail($sformatf("%s was not refused", what));
+    if (!seen || busy || dn_writes != writes_before || accepts != accepts_before)
+      fail($sformatf("%s was not refused", what));
   endtask
 
   task automatic abort_case(input string name);
@@ -642,7 +663,9 @@ module tb_init;
 
   task automatic run_case(input string name, input bit fast);
     longint cycles;
+    int accepts_before;
     setup_case(name);
+    accepts_before = accepts;
     if (fast) begin
       aes_ready_pct = 100;
       gh_ready_pct = 100;
@@ -675,6 +698,7 @@ module tb_init;
     if (valid_sets != ((case_count == case_pages) ? 1 : 0))
       fail("tree-valid set by a command over part of the window");
     if (walks_busy) fail("command ended while its walks were running");
+    if (accepts != accepts_before + 1) fail("start not accepted exactly once");
     if (err_events != 0) fail("error event without a failed write");
     $display("tb_init: %s took %0d cycles for %0d line writes (%0.3f lines per cycle)%s", name,
              cycles, dn_writes, real'(dn_writes) / real'(cycles), fast ? ", open ports" : "");

@@ -381,12 +381,46 @@ module ume_front_end
     end
   end
 
+  // Select the slot flags of the next line operation a cycle ahead, so that
+  // no slot select lies on the allocation path. A line then sees its slot as
+  // it was a cycle earlier, which delays a hold, its release or a new key by
+  // one cycle.
+  logic ar_slot_valid_r;
+  logic aw_slot_valid_r;
+  logic ar_slot_waits_r;
+  logic aw_slot_waits_r;
+
+  function automatic logic slot_waits(input logic late, input logic gen, input key_id_t key_id,
+                                      input logic [NUM_KEYS-1:0] hold,
+                                      input logic [NUM_KEYS-1:0] gen_now);
+    return hold[key_id] && reload_waits(late, gen, gen_now[key_id]);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_slot_valid_r <= 1'b0;
+      aw_slot_valid_r <= 1'b0;
+      ar_slot_waits_r <= 1'b0;
+      aw_slot_waits_r <= 1'b0;
+    end else begin
+      ar_slot_valid_r <= ar_pop ? i_slot_valid[ar_q_r[0].key_id] : i_slot_valid[ar_sp_r.key_id];
+      aw_slot_valid_r <= aw_pop ? i_slot_valid[aw_q_r[0].key_id] : i_slot_valid[aw_sp_r.key_id];
+      ar_slot_waits_r <= ar_pop ?
+          slot_waits(ar_q_r[0].late, ar_q_r[0].gen, ar_q_r[0].key_id, i_slot_hold, slot_gen_r) :
+          slot_waits(ar_sp_r.late, ar_sp_r.gen, ar_sp_r.key_id, i_slot_hold, slot_gen_r);
+      aw_slot_waits_r <= aw_pop ?
+          slot_waits(aw_q_r[0].late, aw_q_r[0].gen, aw_q_r[0].key_id, i_slot_hold, slot_gen_r) :
+          slot_waits(aw_sp_r.late, aw_sp_r.gen, aw_sp_r.key_id, i_slot_hold, slot_gen_r);
+    end
+  end
+
   // Flag split registers inside the initialization region
   // The compare is registered to keep its carry chain off the allocation
   // path, and a loaded burst is compared by page address against registered
   // bounds so that it does not wait for the page index. The flags lag the
   // region by up to two cycles, so a protected line is held for two cycles
-  // after the region or the window base moves.
+  // after the region or the window base moves. Neither moves while the
+  // region is active, so the hold needs only the compare of the cycle before.
   localparam int unsigned REGION_W = PAGE_ADDR_W + 2;
 
   logic [REGION_W-1:0] init_lo_r;
@@ -437,7 +471,7 @@ module ume_front_end
     end
   end
 
-  assign init_moved = i_init_active && (region_moved || !region_steady_r);
+  assign init_moved = i_init_active && !region_steady_r;
 
   // Hold only lines not yet offered, because an offered line must stay valid.
   // An offered line was accepted before the region moved, so it is early.
@@ -472,13 +506,12 @@ module ume_front_end
       ar_sp_r.bad,
       i_locked,
       i_tree_valid,
-      i_slot_valid[ar_sp_r.key_id],
+      ar_slot_valid_r,
       ar_init_refusing && ar_in_init_r
   );
   // Hold a request that arrived while its slot reloads. One that arrived
   // before goes on with the old slot state, and the slot waits for it.
-  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[ar_sp_r.key_id] &&
-      reload_waits(ar_sp_r.late, ar_sp_r.gen, slot_gen_r[ar_sp_r.key_id]);
+  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && ar_slot_waits_r;
 
   assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold &&
       !(ar_sp_r.prot && init_moved && !ar_offered_r);
@@ -528,11 +561,10 @@ module ume_front_end
       aw_sp_r.bad,
       i_locked,
       i_tree_valid,
-      i_slot_valid[aw_sp_r.key_id],
+      aw_slot_valid_r,
       aw_init_refusing && aw_in_init_r
   );
-  assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[aw_sp_r.key_id] &&
-      reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id]);
+  assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && aw_slot_waits_r;
 
   // Give each line its entry as the AW is split, so its counter and pads
   // are ready by the time its data arrives. A held first part takes no
@@ -893,6 +925,8 @@ module ume_front_end
   a_held_then_rejoin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wq_pop && wq_head.held |-> !wq_head.last);
+  a_region_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_active |-> !region_moved);
   a_accepted_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_init_accepted |-> $past(i_init_begin));

@@ -405,12 +405,16 @@ module ume_front_end
     end else begin
       ar_slot_valid_r <= ar_pop ? i_slot_valid[ar_q_r[0].key_id] : i_slot_valid[ar_sp_r.key_id];
       aw_slot_valid_r <= aw_pop ? i_slot_valid[aw_q_r[0].key_id] : i_slot_valid[aw_sp_r.key_id];
-      ar_slot_waits_r <= ar_pop ?
-          slot_waits(ar_q_r[0].late, ar_q_r[0].gen, ar_q_r[0].key_id, i_slot_hold, slot_gen_r) :
-          slot_waits(ar_sp_r.late, ar_sp_r.gen, ar_sp_r.key_id, i_slot_hold, slot_gen_r);
-      aw_slot_waits_r <= aw_pop ?
-          slot_waits(aw_q_r[0].late, aw_q_r[0].gen, aw_q_r[0].key_id, i_slot_hold, slot_gen_r) :
-          slot_waits(aw_sp_r.late, aw_sp_r.gen, aw_sp_r.key_id, i_slot_hold, slot_gen_r);
+      ar_slot_waits_r <= ar_pop ? slot_waits(
+          ar_q_r[0].late, ar_q_r[0].gen, ar_q_r[0].key_id, i_slot_hold, slot_gen_r
+      ) : slot_waits(
+          ar_sp_r.late, ar_sp_r.gen, ar_sp_r.key_id, i_slot_hold, slot_gen_r
+      );
+      aw_slot_waits_r <= aw_pop ? slot_waits(
+          aw_q_r[0].late, aw_q_r[0].gen, aw_q_r[0].key_id, i_slot_hold, slot_gen_r
+      ) : slot_waits(
+          aw_sp_r.late, aw_sp_r.gen, aw_sp_r.key_id, i_slot_hold, slot_gen_r
+      );
     end
   end
 
@@ -928,8 +932,7 @@ module ume_front_end
   a_region_still :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_active |-> !region_moved);
   a_accepted_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_init_accepted |-> $past(i_init_begin));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_accepted |-> $past(i_init_begin));
 `endif
 
 endmodule

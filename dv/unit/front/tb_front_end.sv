@@ -889,7 +889,7 @@ module tb_front_end;
     init_accepted <= accept;
     @(posedge clk);
     init_accepted <= 1'b0;
-    init_active <= accept;
+    init_active   <= accept;
   endtask
 
   // Requests waiting in the front end when a start is refused are served by
@@ -907,7 +907,7 @@ module tb_front_end;
       errors++;
       $error("a refused start marked the waiting requests");
     end
-    init_page <= 22'd5;
+    init_page  <= 22'd5;
     init_pages <= 23'd2;
     start_init(1'b1);
     repeat (4) @(posedge clk);

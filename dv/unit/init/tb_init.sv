@@ -513,7 +513,7 @@ module tb_init;
 
   // Busy falls right after the result pulse, and only a start that is not
   // refused passes its checks
-  int accepts = 0;
+  int   accepts = 0;
   logic result_r;
 
   always @(posedge clk) begin

@@ -1319,10 +1319,11 @@ overflow gave the page, and the same (key, IV) pair would encrypt two
 different lines. The order of the writes on the master port is free.
 
 When the last write has been acknowledged, ``STATUS.INIT_BUSY`` clears, and
-``INIT_CMD.DONE`` and ``INT_STATUS.INIT_DONE`` are set. A command over the
-whole window builds a new tree, so it clears ``STATUS.TREE_VALID`` when it is
-accepted and sets it when it ends. At that point every level-1 to level-5 node
-of the window is in DRAM, with zero entries for children outside the window.
+``INIT_CMD.DONE`` and ``INT_STATUS.INIT_DONE`` are set in the same cycle. A
+command over the whole window builds a new tree, so it clears
+``STATUS.TREE_VALID`` when it is accepted and sets it when it ends. At that
+point every level-1 to level-5 node of the window is in DRAM, with zero
+entries for children outside the window.
 
 A lock or a downstream-fatal error during the command aborts it. The command
 then ends with ``INIT_CMD.FAILED`` and ``INT_STATUS.INIT_DONE`` set, and a
@@ -1332,6 +1333,15 @@ A reload of the slot ``KEY_ID`` that arrives while the command runs waits for
 the command to end, so the region is written under the old key. A start for a
 slot whose reload is waiting for its drain is accepted, because the slot is
 still loaded, and the reload then waits for the command in the same way.
+
+The engine checks the conditions again two cycles after the write. A lock
+that arrives in those two cycles, or a reload of slot ``KEY_ID`` whose drain
+ended in the cycle of the write or the cycle before, makes the engine refuse
+the start at that check. ``STATUS.INIT_BUSY`` is then set for three cycles,
+in which a tree key load is refused and a quiesce request is denied as for a
+running command, and clears as ``INIT_CMD.REFUSED`` and
+``INT_STATUS.INIT_DONE`` are set. Requests accepted while it was set are
+served as if no start had been written, and nothing else changes.
 
 Regions and the tree
 ~~~~~~~~~~~~~~~~~~~~

@@ -169,10 +169,12 @@ their own, because they answer in a fixed order or check the requests.
      - passes
    * - ``front_end``
      - front
-     - Burst splitting, each refusal reason, the key slot hold on reload,
-       a second reload of a slot with requests held through the first, both
-       overlap holds and a read behind a write without data, random bursts
-       with reloads, answers out of order across IDs, reset in the middle of
+     - Burst splitting, each refusal reason, requests waiting through an
+       initialization start that the engine refuses and then served ahead of
+       the next accepted command, the key slot hold on reload, a second
+       reload of a slot with requests held through the first, both overlap
+       holds and a read behind a write without data, random bursts with
+       reloads, answers out of order across IDs, reset in the middle of
        traffic.
      - passes
    * - ``tracker``
@@ -217,7 +219,9 @@ their own, because they answer in a fixed order or check the requests.
      - init
      - Whole-window commands compared line by line, refusals, transient and
        persistent write errors, a lock in the middle and at the end, reset
-       during a command, with and without the downstream arbiter.
+       during a command, with and without the downstream arbiter. Every
+       command checks that busy falls right after its result and that only
+       a start that is not refused is reported as accepted.
      - passes
    * - ``init_partial``
      - init

@@ -69,6 +69,7 @@ module ume_front_end
     input logic      [   NUM_KEYS-1:0] i_slot_hold,
     input logic      [   NUM_KEYS-1:0] i_slot_start,
     input logic                        i_init_begin,
+    input logic                        i_init_accepted,
     input logic                        i_init_active,
     input logic                        i_init_closed,
     input page_idx_t                   i_init_page,
@@ -139,8 +140,6 @@ module ume_front_end
   logic ar_conflict;
   logic aw_conflict;
   logic [NUM_KEYS-1:0] slot_gen_r;
-  logic init_gen_r;
-  logic init_gen_in;
 
   split_t ar_sp_r;
   split_t aw_sp_r;
@@ -159,18 +158,6 @@ module ume_front_end
     end
   end
 
-  // Count initialization commands, so a request knows whether it came
-  // before the current command's INIT_BUSY rose
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_gen_r <= 1'b0;
-    end else begin
-      init_gen_r <= init_gen_r ^ i_init_begin;
-    end
-  end
-
-  assign init_gen_in = init_gen_r ^ i_init_begin;
-
   assign ar_in = '{
           id: i_s_arid,
           addr: i_s_araddr,
@@ -180,7 +167,6 @@ module ume_front_end
           key_id: i_s_aruser,
           late: i_slot_hold[i_s_aruser] || i_slot_start[i_s_aruser],
           gen: slot_gen_r[i_s_aruser] ^ i_slot_start[i_s_aruser],
-          init_gen: init_gen_in,
           first_line:
           burst_lines
           (
@@ -201,7 +187,6 @@ module ume_front_end
           key_id: i_s_awuser,
           late: i_slot_hold[i_s_awuser] || i_slot_start[i_s_awuser],
           gen: slot_gen_r[i_s_awuser] ^ i_slot_start[i_s_awuser],
-          init_gen: init_gen_in,
           first_line:
           burst_lines
           (
@@ -396,12 +381,50 @@ module ume_front_end
     end
   end
 
+  // Select the slot flags of the next line operation a cycle ahead, so that
+  // no slot select lies on the allocation path. A line then sees its slot as
+  // it was a cycle earlier, which delays a hold, its release or a new key by
+  // one cycle.
+  logic ar_slot_valid_r;
+  logic aw_slot_valid_r;
+  logic ar_slot_waits_r;
+  logic aw_slot_waits_r;
+
+  function automatic logic slot_waits(input logic late, input logic gen, input key_id_t key_id,
+                                      input logic [NUM_KEYS-1:0] hold,
+                                      input logic [NUM_KEYS-1:0] gen_now);
+    return hold[key_id] && reload_waits(late, gen, gen_now[key_id]);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_slot_valid_r <= 1'b0;
+      aw_slot_valid_r <= 1'b0;
+      ar_slot_waits_r <= 1'b0;
+      aw_slot_waits_r <= 1'b0;
+    end else begin
+      ar_slot_valid_r <= ar_pop ? i_slot_valid[ar_q_r[0].key_id] : i_slot_valid[ar_sp_r.key_id];
+      aw_slot_valid_r <= aw_pop ? i_slot_valid[aw_q_r[0].key_id] : i_slot_valid[aw_sp_r.key_id];
+      ar_slot_waits_r <= ar_pop ? slot_waits(
+          ar_q_r[0].late, ar_q_r[0].gen, ar_q_r[0].key_id, i_slot_hold, slot_gen_r
+      ) : slot_waits(
+          ar_sp_r.late, ar_sp_r.gen, ar_sp_r.key_id, i_slot_hold, slot_gen_r
+      );
+      aw_slot_waits_r <= aw_pop ? slot_waits(
+          aw_q_r[0].late, aw_q_r[0].gen, aw_q_r[0].key_id, i_slot_hold, slot_gen_r
+      ) : slot_waits(
+          aw_sp_r.late, aw_sp_r.gen, aw_sp_r.key_id, i_slot_hold, slot_gen_r
+      );
+    end
+  end
+
   // Flag split registers inside the initialization region
   // The compare is registered to keep its carry chain off the allocation
   // path, and a loaded burst is compared by page address against registered
   // bounds so that it does not wait for the page index. The flags lag the
   // region by up to two cycles, so a protected line is held for two cycles
-  // after the region or the window base moves.
+  // after the region or the window base moves. Neither moves while the
+  // region is active, so the hold needs only the compare of the cycle before.
   localparam int unsigned REGION_W = PAGE_ADDR_W + 2;
 
   logic [REGION_W-1:0] init_lo_r;
@@ -452,7 +475,7 @@ module ume_front_end
     end
   end
 
-  assign init_moved = i_init_active && (region_moved || !region_steady_r);
+  assign init_moved = i_init_active && !region_steady_r;
 
   // Hold only lines not yet offered, because an offered line must stay valid.
   // An offered line was accepted before the region moved, so it is early.
@@ -487,13 +510,12 @@ module ume_front_end
       ar_sp_r.bad,
       i_locked,
       i_tree_valid,
-      i_slot_valid[ar_sp_r.key_id],
+      ar_slot_valid_r,
       ar_init_refusing && ar_in_init_r
   );
   // Hold a request that arrived while its slot reloads. One that arrived
   // before goes on with the old slot state, and the slot waits for it.
-  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[ar_sp_r.key_id] &&
-      reload_waits(ar_sp_r.late, ar_sp_r.gen, slot_gen_r[ar_sp_r.key_id]);
+  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && ar_slot_waits_r;
 
   assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold &&
       !(ar_sp_r.prot && init_moved && !ar_offered_r);
@@ -543,11 +565,10 @@ module ume_front_end
       aw_sp_r.bad,
       i_locked,
       i_tree_valid,
-      i_slot_valid[aw_sp_r.key_id],
+      aw_slot_valid_r,
       aw_init_refusing && aw_in_init_r
   );
-  assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && i_slot_hold[aw_sp_r.key_id] &&
-      reload_waits(aw_sp_r.late, aw_sp_r.gen, slot_gen_r[aw_sp_r.key_id]);
+  assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && aw_slot_waits_r;
 
   // Give each line its entry as the AW is split, so its counter and pads
   // are ready by the time its data arrives. A held first part takes no
@@ -785,20 +806,78 @@ module ume_front_end
   logic aw_slice_early;
   logic ar_rest_early;
   logic aw_rest_early;
+  init_mark_t ar_slice_mark_r;
+  init_mark_t aw_slice_mark_r;
+  init_mark_t ar_q_mark_r[2];
+  init_mark_t aw_q_mark_r[2];
+  init_mark_t ar_sp_mark_r;
+  init_mark_t aw_sp_mark_r;
+  init_mark_t ar_slice_aged;
+  init_mark_t aw_slice_aged;
+  init_mark_t ar_q_aged[2];
+  init_mark_t aw_q_aged[2];
+  init_mark_t ar_sp_aged;
+  init_mark_t aw_sp_aged;
 
-  assign ar_early = ar_sp_r.init_gen != init_gen_r;
-  assign aw_early = aw_sp_r.init_gen != init_gen_r;
+  // Age the marks of the waiting bursts
+  always_comb begin
+    ar_slice_aged = age_mark(ar_slice_mark_r, i_init_begin, i_init_accepted);
+    aw_slice_aged = age_mark(aw_slice_mark_r, i_init_begin, i_init_accepted);
+    for (int q = 0; q < 2; q++) begin
+      ar_q_aged[q] = age_mark(ar_q_mark_r[q], i_init_begin, i_init_accepted);
+      aw_q_aged[q] = age_mark(aw_q_mark_r[q], i_init_begin, i_init_accepted);
+    end
+    ar_sp_aged = age_mark(ar_sp_mark_r, i_init_begin, i_init_accepted);
+    aw_sp_aged = age_mark(aw_sp_mark_r, i_init_begin, i_init_accepted);
+  end
+
+  // Move each mark with its burst. A burst accepted in the cycle of a start
+  // or later is not marked, because STATUS.INIT_BUSY is already set.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_slice_mark_r <= '0;
+      aw_slice_mark_r <= '0;
+      ar_q_mark_r <= '{default: '0};
+      aw_q_mark_r <= '{default: '0};
+      ar_sp_mark_r <= '0;
+      aw_sp_mark_r <= '0;
+    end else begin
+      ar_slice_mark_r <= ar_load ? '0 : ar_slice_aged;
+      aw_slice_mark_r <= aw_load ? '0 : aw_slice_aged;
+
+      ar_q_mark_r <= ar_q_aged;
+      if (ar_pop) begin
+        ar_q_mark_r[0] <= ar_q_aged[1];
+      end
+      if (ar_push) begin
+        ar_q_mark_r[1'(ar_count_r-2'(ar_pop))] <= ar_slice_aged;
+      end
+      aw_q_mark_r <= aw_q_aged;
+      if (aw_pop) begin
+        aw_q_mark_r[0] <= aw_q_aged[1];
+      end
+      if (aw_push) begin
+        aw_q_mark_r[1'(aw_count_r-2'(aw_pop))] <= aw_slice_aged;
+      end
+
+      ar_sp_mark_r <= ar_pop ? ar_q_aged[0] : ar_sp_aged;
+      aw_sp_mark_r <= aw_pop ? aw_q_aged[0] : aw_sp_aged;
+    end
+  end
+
+  assign ar_early = ar_sp_mark_r.early;
+  assign aw_early = aw_sp_mark_r.early;
   assign ar_head_held = ar_sp_valid_r && ar_hold;
   assign aw_head_held = aw_sp_valid_r && aw_hold;
-  assign ar_slice_early = ar_slice_valid_r && (ar_slice_r.init_gen != init_gen_r);
-  assign aw_slice_early = aw_slice_valid_r && (aw_slice_r.init_gen != init_gen_r);
+  assign ar_slice_early = ar_slice_valid_r && ar_slice_mark_r.early;
+  assign aw_slice_early = aw_slice_valid_r && aw_slice_mark_r.early;
 
   always_comb begin
     ar_rest_early = ar_sp_valid_r && ar_early;
     aw_rest_early = aw_sp_valid_r && aw_early;
     for (int q = 0; q < 2; q++) begin
-      if (ar_count_r > 2'(q) && (ar_q_r[q].init_gen != init_gen_r)) ar_rest_early = 1'b1;
-      if (aw_count_r > 2'(q) && (aw_q_r[q].init_gen != init_gen_r)) aw_rest_early = 1'b1;
+      if (ar_count_r > 2'(q) && ar_q_mark_r[q].early) ar_rest_early = 1'b1;
+      if (aw_count_r > 2'(q) && aw_q_mark_r[q].early) aw_rest_early = 1'b1;
     end
   end
 
@@ -850,6 +929,10 @@ module ume_front_end
   a_held_then_rejoin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wq_pop && wq_head.held |-> !wq_head.last);
+  a_region_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_active |-> !region_moved);
+  a_accepted_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_accepted |-> $past(i_init_begin));
 `endif
 
 endmodule

@@ -118,8 +118,10 @@ module tb_axi_master
     reads_open = 0;
   endfunction
 
-  // Check that every burst of the fast ID finished before the first answer to the slow ID
-  function automatic int unsigned overtake_report(input logic [5:0] slow, input logic [5:0] fast);
+  // Check that every burst of the fast ID finished before the first answer to the slow ID, or
+  // only print how far it got where the order is free
+  function automatic int unsigned overtake_report(input logic [5:0] slow, input logic [5:0] fast,
+                                                  input bit required);
     longint slow_first = -1;
     longint slow_accept = -1;
     longint fast_last = -1;
@@ -163,6 +165,11 @@ module tb_axi_master
         i_cycle, slow, slow_first - slow_accept, fast, fast_count, fast_last);
     $display("[%0d] overtake: ID %0d waited %0d cycles on average and %0d at most for its answers",
              i_cycle, fast, wait_sum / fast_count, wait_max);
+    if (late != 0 && !required) begin
+      $display("[%0d] overtake: %0d of %0d bursts of ID %0d finished after the first answer to ID %0d",
+               i_cycle, late, fast_count, fast, slow);
+      return 0;
+    end
     if (late != 0) begin
       $error("overtake: %0d bursts of ID %0d finished after the first answer to ID %0d at cycle %0d",
              late, fast, slow, slow_first);
@@ -171,6 +178,24 @@ module tb_axi_master
     $display("[%0d] overtake: ID %0d finished %0d cycles ahead of the first answer to ID %0d",
              i_cycle, fast, slow_first - fast_last, slow);
     return 0;
+  endfunction
+
+  // Count the bursts of the given read and write IDs that are not answered yet
+  function automatic int unsigned open_bursts(input logic [IDS-1:0] read_ids,
+                                              input logic [IDS-1:0] write_ids);
+    int unsigned count = 0;
+    foreach (ar_queue[i]) count += read_ids[ar_queue[i].id];
+    foreach (aw_queue[i]) count += write_ids[aw_queue[i].id];
+    for (int i = 0; i < IDS; i++) begin
+      if (read_ids[i]) count += rd_expect[i].size();
+      if (write_ids[i]) count += wr_expect[i].size();
+    end
+    return count;
+  endfunction
+
+  // True once every queued W burst has been sent
+  function automatic bit w_drained();
+    return w_queue.size() == 0 && w_current == null;
   endfunction
 
   function automatic bit gap(input int unsigned pct);

@@ -1312,6 +1312,15 @@ module tb_top;
         "wr": burst(1'b1, 1'b0);
         "w_hold": u_master.w_hold_until = cycle + longint'(number());
         "w_release": u_master.w_hold_until = 0;
+        "w_sent": while (!u_master.w_drained()) @(posedge clk);
+        "wait_ids": begin
+          logic [63:0] read_ids, write_ids;
+          read_ids  = 64'(number());
+          write_ids = 64'(number());
+          while (u_master.open_bursts(read_ids, write_ids) != 0) @(posedge clk);
+          $display("[%0d] every burst of read IDs %h and write IDs %h answered", cycle, read_ids,
+                   write_ids);
+        end
         "wait_reads": while (u_master.reads_open != 0) @(posedge clk);
         "stream": stream();
         "ordered": ordered_next = 1'b1;
@@ -1480,7 +1489,14 @@ module tb_top;
           logic [5:0] slow;
           slow = 6'(number());
           wait_all();
-          tb_errors += u_master.overtake_report(slow, 6'(number()));
+          tb_errors += u_master.overtake_report(slow, 6'(number()), 1'b1);
+          u_master.history_on = 1'b0;
+        end
+        "overtake_show": begin
+          logic [5:0] slow;
+          slow = 6'(number());
+          wait_all();
+          tb_errors += u_master.overtake_report(slow, 6'(number()), 1'b0);
           u_master.history_on = 1'b0;
         end
         "wlat_end": begin

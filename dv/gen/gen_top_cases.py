@@ -3898,6 +3898,229 @@ def scenario_node_refetch_wait():
     model_end(s)
 
 
+def refused_start(s, first, count, key_id, reason):
+    """A start that must be refused, after which only INIT_CMD and INT_STATUS.INIT_DONE change."""
+    m = s.model
+    s.note("start over pages %d to %d refused: %s" % (first, first + count - 1, reason))
+    s.apb_write(REG_INIT_PAGE, first)
+    s.apb_write(REG_INIT_PAGES, count)
+    s.apb_write(REG_INIT_CMD, key_id << 8 | 1)
+    s.poll(REG_INIT_CMD, INIT_BUSY | INIT_REFUSED, INIT_REFUSED, 200)
+    m.init_page, m.init_pages, m.init_key = first, count, key_id
+    m.init_done, m.init_refused = False, True
+    m.int_status |= INT_INIT_DONE
+    s.check_registers()
+    s.clear_interrupts()
+
+
+def take_entries(s, writes):
+    """Every read entry, and every write entry when asked, taken by slow lines of pages 20 and 22."""
+    slow_reads = [page_line(20, line) for line in range(32)]
+    slow_writes = [page_line(22, line) for line in range(16)] if writes else []
+    s.note("every read%s entry taken by slow lines" % (" and write" if writes else ""))
+    for addr in slow_reads:
+        s.op("dram_delay", addr, 3000)
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 3000)
+    for n, addr in enumerate(slow_reads):
+        s.read_lines(addr, 1, user=5, ident=n % 8)
+    for n, addr in enumerate(slow_writes):
+        s.write_lines(addr, 1, user=5, ident=8 + n % 4)
+    return slow_reads, slow_writes
+
+
+def release_entries(s, slow_reads, slow_writes):
+    for addr in slow_reads:
+        s.op("dram_delay", addr, 0)
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 0)
+
+
+def held_bursts(s, page):
+    """A read and a write burst of the page accepted at the port while no entry is free."""
+    s.note("a read and a write burst of page %d accepted while no entry is free" % page)
+    s.read_lines(page_line(page, 20), 4, user=5, ident=20)
+    s.write_lines(page_line(page, 30), 3, user=5, ident=21)
+    s.op("idle", 500)
+    s.op("unaccepted", 0)
+
+
+def region_traffic(s, region, other):
+    """Requests accepted while INIT_BUSY is set, refused in the region and served outside it."""
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("requests to page %d accepted while INIT_BUSY is set are refused, page %d is served"
+           % (region, other))
+    s.read_lines(page_line(region, 11), 1, user=5, ident=22)
+    s.write_lines(page_line(region, 40), 1, user=6, ident=23)
+    s.read_lines(page_line(other, 20), 1, user=5, ident=24)
+    s.write_lines(page_line(other, 5), 1, user=5, ident=25)
+
+
+def scenario_init_refused_held():
+    s = Scenario("init_refused_held", 1096)
+    s.model = RegionEngine()
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    s.note("data in pages 13 to 19 and 21")
+    for page in (13, 14, 15, 16, 17, 18, 19, 21, 23):
+        for line in (10, 11, 20, 21, 30):
+            s.write_lines(page_line(page, line), 1, user=5)
+    s.sync()
+    s.note("a granted quiesce sets CLEAN, which a refused start must leave set")
+    quiesce_grant(s)
+    s.op("q_release")
+    s.check_status()
+
+    slow_reads, slow_writes = take_entries(s, False)
+    s.note("a read burst of page 13 accepted while no read entry is free")
+    s.read_lines(page_line(13, 10), 2, user=5, ident=20)
+    s.op("idle", 500)
+    s.op("unaccepted", 0)
+    refused_start(s, 13, 0, 6, "no pages")
+    refused_start(s, 12, 21, 6, "region past the window")
+    s.note("the held burst is served as if no start had been written")
+    s.sync()
+    release_entries(s, slow_reads, slow_writes)
+    s.check_registers()
+
+    s.note("a refused start, then at once a start over page 13 that is accepted")
+    slow_reads, slow_writes = take_entries(s, True)
+    held_bursts(s, 13)
+    s.apb_write(REG_INIT_PAGE, 13)
+    s.apb_write(REG_INIT_PAGES, 0)
+    s.apb_write(REG_INIT_CMD, 6 << 8 | 1)
+    s.poll(REG_INIT_CMD, INIT_BUSY | INIT_REFUSED, INIT_REFUSED, 200)
+    s.model.int_status |= INT_INIT_DONE
+    start_region(s, 13, 1, 6)
+    region_traffic(s, 13, 15)
+    s.sync()
+    release_entries(s, slow_reads, slow_writes)
+    finish_region(s, 13, 1, 6)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+    s.clear_interrupts()
+
+    s.note("a refused start over page 14 and more, then a start over page 14 that is accepted")
+    slow_reads, slow_writes = take_entries(s, True)
+    held_bursts(s, 14)
+    refused_start(s, 14, 19, 6, "region past the window")
+    start_region(s, 14, 1, 6)
+    region_traffic(s, 14, 15)
+    s.sync()
+    release_entries(s, slow_reads, slow_writes)
+    finish_region(s, 14, 1, 6)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.clear_interrupts()
+
+    s.note("refused starts with nothing held, then a burst held at the next start, which is accepted")
+    refused_start(s, 16, 0, 6, "no pages")
+    refused_start(s, 16, 1, 9, "slot 9 not loaded")
+    slow_reads, slow_writes = take_entries(s, True)
+    held_bursts(s, 16)
+    start_region(s, 16, 1, 6)
+    region_traffic(s, 16, 15)
+    s.sync()
+    release_entries(s, slow_reads, slow_writes)
+    finish_region(s, 16, 1, 6)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.clear_interrupts()
+
+    s.note("a start over page 17, refused for its slot while a burst of page 17 waits")
+    slow_reads, slow_writes = take_entries(s, True)
+    held_bursts(s, 17)
+    refused_start(s, 17, 1, 9, "slot 9 not loaded")
+    s.note("the next start, over page 18, is accepted while the burst still waits")
+    start_region(s, 18, 1, 6)
+    region_traffic(s, 18, 17)
+    s.sync()
+    release_entries(s, slow_reads, slow_writes)
+    finish_region(s, 18, 1, 6)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+    s.clear_interrupts()
+
+    s.note("a start over page 19, refused for its slot while a burst of page 19 waits")
+    slow_reads, slow_writes = take_entries(s, True)
+    held_bursts(s, 19)
+    refused_start(s, 19, 1, 9, "slot 9 not loaded")
+    s.sync()
+    release_entries(s, slow_reads, slow_writes)
+    s.check_registers()
+
+    s.clear_interrupts()
+
+    s.note("starts whose end page wraps a narrow adder, then a start over page 15 that is accepted")
+    slow_reads, slow_writes = take_entries(s, True)
+    held_bursts(s, 15)
+    refused_start(s, 0x3F_FFF0, 0x40_0011, 6, "the end page passes 2^23")
+    refused_start(s, 0x20, 0x7F_FFF0, 6, "the end page passes 2^23")
+    refused_start(s, 0x3F_FFF0, 0x11, 6, "the end page passes 2^22")
+    start_region(s, 15, 1, 6)
+    region_traffic(s, 15, 17)
+    s.sync()
+    release_entries(s, slow_reads, slow_writes)
+    finish_region(s, 15, 1, 6)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.clear_interrupts()
+
+    s.note("a quiesce request denied while page 19 is initialized")
+    start_region(s, 19, 1, 6)
+    s.op("q_request", 0)
+    slow_reads, slow_writes = take_entries(s, True)
+    held_bursts(s, 17)
+    finish_region(s, 19, 1, 6)
+    refused_start(s, 17, 1, 6, "the denied quiesce request is still pending")
+    s.op("q_release")
+    s.note("the next start, over page 17, is accepted while the burst still waits")
+    start_region(s, 17, 1, 6)
+    region_traffic(s, 17, 21)
+    s.sync()
+    release_entries(s, slow_reads, slow_writes)
+    finish_region(s, 17, 1, 6)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.clear_interrupts()
+
+    s.note("every write entry waits for held data, so a write and a read of page 23 wait in the front end")
+    s.op("w_hold", 100000)
+    for n in range(16):
+        s.write_lines(page_line(24 + n % 4, n), 1, user=5, ident=n % 4)
+    s.write_lines(page_line(23, 7), 1, user=5, ident=8)
+    s.read_lines(page_line(23, 7), 1, user=5, ident=9, ordered=True)
+    s.write_lines(page_line(23, 14), 1, user=5, ident=8)
+    s.op("accepted")
+    refused_start(s, 23, 0, 6, "no pages")
+    start_region(s, 23, 1, 6)
+    region_traffic(s, 23, 21)
+    s.op("idle", 400)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.op("w_release")
+    s.sync()
+    finish_region(s, 23, 1, 6)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("pages 13 to 19 and 23 read as zeros under key ID 6, page 21 keeps its data")
+    for page in (13, 14, 15, 16, 17, 18, 19, 23):
+        for line in (7, 10, 11, 14, 20, 21, 30, 40):
+            s.read_lines(page_line(page, line), 1, user=6)
+    for line in (5, 10, 20, 21, 30):
+        s.read_lines(page_line(21, line), 1, user=5)
+    s.sync()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -3995,6 +4218,7 @@ def main():
     scenario_tree_mismatch_levels()
     scenario_owed_retry_order()
     scenario_node_refetch_wait()
+    scenario_init_refused_held()
 
 
 if __name__ == "__main__":

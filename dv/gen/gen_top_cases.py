@@ -4121,6 +4121,99 @@ def scenario_init_refused_held():
     s.save()
 
 
+def same_id_train(s, fast_page, ident, write_ident, other):
+    """Same-ID reads and writes of a ready page, a refused line and a passthrough line, which
+    must come back after the waiting request of their ID, then reads of another ID."""
+    for line in range(4):
+        s.read_lines(page_line(fast_page, line), 1, user=5, ident=ident)
+    s.read_lines(page_line(fast_page, 4), 1, user=9, ident=ident)
+    s.read_lines(PASS_BASE + other * PAGE, 1, ident=ident)
+    s.read_lines(page_line(fast_page, 5), 1, user=5, ident=ident)
+    if write_ident is not None:
+        s.write_lines(page_line(fast_page, 40 + other), 1, user=5, ident=write_ident)
+        s.write_lines(page_line(fast_page, 50), 1, user=9, ident=write_ident)
+        s.write_lines(PASS_BASE + other * PAGE + LINE, 1, ident=write_ident)
+        s.write_lines(page_line(fast_page, 51), 1, user=9, ident=write_ident)
+    for line in range(8, 16):
+        s.read_lines(page_line(fast_page, line), 1, user=5, ident=ident + 1)
+
+
+def scenario_id_order_across_pages():
+    s = Scenario("id_order_across_pages", 1097)
+    m = s.model
+    s.stress()
+    s.op("watchdog", 60000)
+    s.bring_up(16, [5], 5)
+    slow_page, fast_page, cold_page = 6, 2, 9
+    s.note("distinct data in pages 2 and 6, then line 0 of page 6 to minor 127")
+    for line in range(16):
+        s.write_lines(page_line(fast_page, line), 1, user=5)
+    for line in range(1, 64, 3):
+        s.write_lines(page_line(slow_page, line), 1, user=5)
+    preload_minor(s, [page_line(slow_page)], 127)
+    for line in range(16):
+        s.read_lines(page_line(fast_page, line), 1, user=5)
+    s.sync()
+
+    s.note("a read and a write of page 6 wait for its re-encryption, same-ID work on page 2 follows")
+    for line in range(32, 64):
+        s.op("dram_delay", page_line(slow_page, line), 150)
+    s.op("overtake_begin")
+    s.write_lines(page_line(slow_page), 1, user=5, ident=1)
+    s.read_lines(page_line(slow_page, 4), 1, user=5, ident=3, ordered=True)
+    s.write_lines(page_line(slow_page, 7), 1, user=5, ident=7)
+    same_id_train(s, fast_page, 3, 7, 1)
+    s.sync()
+    s.op("overtake_show", 3, 4)
+    wait_reencryption(s)
+    for line in range(32, 64):
+        s.op("dram_delay", page_line(slow_page, line), 0)
+
+    s.note("a read of page 6 waits for the held data of a write to its line")
+    s.op("overtake_begin")
+    s.op("w_hold", 2500)
+    s.write_lines(page_line(slow_page, 13), 1, user=5, ident=1)
+    s.read_lines(page_line(slow_page, 13), 1, user=5, ident=3, ordered=True)
+    same_id_train(s, fast_page, 3, None, 2)
+    s.sync()
+    s.op("overtake_show", 3, 4)
+
+    s.note("a read and a write of page 9 wait for a slow counter fetch")
+    s.op("dram_delay", m.ctr_addr(cold_page), 1500)
+    s.op("overtake_begin")
+    s.read_lines(page_line(cold_page, 3), 1, user=5, ident=3)
+    s.write_lines(page_line(cold_page, 4), 1, user=5, ident=7)
+    same_id_train(s, fast_page, 3, 7, 3)
+    s.sync()
+    s.op("overtake_show", 3, 4)
+    s.op("dram_delay", m.ctr_addr(cold_page), 0)
+
+    s.note("a write of page 6 waits for a slow DRAM write, same-ID writes of page 2 follow")
+    s.op("dram_write_delay", page_line(slow_page, 30), 1500)
+    s.op("overtake_begin")
+    s.write_lines(page_line(slow_page, 30), 1, user=5, ident=7)
+    s.write_lines(page_line(fast_page, 60), 1, user=5, ident=7)
+    s.write_lines(page_line(fast_page, 61), 1, user=9, ident=7)
+    s.write_lines(PASS_BASE + 4 * PAGE, 1, ident=7)
+    s.write_lines(page_line(fast_page, 62), 1, user=9, ident=7)
+    for line in range(16, 24):
+        s.write_lines(page_line(fast_page, line), 1, user=5, ident=8)
+    s.sync()
+    s.op("overtake_show", 7, 8)
+    s.op("dram_write_delay", page_line(slow_page, 30), 0)
+
+    s.note("every line reads back")
+    for page in (slow_page, fast_page, cold_page):
+        for line in range(64):
+            s.read_lines(page_line(page, line), 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    s.expect_window()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -4219,6 +4312,7 @@ def main():
     scenario_owed_retry_order()
     scenario_node_refetch_wait()
     scenario_init_refused_held()
+    scenario_id_order_across_pages()
 
 
 if __name__ == "__main__":

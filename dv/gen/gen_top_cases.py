@@ -4214,6 +4214,134 @@ def scenario_id_order_across_pages():
     s.save()
 
 
+def id_mask(*idents):
+    mask = 0
+    for ident in idents:
+        mask |= 1 << ident
+    return mask
+
+
+def other_page_reads(s, pages, lines, first_ident):
+    """Single-line reads of other pages, a passthrough read and a refused read."""
+    idents = []
+    for n, page in enumerate(pages):
+        for line in lines:
+            s.read_lines(page_line(page, line), 1, user=5, ident=first_ident + n)
+        idents.append(first_ident + n)
+    s.read_lines(PASS_BASE + (first_ident % 8) * PAGE, 2, ident=first_ident + len(pages))
+    s.read_lines(page_line(pages[0], 1), 1, user=9, ident=first_ident + len(pages) + 1)
+    return idents + [first_ident + len(pages), first_ident + len(pages) + 1]
+
+
+def scenario_other_page_overtakes():
+    s = Scenario("other_page_overtakes", 1098)
+    m = s.model
+    s.stress()
+    s.op("watchdog", 40000)
+    s.bring_up(32, [5], 5)
+    held, held_two = 6, 7
+    other, slow_write, partial = 2, 3, 4
+    third, fourth = 13, 14
+    s.note("data in pages 2 to 7 and 10 to 14, then line 0 of pages 2, 6, 7, 13 and 14 to minor 127")
+    for page in (other, slow_write, partial, held, held_two, 10, 11, 12, third, fourth):
+        for line in range(1, 64, 5):
+            s.write_lines(page_line(page, line), 1, user=5)
+    preload_minor(s, [page_line(page) for page in (other, held, held_two, third, fourth)], 127)
+
+    s.note("older writes of other pages: an overflow of page 2, a write behind it, a slow partial "
+           "write and a slow write, all with their data sent")
+    for line in range(1, 64):
+        s.op("dram_delay", page_line(other, line), 100)
+    s.op("dram_delay", page_line(partial, 7), 1200)
+    s.op("dram_write_delay", page_line(slow_write, 3), 1500)
+    s.write_lines(page_line(other), 1, user=5, ident=10)
+    s.write_lines(page_line(other, 5), 1, user=5, ident=11, ordered=True)
+    s.write(page_line(partial, 7), [s.rng.randbytes(32), s.rng.randbytes(32)],
+            [0x0F0F_F00F, 0xFFFF_0000], user=5, ident=12)
+    s.write_lines(page_line(slow_write, 3), 1, user=5, ident=13)
+    s.op("accepted")
+    s.op("w_sent")
+
+    s.note("writes to pages 6 and 7 accepted with their data held")
+    s.op("w_hold", 300000)
+    s.write_lines(page_line(held, 9), 1, user=5, ident=1)
+    s.write_lines(page_line(held_two, 4), 1, user=5, ident=2)
+    s.op("accepted")
+    s.note("later reads of pages 2, 3, 4, 10 and 11 complete while the data is held")
+    readers = [20, 21, 22]
+    s.read_lines(page_line(other, 5), 1, user=5, ident=20, ordered=True)
+    s.read_lines(page_line(slow_write, 3), 1, user=5, ident=21, ordered=True)
+    s.read_lines(page_line(partial, 7), 1, user=5, ident=22, ordered=True)
+    for line in range(16, 24):
+        s.read_lines(page_line(other, line), 1, user=5, ident=20)
+    readers += other_page_reads(s, [10, 11, slow_write], [1, 6, 11], 24)
+    s.read_lines(page_line(12, 6), 1, user=5, ident=1)
+    s.op("wait_ids", id_mask(1, *readers), id_mask(10, 11, 12, 13))
+    s.op("w_release")
+    s.sync()
+    wait_reencryption(s)
+    for line in range(1, 64):
+        s.op("dram_delay", page_line(other, line), 0)
+    s.op("dram_delay", page_line(partial, 7), 0)
+    s.op("dram_write_delay", page_line(slow_write, 3), 0)
+    s.check_status()
+
+    s.note("page 6 overflows behind a held write to it, a slow write to page 3 was sent before")
+    s.op("dram_write_delay", page_line(slow_write, 11), 2000)
+    s.write_lines(page_line(slow_write, 11), 1, user=5, ident=12)
+    s.write_lines(page_line(10, 21), 1, user=5, ident=13)
+    s.op("accepted")
+    s.op("w_sent")
+    s.op("w_hold", 300000)
+    s.write_lines(page_line(held, 9), 1, user=5, ident=1)
+    s.write_lines(page_line(held_two, 14), 1, user=5, ident=2)
+    s.op("accepted")
+    s.write_lines(page_line(held), 1, user=5, ident=3, ordered=True)
+    s.read_lines(page_line(held, 21), 1, user=5, ident=4, ordered=True)
+    s.op("idle", 500)
+    s.read_lines(page_line(held, 26), 1, user=5, ident=4)
+    s.note("later reads of other pages complete while page 6 waits for the held data")
+    readers = [20, 21]
+    s.read_lines(page_line(slow_write, 11), 1, user=5, ident=20, ordered=True)
+    s.read_lines(page_line(10, 21), 1, user=5, ident=21, ordered=True)
+    readers += other_page_reads(s, [other, partial, 11, 12], [1, 7, 16], 22)
+    s.read_lines(page_line(12, 11), 1, user=5, ident=1)
+    s.op("wait_ids", id_mask(1, *readers), id_mask(12, 13))
+    s.op("w_release")
+    s.sync()
+    wait_reencryption(s)
+    s.op("dram_write_delay", page_line(slow_write, 11), 0)
+    s.check_status()
+
+    s.note("page 7 overflows behind a held write to it, then pages 13 and 14 overflow too")
+    s.op("w_hold", 300000)
+    s.write_lines(page_line(held_two, 20), 1, user=5, ident=1)
+    s.op("accepted")
+    s.write_lines(page_line(held_two), 1, user=5, ident=3, ordered=True)
+    s.write_lines(page_line(third), 1, user=5, ident=5, ordered=True)
+    s.write_lines(page_line(fourth), 1, user=5, ident=6, ordered=True)
+    s.note("later reads of other pages complete while three re-encryptions wait")
+    readers = other_page_reads(s, [other, slow_write, partial, 10, 11, 12], [2, 9, 31], 20)
+    s.op("wait_ids", id_mask(*readers), 0)
+    s.op("w_release")
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+
+    s.note("every line of the pages reads back")
+    for page in (other, slow_write, partial, held, held_two, 10, 11, 12, third, fourth):
+        for line in range(64):
+            s.read_lines(page_line(page, line), 1, user=5)
+    s.sync()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    for page in (other, held, held_two, third, fourth):
+        for line in range(64):
+            s.expect_line(page_line(page, line))
+    s.expect_window()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -4313,6 +4441,7 @@ def main():
     scenario_node_refetch_wait()
     scenario_init_refused_held()
     scenario_id_order_across_pages()
+    scenario_other_page_overtakes()
 
 
 if __name__ == "__main__":

@@ -380,6 +380,9 @@ every test, with the results of the last ``make formal``.
        * ``top_overflow_w_held`` and ``top_wdata_held_overflow`` pass. A
          held W burst delays re-encryption of its page, which ends after the
          data arrives.
+       * ``top_other_page_overtakes`` fails (listed in
+         ``dv/known_issues.txt``). Reads of other pages are answered while
+         no held page overflows, and wait for the held data once one does.
    * - FV-01
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.

@@ -282,6 +282,14 @@ Normal operation
      - R and B order per ID across protected and passthrough lines with
        memory reordering, and same-line order.
      - passes
+   * - ``top_id_order_across_pages``
+     - A read and a write of one page wait for its re-encryption, for the
+       held data of a write to the read's line, for a slow counter fetch or
+       for a slow DRAM write, while reads, writes, refused lines and
+       passthrough lines of the same IDs on another page are ready earlier.
+       Each ID keeps its order, and the run prints how far another ID
+       overtook.
+     - passes
    * - ``top_same_cycle_ar_aw``
      - AR and AW to one line in the same cycle. The read returns the new
        data.
@@ -548,6 +556,14 @@ traffic drains).
        page. They must finish before the held write is answered.
      - DR-03
      - fails, known issue
+   * - ``top_other_page_overtakes``
+     - Writes to two pages hold their W beats while later reads of other
+       pages, including a page under re-encryption, and older writes of
+       other pages must all be answered. This is done three times: with no
+       overflow of a held page, with an overflow of a held page, and with
+       that overflow followed by overflows of two more pages.
+     - DR-28
+     - fails, known issue
    * - ``top_reenc_tag``
      - A tampered line of a page under re-encryption is logged as
        ``REENC_TAG`` and locks the engine.
@@ -651,6 +667,15 @@ Q-channel, initialization and key reload
      - Every read and write entry taken by slow lines, and a read and a write
        of the region accepted at the port while no entry is free. Both are
        served before the command.
+     - passes
+   * - ``top_init_refused_held``
+     - Bursts wait in the front end while starts are refused for an empty
+       region, a region past the window, an end page past 2^22 or 2^23, an
+       unloaded slot and a denied quiesce request. Each refusal sets only
+       ``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE``, and the two after
+       a quiesce leave ``CLEAN`` set. The bursts are served, and a start
+       accepted while they still wait serves them and refuses later requests
+       to its region.
      - passes
    * - ``top_init_reload_held``
      - A write outside the region held for a reload of the command's slot,

@@ -3898,6 +3898,414 @@ def scenario_node_refetch_wait():
     model_end(s)
 
 
+def refused_start(s, first, count, key_id, reason):
+    """A start that must be refused, after which only INIT_CMD and INT_STATUS.INIT_DONE change."""
+    m = s.model
+    s.note("start over pages %d to %d refused: %s" % (first, first + count - 1, reason))
+    s.apb_write(REG_INIT_PAGE, first)
+    s.apb_write(REG_INIT_PAGES, count)
+    s.apb_write(REG_INIT_CMD, key_id << 8 | 1)
+    s.poll(REG_INIT_CMD, INIT_BUSY | INIT_REFUSED, INIT_REFUSED, 200)
+    m.init_page, m.init_pages, m.init_key = first, count, key_id
+    m.init_done, m.init_refused = False, True
+    m.int_status |= INT_INIT_DONE
+    s.check_registers()
+    s.clear_interrupts()
+
+
+def take_entries(s, writes):
+    """Every read entry, and every write entry when asked, taken by slow lines of pages 20 and 22."""
+    slow_reads = [page_line(20, line) for line in range(32)]
+    slow_writes = [page_line(22, line) for line in range(16)] if writes else []
+    s.note("every read%s entry taken by slow lines" % (" and write" if writes else ""))
+    for addr in slow_reads:
+        s.op("dram_delay", addr, 3000)
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 3000)
+    for n, addr in enumerate(slow_reads):
+        s.read_lines(addr, 1, user=5, ident=n % 8)
+    for n, addr in enumerate(slow_writes):
+        s.write_lines(addr, 1, user=5, ident=8 + n % 4)
+    return slow_reads, slow_writes
+
+
+def release_entries(s, slow_reads, slow_writes):
+    for addr in slow_reads:
+        s.op("dram_delay", addr, 0)
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 0)
+
+
+def held_bursts(s, page):
+    """A read and a write burst of the page accepted at the port while no entry is free."""
+    s.note("a read and a write burst of page %d accepted while no entry is free" % page)
+    s.read_lines(page_line(page, 20), 4, user=5, ident=20)
+    s.write_lines(page_line(page, 30), 3, user=5, ident=21)
+    s.op("idle", 500)
+    s.op("unaccepted", 0)
+
+
+def region_traffic(s, region, other):
+    """Requests accepted while INIT_BUSY is set, refused in the region and served outside it."""
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("requests to page %d accepted while INIT_BUSY is set are refused, page %d is served"
+           % (region, other))
+    s.read_lines(page_line(region, 11), 1, user=5, ident=22)
+    s.write_lines(page_line(region, 40), 1, user=6, ident=23)
+    s.read_lines(page_line(other, 20), 1, user=5, ident=24)
+    s.write_lines(page_line(other, 5), 1, user=5, ident=25)
+
+
+def accepted_start(s, region, other, held):
+    """A one-page start for key ID 6 accepted while the held bursts wait, then its end."""
+    start_region(s, region, 1, 6)
+    region_traffic(s, region, other)
+    s.sync()
+    release_entries(s, *held)
+    finish_region(s, region, 1, 6)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+    s.clear_interrupts()
+
+
+def scenario_init_refused_held():
+    s = Scenario("init_refused_held", 1096)
+    s.model = RegionEngine()
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    s.note("data in pages 13 to 19, 21 and 23")
+    for page in (13, 14, 15, 16, 17, 18, 19, 21, 23):
+        for line in (10, 11, 20, 21, 30):
+            s.write_lines(page_line(page, line), 1, user=5)
+    s.sync()
+    s.note("a granted quiesce sets CLEAN, which a refused start must leave set")
+    quiesce_grant(s)
+    s.op("q_release")
+    s.check_status()
+
+    held = take_entries(s, False)
+    s.note("a read burst of page 13 accepted while no read entry is free")
+    s.read_lines(page_line(13, 10), 2, user=5, ident=20)
+    s.op("idle", 500)
+    s.op("unaccepted", 0)
+    refused_start(s, 13, 0, 6, "no pages")
+    refused_start(s, 12, 21, 6, "region past the window")
+    s.note("the held burst is served as if no start had been written")
+    s.sync()
+    release_entries(s, *held)
+    s.check_registers()
+
+    s.note("a refused start, then at once a start over page 13 that is accepted")
+    held = take_entries(s, True)
+    held_bursts(s, 13)
+    s.apb_write(REG_INIT_PAGE, 13)
+    s.apb_write(REG_INIT_PAGES, 0)
+    s.apb_write(REG_INIT_CMD, 6 << 8 | 1)
+    s.poll(REG_INIT_CMD, INIT_BUSY | INIT_REFUSED, INIT_REFUSED, 200)
+    s.model.int_status |= INT_INIT_DONE
+    accepted_start(s, 13, 15, held)
+
+    s.note("a refused start over page 14 and more, then a start over page 14 that is accepted")
+    held = take_entries(s, True)
+    held_bursts(s, 14)
+    refused_start(s, 14, 19, 6, "region past the window")
+    accepted_start(s, 14, 15, held)
+
+    s.note("refused starts with nothing held, then a burst held at the next start, which is accepted")
+    refused_start(s, 16, 0, 6, "no pages")
+    refused_start(s, 16, 1, 9, "slot 9 not loaded")
+    held = take_entries(s, True)
+    held_bursts(s, 16)
+    accepted_start(s, 16, 15, held)
+
+    s.note("a start over page 17, refused for its slot while a burst of page 17 waits")
+    held = take_entries(s, True)
+    held_bursts(s, 17)
+    refused_start(s, 17, 1, 9, "slot 9 not loaded")
+    s.note("the next start, over page 18, is accepted while the burst still waits")
+    accepted_start(s, 18, 17, held)
+
+    s.note("a start over page 19, refused for its slot while a burst of page 19 waits")
+    held = take_entries(s, True)
+    held_bursts(s, 19)
+    refused_start(s, 19, 1, 9, "slot 9 not loaded")
+    s.sync()
+    release_entries(s, *held)
+    s.check_registers()
+
+    s.note("starts whose end page wraps a narrow adder, then a start over page 15 that is accepted")
+    held = take_entries(s, True)
+    held_bursts(s, 15)
+    refused_start(s, 0x3F_FFF0, 0x40_0011, 6, "the end page passes 2^23")
+    refused_start(s, 0x20, 0x7F_FFF0, 6, "the end page passes 2^23")
+    refused_start(s, 0x3F_FFF0, 0x11, 6, "the end page passes 2^22")
+    accepted_start(s, 15, 17, held)
+
+    s.note("a quiesce request denied while page 19 is initialized")
+    start_region(s, 19, 1, 6)
+    s.op("q_request", 0)
+    held = take_entries(s, True)
+    held_bursts(s, 17)
+    finish_region(s, 19, 1, 6)
+    refused_start(s, 17, 1, 6, "the denied quiesce request is still pending")
+    s.op("q_release")
+    s.note("the next start, over page 17, is accepted while the burst still waits")
+    accepted_start(s, 17, 21, held)
+
+    # Hold the entries with held W data instead of slow lines
+    s.note("every write entry waits for held data, so a write and a read of page 23 wait in the front end")
+    s.op("w_hold", 100000)
+    for n in range(16):
+        s.write_lines(page_line(24 + n % 4, n), 1, user=5, ident=n % 4)
+    s.write_lines(page_line(23, 7), 1, user=5, ident=8)
+    s.read_lines(page_line(23, 7), 1, user=5, ident=9, ordered=True)
+    s.write_lines(page_line(23, 14), 1, user=5, ident=8)
+    s.op("accepted")
+    refused_start(s, 23, 0, 6, "no pages")
+    start_region(s, 23, 1, 6)
+    region_traffic(s, 23, 21)
+    s.op("idle", 400)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.op("w_release")
+    s.sync()
+    finish_region(s, 23, 1, 6)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("pages 13 to 19 and 23 read as zeros under key ID 6, page 21 keeps its data")
+    for page in (13, 14, 15, 16, 17, 18, 19, 23):
+        for line in (7, 10, 11, 14, 20, 21, 30, 40):
+            s.read_lines(page_line(page, line), 1, user=6)
+    for line in (5, 10, 20, 21, 30):
+        s.read_lines(page_line(21, line), 1, user=5)
+    s.sync()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
+def same_id_train(s, fast_page, ident, write_ident, other):
+    """Same-ID reads and writes of a ready page, a refused line and a passthrough line, which
+    must come back after the waiting request of their ID, then reads of another ID."""
+    for line in range(4):
+        s.read_lines(page_line(fast_page, line), 1, user=5, ident=ident)
+    s.read_lines(page_line(fast_page, 4), 1, user=9, ident=ident)
+    s.read_lines(PASS_BASE + other * PAGE, 1, ident=ident)
+    s.read_lines(page_line(fast_page, 5), 1, user=5, ident=ident)
+    if write_ident is not None:
+        s.write_lines(page_line(fast_page, 40 + other), 1, user=5, ident=write_ident)
+        s.write_lines(page_line(fast_page, 50), 1, user=9, ident=write_ident)
+        s.write_lines(PASS_BASE + other * PAGE + LINE, 1, ident=write_ident)
+        s.write_lines(page_line(fast_page, 51), 1, user=9, ident=write_ident)
+    for line in range(8, 16):
+        s.read_lines(page_line(fast_page, line), 1, user=5, ident=ident + 1)
+
+
+def scenario_id_order_across_pages():
+    s = Scenario("id_order_across_pages", 1097)
+    m = s.model
+    s.stress()
+    s.op("watchdog", 60000)
+    s.bring_up(16, [5], 5)
+    slow_page, fast_page, cold_page = 6, 2, 9
+    s.note("distinct data in pages 2 and 6, then line 0 of page 6 to minor 127")
+    for line in range(16):
+        s.write_lines(page_line(fast_page, line), 1, user=5)
+    for line in range(1, 64, 3):
+        s.write_lines(page_line(slow_page, line), 1, user=5)
+    preload_minor(s, [page_line(slow_page)], 127)
+    for line in range(16):
+        s.read_lines(page_line(fast_page, line), 1, user=5)
+    s.sync()
+
+    s.note("a read and a write of page 6 wait for its re-encryption, same-ID work on page 2 follows")
+    for line in range(32, 64):
+        s.op("dram_delay", page_line(slow_page, line), 150)
+    s.op("overtake_begin")
+    s.write_lines(page_line(slow_page), 1, user=5, ident=1)
+    s.read_lines(page_line(slow_page, 4), 1, user=5, ident=3, ordered=True)
+    s.write_lines(page_line(slow_page, 7), 1, user=5, ident=7)
+    same_id_train(s, fast_page, 3, 7, 1)
+    s.sync()
+    s.op("overtake_show", 3, 4)
+    wait_reencryption(s)
+    for line in range(32, 64):
+        s.op("dram_delay", page_line(slow_page, line), 0)
+
+    s.note("a read of page 6 waits for the held data of a write to its line")
+    s.op("overtake_begin")
+    s.op("w_hold", 2500)
+    s.write_lines(page_line(slow_page, 13), 1, user=5, ident=1)
+    s.read_lines(page_line(slow_page, 13), 1, user=5, ident=3, ordered=True)
+    same_id_train(s, fast_page, 3, None, 2)
+    s.sync()
+    s.op("overtake_show", 3, 4)
+
+    s.note("a read and a write of page 9 wait for a slow counter fetch")
+    s.op("dram_delay", m.ctr_addr(cold_page), 1500)
+    s.op("overtake_begin")
+    s.read_lines(page_line(cold_page, 3), 1, user=5, ident=3)
+    s.write_lines(page_line(cold_page, 4), 1, user=5, ident=7)
+    same_id_train(s, fast_page, 3, 7, 3)
+    s.sync()
+    s.op("overtake_show", 3, 4)
+    s.op("dram_delay", m.ctr_addr(cold_page), 0)
+
+    s.note("a write of page 6 waits for a slow DRAM write, same-ID writes of page 2 follow")
+    s.op("dram_write_delay", page_line(slow_page, 30), 1500)
+    s.op("overtake_begin")
+    s.write_lines(page_line(slow_page, 30), 1, user=5, ident=7)
+    s.write_lines(page_line(fast_page, 60), 1, user=5, ident=7)
+    s.write_lines(page_line(fast_page, 61), 1, user=9, ident=7)
+    s.write_lines(PASS_BASE + 4 * PAGE, 1, ident=7)
+    s.write_lines(page_line(fast_page, 62), 1, user=9, ident=7)
+    for line in range(16, 24):
+        s.write_lines(page_line(fast_page, line), 1, user=5, ident=8)
+    s.sync()
+    s.op("overtake_show", 7, 8)
+    s.op("dram_write_delay", page_line(slow_page, 30), 0)
+
+    s.note("every line reads back")
+    for page in (slow_page, fast_page, cold_page):
+        for line in range(64):
+            s.read_lines(page_line(page, line), 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    s.expect_window()
+    s.save()
+
+
+def id_mask(*idents):
+    mask = 0
+    for ident in idents:
+        mask |= 1 << ident
+    return mask
+
+
+def other_page_reads(s, pages, lines, first_ident):
+    """Single-line reads of other pages, a passthrough read and a refused read."""
+    idents = []
+    for n, page in enumerate(pages):
+        for line in lines:
+            s.read_lines(page_line(page, line), 1, user=5, ident=first_ident + n)
+        idents.append(first_ident + n)
+    s.read_lines(PASS_BASE + (first_ident % 8) * PAGE, 2, ident=first_ident + len(pages))
+    s.read_lines(page_line(pages[0], 1), 1, user=9, ident=first_ident + len(pages) + 1)
+    return idents + [first_ident + len(pages), first_ident + len(pages) + 1]
+
+
+def scenario_other_page_overtakes():
+    s = Scenario("other_page_overtakes", 1098)
+    s.stress()
+    s.op("watchdog", 40000)
+    s.bring_up(32, [5], 5)
+    held, held_two = 6, 7
+    other, slow_write, partial = 2, 3, 4
+    third, fourth = 13, 14
+    s.note("data in pages 2 to 7 and 10 to 14, then line 0 of pages 2, 6, 7, 13 and 14 to minor 127")
+    for page in (other, slow_write, partial, held, held_two, 10, 11, 12, third, fourth):
+        for line in range(1, 64, 5):
+            s.write_lines(page_line(page, line), 1, user=5)
+    preload_minor(s, [page_line(page) for page in (other, held, held_two, third, fourth)], 127)
+
+    s.note("older writes of other pages: an overflow of page 2, a write behind it, a slow partial "
+           "write and a slow write, all with their data sent")
+    for line in range(1, 64):
+        s.op("dram_delay", page_line(other, line), 100)
+    s.op("dram_delay", page_line(partial, 7), 1200)
+    s.op("dram_write_delay", page_line(slow_write, 3), 1500)
+    s.write_lines(page_line(other), 1, user=5, ident=10)
+    s.write_lines(page_line(other, 5), 1, user=5, ident=11, ordered=True)
+    s.write(page_line(partial, 7), [s.rng.randbytes(32), s.rng.randbytes(32)],
+            [0x0F0F_F00F, 0xFFFF_0000], user=5, ident=12)
+    s.write_lines(page_line(slow_write, 3), 1, user=5, ident=13)
+    s.op("accepted")
+    s.op("w_sent")
+
+    s.note("writes to pages 6 and 7 accepted with their data held")
+    s.op("w_hold", 300000)
+    s.write_lines(page_line(held, 9), 1, user=5, ident=1)
+    s.write_lines(page_line(held_two, 4), 1, user=5, ident=2)
+    s.op("accepted")
+    s.note("later reads of pages 2, 3, 4, 10 and 11 complete while the data is held")
+    readers = [20, 21, 22]
+    s.read_lines(page_line(other, 5), 1, user=5, ident=20, ordered=True)
+    s.read_lines(page_line(slow_write, 3), 1, user=5, ident=21, ordered=True)
+    s.read_lines(page_line(partial, 7), 1, user=5, ident=22, ordered=True)
+    for line in range(16, 24):
+        s.read_lines(page_line(other, line), 1, user=5, ident=20)
+    readers += other_page_reads(s, [10, 11, slow_write], [1, 6, 11], 24)
+    s.read_lines(page_line(12, 6), 1, user=5, ident=1)
+    s.op("wait_ids", id_mask(1, *readers), id_mask(10, 11, 12, 13))
+    s.op("w_release")
+    s.sync()
+    wait_reencryption(s)
+    for line in range(1, 64):
+        s.op("dram_delay", page_line(other, line), 0)
+    s.op("dram_delay", page_line(partial, 7), 0)
+    s.op("dram_write_delay", page_line(slow_write, 3), 0)
+    s.check_status()
+
+    s.note("page 6 overflows behind a held write to it, a slow write to page 3 was sent before")
+    s.op("dram_write_delay", page_line(slow_write, 11), 2000)
+    s.write_lines(page_line(slow_write, 11), 1, user=5, ident=12)
+    s.write_lines(page_line(10, 21), 1, user=5, ident=13)
+    s.op("accepted")
+    s.op("w_sent")
+    s.op("w_hold", 300000)
+    s.write_lines(page_line(held, 9), 1, user=5, ident=1)
+    s.write_lines(page_line(held_two, 14), 1, user=5, ident=2)
+    s.op("accepted")
+    s.write_lines(page_line(held), 1, user=5, ident=3, ordered=True)
+    s.read_lines(page_line(held, 21), 1, user=5, ident=4, ordered=True)
+    s.op("idle", 500)
+    s.read_lines(page_line(held, 26), 1, user=5, ident=4)
+    s.note("later reads of other pages complete while page 6 waits for the held data")
+    readers = [20, 21]
+    s.read_lines(page_line(slow_write, 11), 1, user=5, ident=20, ordered=True)
+    s.read_lines(page_line(10, 21), 1, user=5, ident=21, ordered=True)
+    readers += other_page_reads(s, [other, partial, 11, 12], [1, 7, 16], 22)
+    s.read_lines(page_line(12, 11), 1, user=5, ident=1)
+    s.op("wait_ids", id_mask(1, *readers), id_mask(12, 13))
+    s.op("w_release")
+    s.sync()
+    wait_reencryption(s)
+    s.op("dram_write_delay", page_line(slow_write, 11), 0)
+    s.check_status()
+
+    s.note("page 7 overflows behind a held write to it, then pages 13 and 14 overflow too")
+    s.op("w_hold", 300000)
+    s.write_lines(page_line(held_two, 20), 1, user=5, ident=1)
+    s.op("accepted")
+    s.write_lines(page_line(held_two), 1, user=5, ident=3, ordered=True)
+    s.write_lines(page_line(third), 1, user=5, ident=5, ordered=True)
+    s.write_lines(page_line(fourth), 1, user=5, ident=6, ordered=True)
+    s.note("later reads of other pages complete while three re-encryptions wait")
+    readers = other_page_reads(s, [other, slow_write, partial, 10, 11, 12], [2, 9, 31], 20)
+    s.op("wait_ids", id_mask(*readers), 0)
+    s.op("w_release")
+    s.sync()
+    wait_reencryption(s)
+    s.check_status()
+
+    s.note("every line of the pages reads back")
+    for page in (other, slow_write, partial, held, held_two, 10, 11, 12, third, fourth):
+        for line in range(64):
+            s.read_lines(page_line(page, line), 1, user=5)
+    s.sync()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    for page in (other, held, held_two, third, fourth):
+        for line in range(64):
+            s.expect_line(page_line(page, line))
+    s.expect_window()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -3995,6 +4403,9 @@ def main():
     scenario_tree_mismatch_levels()
     scenario_owed_retry_order()
     scenario_node_refetch_wait()
+    scenario_init_refused_held()
+    scenario_id_order_across_pages()
+    scenario_other_page_overtakes()
 
 
 if __name__ == "__main__":

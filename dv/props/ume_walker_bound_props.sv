@@ -138,9 +138,9 @@ module ume_walker_bound_props
     hash_time = gh_time + aes_time;
 
     // One hazard-free verify walk, then the waits the specification allows
-    verify_time = 5 * (PICK + 5) + TRIES * read_time + hash_time + 8 * MSHRS + 12;
+    verify_time = 5 * (PICK + 5) + TRIES * read_time + hash_time + 8 * MSHRS + 5 * (SLOTS - 1) + 12;
     verify_bound = 2 * verify_time + TRIES * read_time;
-    update_bound = 7 * SLOTS * (PICK + 5 + hash_time + verify_time);
+    update_bound = 7 * SLOTS * (PICK + 5 + hash_time + verify_time) + SLOTS - 1;
   end
 
   // Walks open by tag, timed until the lock

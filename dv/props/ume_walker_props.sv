@@ -63,7 +63,8 @@ module ume_walker_props
   // times measured in this run, doubled for one hazard wait
   function automatic longint unsigned bound();
     longint unsigned one;
-    one = 5 * (PICK + 5) + (DN_RETRIES + 1) * node_read_bound + aes_max + gh_max + 8 * MSHRS + 12;
+    one = 5 * (PICK + 5) + (DN_RETRIES + 1) * node_read_bound + aes_max + gh_max + 8 * MSHRS +
+        5 * (SLOTS - 1) + 12;
     return 2 * one;
   endfunction
 

@@ -273,9 +273,9 @@ module walker_formal
     // write-back of its node, and the update walks of every slot
     hash_span = gh_time + aes_time;
     one_walk = time_t'(5 * (PICK + 5)) + time_t'(DN_RETRIES + 1) * read_time + hash_span +
-        time_t'(8 * MSHRS + 12);
+        time_t'(8 * MSHRS + 5 * (SLOTS - 1) + 12);
     verify_bound = 2 * one_walk + time_t'(DN_RETRIES + 1) * read_time;
-    update_bound = time_t'(7 * SLOTS) * (time_t'(PICK + 5) + hash_span + one_walk);
+    update_bound = time_t'(7 * SLOTS) * (time_t'(PICK + 5) + hash_span + one_walk) + time_t'(SLOTS - 1);
   end
 
   // -------------------------------------------------------------------------

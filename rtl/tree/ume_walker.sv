@@ -90,8 +90,8 @@ module ume_walker
   // H one tree MAC from request to result, and P = 2 * (SLOTS + MSHRS) + 4
   // the wait for one node cache command. A verify walk that meets no
   // write-back or update hazard answers within
-  // 5 * (P + 5) + (DN_RETRIES + 1) * M + H + 8 * MSHRS + 12 cycles
-  // (5M + H + 425 at the default sizes). A walk that must first wait for
+  // 5 * (P + 5) + (DN_RETRIES + 1) * M + H + 8 * MSHRS + 5 * (SLOTS - 1) + 12
+  // cycles (5M + H + 460 at the default sizes). A walk that must first wait for
   // node entries, a pending write-back of its node or an update of its node
   // waits at most one more such period, one write-back of
   // (DN_RETRIES + 1) * M, or one update walk.

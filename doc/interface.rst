@@ -1625,12 +1625,18 @@ round robin at up to two cycles each. P is 52 at the built sizes (8 slots, 16
 entries).
 
 A verify walk that meets no hazard answers within
-V = 5 x (P + 5) + (``DN_RETRIES`` + 1) x R + H + 8 x (node entries) + 12
-cycles, which is 5R + H + 425 at the built sizes. The terms are five node-cache lookups of five cycles each after
-their wait, the slowest node fetch with all its retries (the missing levels
-are fetched and hashed in parallel), one tree MAC, the commit engine passing
-once over all 16 entries at up to eight cycles each (read, install and its
-wait for the port), and 12 cycles of request, response and error registers.
+V = 5 x (P + 5) + (``DN_RETRIES`` + 1) x R + H + 8 x (node entries) +
+5 x (walk slots - 1) + 12 cycles, which is 5R + H + 460 at the built sizes.
+The terms are five node-cache lookups of five cycles each after their wait,
+the slowest node fetch with all its retries (the missing levels are fetched
+and hashed in parallel), one tree MAC, the commit engine passing once over all
+16 entries at up to eight cycles each (read, install and its wait for the
+port), the waits of the five node checks, and 12 cycles of request, response
+and error registers. A node check waits in the cycle in which an update walk
+writes a node in the node cache, and while an update walk waits to write level
+6 or 7. The second wait lasts one cycle plus one for each root write that goes
+first. The waiting write and those root writes each take a slot other than the
+verify walk's, so one check waits at most (walk slots - 1) cycles.
 A walk that first waits for the write-back of its node adds
 (``DN_RETRIES`` + 1) x R, and one that waits for node entries or for an
 update walk on its node adds at most one more V.
@@ -1638,9 +1644,13 @@ update walk on its node adds at most one more V.
 An update walk moves up one level per step, and each step takes one node-cache
 write, one tree MAC and, when the parent is not cached, one verified fetch
 bounded by V. The walker hashes one updated node at a time, so with U update
-walks in the walker the last one finishes within 7 x U x (P + 5 + H + V)
-cycles. A flush issues one node-cache command per line (256) and then waits
-for the write-back of at most 256 dirty nodes, each within
+walks in the walker the last one finishes within
+7 x U x (P + 5 + H + V) + U - 1 cycles, which is 280R + 112H + 28959 at the
+built sizes with all eight slots taken. The last term is one cycle for the
+root write of each other walk, because a write of level 6 or 7 that waits
+while a root write goes first also holds back the node-cache writes of the
+update walks. A flush issues one node-cache command per line (256) and then
+waits for the write-back of at most 256 dirty nodes, each within
 (``DN_RETRIES`` + 1) x R of reaching the master port. These bounds are derived
 from the structure above and are not proved yet.
 

@@ -1025,8 +1025,8 @@ and top-level test. They observe unit ports only.
      - ``ume_walker``
      - ``a_walk_within_bound``, at the ports only, against the bounds of the
        specification: 2V + (``DN_RETRIES`` + 1) x R for a verify walk and
-       7 x (walk slots) x (P + 5 + H + V) for an update walk, with R and H
-       the longest node read and tree MAC of the run so far
+       7 x (walk slots) x (P + 5 + H + V) + (walk slots) - 1 for an update
+       walk, with R and H the longest node read and tree MAC of the run so far
 
 Gaps
 ~~~~
@@ -1036,7 +1036,7 @@ Gaps
   at its ports only, with two walk slots, ten node entries (the least that
   the walker accepts) and a node cache of two lines, reads the walker's
   files from its file list, and asserts the specification's bounds on every
-  verify and update walk. At that size P is 28 and V is at least 257 + 5R +
+  verify and update walk. At that size P is 28 and V is at least 262 + 5R +
   H, near 300 cycles with stand-ins that answer in the next cycle, and the
   update bound is several thousand. Two runs were made, each under a limit
   of 900 seconds on a loaded machine. The cover task reached step 13 with no

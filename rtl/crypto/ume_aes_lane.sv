@@ -67,7 +67,7 @@ module ume_aes_lane
   // Hold every stage while the result buffer is full
   assign advance = !(buf_full && valid_r[STAGES-1]);
   assign push = advance && valid_r[STAGES-1];
-  assign o_ready = advance && i_rst_n;
+  assign o_ready = advance;
 
   // Track valid blocks
   always_ff @(posedge gclk) begin

@@ -245,6 +245,7 @@ module ume_top
   logic aes_key_rd_ready;
   key_sel_t aes_key_rd_sel;
   key_t aes_key;
+  key_t aes_round_key;
 
   // GHASH clients
   logic [GH_CLIENTS-1:0] gh_req_valid;
@@ -815,6 +816,7 @@ module ume_top
       .i_key_rd_ready(aes_key_rd_ready),
       .o_key_rd_sel  (aes_key_rd_sel),
       .i_key         (aes_key),
+      .i_round_key   (aes_round_key),
       .o_lane_clk_en (aes_clk_en)
   );
 
@@ -883,6 +885,7 @@ module ume_top
       .o_aes_rd_ready  (aes_key_rd_ready),
       .i_aes_rd_sel    (aes_key_rd_sel),
       .o_aes_key       (aes_key),
+      .o_aes_round_key (aes_round_key),
       .i_gh_rd_valid   (gh_key_rd_valid),
       .o_gh_rd_ready   (gh_key_rd_ready),
       .i_gh_rd_sel     (gh_key_rd_sel),

@@ -21,11 +21,12 @@ module ume_aes_pool
     input  logic     [AES_CLIENTS-1:0][LANES-1:0] i_rsp_ready,
     output aes_rsp_t [      LANES-1:0]            o_rsp,
 
-    // Key table read, data one cycle after the accepted read
+    // Key table read, key and round key 1 one cycle after the accepted read
     output logic     o_key_rd_valid,
     input  logic     i_key_rd_ready,
     output key_sel_t o_key_rd_sel,
     input  key_t     i_key,
+    input  key_t     i_round_key,
 
     output logic [LANES-1:0] o_lane_clk_en
 );
@@ -62,7 +63,6 @@ module ume_aes_pool
   job_t held_r;
   key_t held_key_r;
   key_t held_round_key_r;
-  key_t fetch_round_key;
 
   logic [BLOCKS-1:0] held_pending;
   logic [BLOCKS-1:0] fetch_pending;
@@ -141,13 +141,6 @@ module ume_aes_pool
     end
   end
 
-  // Expand round key 1 once for all lanes, beside the issue logic
-  ume_aes_key_step u_first_key (
-      .i_key (i_key),
-      .i_rcon(8'h01),
-      .o_key (fetch_round_key)
-  );
-
   // Build each lane's block, keys and tag
   for (genvar l = 0; l < LANES; l++) begin : g_lane_in
     logic raw;
@@ -158,7 +151,7 @@ module ume_aes_pool
     assign data = lane_from_fetch[l] ? fetch_r.data : held_r.data;
     assign counter = raw ? '0 : lane_index[l] + 1'b1;
     assign lane_in_key[l] = lane_from_fetch[l] ? i_key : held_key_r;
-    assign lane_in_round_key[l] = lane_from_fetch[l] ? fetch_round_key : held_round_key_r;
+    assign lane_in_round_key[l] = lane_from_fetch[l] ? i_round_key : held_round_key_r;
     assign lane_in_block[l] = raw ? data : {data[BLOCK_W-1:CTR_FIELD_W], CTR_FIELD_W'(counter)};
     assign lane_in_tag[l] = '{
             client: lane_from_fetch[l] ? fetch_r.client : held_r.client,
@@ -195,7 +188,7 @@ module ume_aes_pool
       held_r <= fetch_r;
       held_r.pending <= fetch_left;
       held_key_r <= i_key;
-      held_round_key_r <= fetch_round_key;
+      held_round_key_r <= i_round_key;
     end else if (!held_free) begin
       held_r.pending <= held_left;
     end

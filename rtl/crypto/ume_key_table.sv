@@ -36,6 +36,7 @@ module ume_key_table
     output logic     o_aes_rd_ready,
     input  key_sel_t i_aes_rd_sel,
     output key_t     o_aes_key,
+    output key_t     o_aes_round_key,
 
     // Power read for the GHASH unit, entry k holds H^(k+1)
     input  logic                      i_gh_rd_valid,
@@ -93,10 +94,13 @@ module ume_key_table
   key_t tree_key_ret_r;
   block_t [NUM_POWERS-1:0] tree_powers_ret_r;
 
+  key_t load_round_key;
+  key_t tree_round_key;
   logic key_ram_en;
   logic key_ram_we;
   logic [SLOT_W-1:0] key_ram_addr;
-  key_t key_ram_rdata;
+  key_t [1:0] key_ram_wdata;
+  key_t [1:0] key_ram_rdata;
   logic aes_tree_r;
   logic powers_ram_en;
   logic powers_ram_we;
@@ -281,21 +285,35 @@ module ume_key_table
     end
   end
 
+  // Expand round key 1 before the read, because the pool has no time left for it after the RAM
+  ume_aes_key_step u_load_step (
+      .i_key (load_key_r),
+      .i_rcon(8'h01),
+      .o_key (load_round_key)
+  );
+
+  ume_aes_key_step u_tree_step (
+      .i_key (tree_key_ret_r),
+      .i_rcon(8'h01),
+      .o_key (tree_round_key)
+  );
+
   // Write the key RAM in the one cycle the pool may not read it
   assign o_aes_rd_ready = (state_r != LOAD_WRITE_KEY) && i_rst_n;
   assign key_ram_we = (state_r == LOAD_WRITE_KEY);
   assign key_ram_en = key_ram_we || (i_aes_rd_valid && o_aes_rd_ready && !i_aes_rd_sel.tree);
   assign key_ram_addr = key_ram_we ? load_slot_r : i_aes_rd_sel.slot[SLOT_W-1:0];
+  assign key_ram_wdata = {load_round_key, load_key_r};
 
   ume_ram_1p #(
       .DEPTH(SLOTS),
-      .WIDTH(KEY_W)
+      .WIDTH(2 * KEY_W)
   ) u_key_ram (
       .i_clk  (i_clk),
       .i_en   (key_ram_en),
       .i_we   (key_ram_we),
       .i_addr (key_ram_addr),
-      .i_wdata(load_key_r),
+      .i_wdata(key_ram_wdata),
       .o_rdata(key_ram_rdata)
   );
 
@@ -306,7 +324,8 @@ module ume_key_table
     end
   end
 
-  assign o_aes_key = aes_tree_r ? tree_key_ret_r : key_ram_rdata;
+  assign o_aes_key = aes_tree_r ? tree_key_ret_r : key_ram_rdata[0];
+  assign o_aes_round_key = aes_tree_r ? tree_round_key : key_ram_rdata[1];
 
   // Keep H to H^5 of a slot in one word over three macros
   assign o_gh_rd_ready = (state_r != LOAD_WRITE_POWERS) && i_rst_n;

@@ -27,6 +27,7 @@ module tb_aes_pool;
   logic key_rd_ready = 1'b1;
   key_sel_t key_rd_sel;
   key_t key;
+  key_t round_key;
   logic [LANES-1:0] lane_clk_en;
 
   ume_aes_pool u_dut (
@@ -43,16 +44,20 @@ module tb_aes_pool;
       .i_key_rd_ready(key_rd_ready),
       .o_key_rd_sel  (key_rd_sel),
       .i_key         (key),
+      .i_round_key   (round_key),
       .o_lane_clk_en (lane_clk_en)
   );
 
   // Model the key table, data one cycle after the read and held until the next
-  key_t slot_key [NUM_KEYS];
+  key_t slot_key[NUM_KEYS];
+  key_t slot_round_key[NUM_KEYS];
   key_t tree_key;
+  key_t tree_round_key;
 
   always @(posedge clk) begin
     if (key_rd_valid && key_rd_ready) begin
       key <= key_rd_sel.tree ? tree_key : slot_key[key_rd_sel.slot];
+      round_key <= key_rd_sel.tree ? tree_round_key : slot_round_key[key_rd_sel.slot];
     end
   end
 
@@ -282,7 +287,11 @@ module tb_aes_pool;
 
     load();
     tree_key = keys[TREE_KEY].key;
-    for (int i = 0; i < TREE_KEY; i++) slot_key[keys[i].slot] = keys[i].key;
+    tree_round_key = keys[TREE_KEY].round_key;
+    for (int i = 0; i < TREE_KEY; i++) begin
+      slot_key[keys[i].slot] = keys[i].key;
+      slot_round_key[keys[i].slot] = keys[i].round_key;
+    end
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     $display("tb_aes_pool: reset released");

@@ -49,6 +49,7 @@ module tb_key_table;
   logic aes_key_rd_ready;
   key_sel_t aes_key_rd_sel;
   key_t aes_key;
+  key_t aes_round_key;
   logic [LANES-1:0] lane_clk_en;
 
   // GHASH unit
@@ -98,6 +99,7 @@ module tb_key_table;
       .o_aes_rd_ready  (aes_key_rd_ready),
       .i_aes_rd_sel    (aes_key_rd_sel),
       .o_aes_key       (aes_key),
+      .o_aes_round_key (aes_round_key),
       .i_gh_rd_valid   (gh_key_rd_valid),
       .o_gh_rd_ready   (gh_key_rd_ready),
       .i_gh_rd_sel     (gh_key_rd_sel),
@@ -130,6 +132,7 @@ module tb_key_table;
       .i_key_rd_ready(aes_key_rd_ready),
       .o_key_rd_sel  (aes_key_rd_sel),
       .i_key         (aes_key),
+      .i_round_key   (aes_round_key),
       .o_lane_clk_en (lane_clk_en)
   );
 

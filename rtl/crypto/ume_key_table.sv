@@ -94,7 +94,14 @@ module ume_key_table
   key_t tree_key_ret_r;
   block_t [NUM_POWERS-1:0] tree_powers_ret_r;
 
-  key_t load_round_key;
+  localparam int unsigned WORD_W = 32;
+  localparam logic [7:0] FIRST_RCON = 8'h01;
+
+  logic [3:0][7:0] load_sub;
+  logic [3:0][7:0] load_sub_r;
+  logic [WORD_W-1:0] load_temp;
+  logic [3:0][WORD_W-1:0] load_words;
+  logic [3:0][WORD_W-1:0] load_round_key;
   key_t tree_round_key;
   logic key_ram_en;
   logic key_ram_we;
@@ -285,16 +292,33 @@ module ume_key_table
     end
   end
 
-  // Expand round key 1 before the read, because the pool has no time left for it after the RAM
-  ume_aes_key_step u_load_step (
-      .i_key (load_key_r),
-      .i_rcon(8'h01),
-      .o_key (load_round_key)
-  );
+  // Store round key 1 beside each key, because the pool has no time for the S-box after the RAM.
+  // Substitute the data key's last word while the load settles, and add the words as it is written.
+  for (genvar b = 0; b < 4; b++) begin : g_load_sbox
+    ume_aes_sbox u_sbox (
+        .i_in (load_key_r[8*((b+3)%4)+:8]),
+        .o_out(load_sub[b])
+    );
+  end
 
+  always_ff @(posedge i_clk) begin
+    if (state_r == LOAD_SETTLE) begin
+      load_sub_r <= load_sub;
+    end
+  end
+
+  assign load_words = load_key_r;
+  assign load_temp = {load_sub_r[3] ^ FIRST_RCON, load_sub_r[2], load_sub_r[1], load_sub_r[0]};
+  assign load_round_key[3] = load_words[3] ^ load_temp;
+  assign load_round_key[2] = load_words[2] ^ load_words[3] ^ load_temp;
+  assign load_round_key[1] = load_words[1] ^ load_words[2] ^ load_words[3] ^ load_temp;
+  assign load_round_key[0] = load_words[0] ^ load_words[1] ^ load_words[2] ^ load_words[3] ^
+      load_temp;
+
+  // Expand the retained tree key's round key 1 beside its register
   ume_aes_key_step u_tree_step (
       .i_key (tree_key_ret_r),
-      .i_rcon(8'h01),
+      .i_rcon(FIRST_RCON),
       .o_key (tree_round_key)
   );
 

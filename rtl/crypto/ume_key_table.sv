@@ -36,6 +36,7 @@ module ume_key_table
     output logic     o_aes_rd_ready,
     input  key_sel_t i_aes_rd_sel,
     output key_t     o_aes_key,
+    output key_t     o_aes_round_key,
 
     // Power read for the GHASH unit, entry k holds H^(k+1)
     input  logic                      i_gh_rd_valid,
@@ -93,10 +94,20 @@ module ume_key_table
   key_t tree_key_ret_r;
   block_t [NUM_POWERS-1:0] tree_powers_ret_r;
 
+  localparam int unsigned WORD_W = 32;
+  localparam logic [7:0] FIRST_RCON = 8'h01;
+
+  logic [3:0][7:0] load_sub;
+  logic [3:0][7:0] load_sub_r;
+  logic [WORD_W-1:0] load_temp;
+  logic [3:0][WORD_W-1:0] load_words;
+  logic [3:0][WORD_W-1:0] load_round_key;
+  key_t tree_round_key;
   logic key_ram_en;
   logic key_ram_we;
   logic [SLOT_W-1:0] key_ram_addr;
-  key_t key_ram_rdata;
+  key_t [1:0] key_ram_wdata;
+  key_t [1:0] key_ram_rdata;
   logic aes_tree_r;
   logic powers_ram_en;
   logic powers_ram_we;
@@ -281,21 +292,52 @@ module ume_key_table
     end
   end
 
+  // Store round key 1 beside each key, because the pool has no time for the S-box after the RAM.
+  // Substitute the data key's last word while the load settles, and add the words as it is written.
+  for (genvar b = 0; b < 4; b++) begin : g_load_sbox
+    ume_aes_sbox u_sbox (
+        .i_in (load_key_r[8*((b+3)%4)+:8]),
+        .o_out(load_sub[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == LOAD_SETTLE) begin
+      load_sub_r <= load_sub;
+    end
+  end
+
+  assign load_words = load_key_r;
+  assign load_temp = {load_sub_r[3] ^ FIRST_RCON, load_sub_r[2], load_sub_r[1], load_sub_r[0]};
+  assign load_round_key[3] = load_words[3] ^ load_temp;
+  assign load_round_key[2] = load_words[2] ^ load_words[3] ^ load_temp;
+  assign load_round_key[1] = load_words[1] ^ load_words[2] ^ load_words[3] ^ load_temp;
+  assign load_round_key[0] = load_words[0] ^ load_words[1] ^ load_words[2] ^ load_words[3] ^
+      load_temp;
+
+  // Expand the retained tree key's round key 1 beside its register
+  ume_aes_key_step u_tree_step (
+      .i_key (tree_key_ret_r),
+      .i_rcon(FIRST_RCON),
+      .o_key (tree_round_key)
+  );
+
   // Write the key RAM in the one cycle the pool may not read it
   assign o_aes_rd_ready = (state_r != LOAD_WRITE_KEY) && i_rst_n;
   assign key_ram_we = (state_r == LOAD_WRITE_KEY);
   assign key_ram_en = key_ram_we || (i_aes_rd_valid && o_aes_rd_ready && !i_aes_rd_sel.tree);
   assign key_ram_addr = key_ram_we ? load_slot_r : i_aes_rd_sel.slot[SLOT_W-1:0];
+  assign key_ram_wdata = {load_round_key, load_key_r};
 
   ume_ram_1p #(
       .DEPTH(SLOTS),
-      .WIDTH(KEY_W)
+      .WIDTH(2 * KEY_W)
   ) u_key_ram (
       .i_clk  (i_clk),
       .i_en   (key_ram_en),
       .i_we   (key_ram_we),
       .i_addr (key_ram_addr),
-      .i_wdata(load_key_r),
+      .i_wdata(key_ram_wdata),
       .o_rdata(key_ram_rdata)
   );
 
@@ -306,7 +348,8 @@ module ume_key_table
     end
   end
 
-  assign o_aes_key = aes_tree_r ? tree_key_ret_r : key_ram_rdata;
+  assign o_aes_key = aes_tree_r ? tree_key_ret_r : key_ram_rdata[0];
+  assign o_aes_round_key = aes_tree_r ? tree_round_key : key_ram_rdata[1];
 
   // Keep H to H^5 of a slot in one word over three macros
   assign o_gh_rd_ready = (state_r != LOAD_WRITE_POWERS) && i_rst_n;

@@ -372,7 +372,7 @@ module ume_tracker
   );
 
   // -------------------------------------------------------------------------
-  // Counter requests in allocation order
+  // Counter requests in allocation order per page
   // -------------------------------------------------------------------------
 
   ume_tracker_ctr #(
@@ -385,8 +385,10 @@ module ume_tracker
       .i_rst_n       (i_rst_n),
       .i_push_wr     (wr_alloc_fire && (i_wr_alloc.cls == TRK_PROT)),
       .i_push_wr_idx (wr_tail),
+      .i_push_wr_page(i_wr_alloc.page),
       .i_push_rd     (rd_alloc_fire && (i_rd_alloc.cls == TRK_PROT)),
       .i_push_rd_idx (rd_tail),
+      .i_push_rd_page(i_rd_alloc.page),
       .o_space       (cq_space),
       .i_rd_valid    (rd_valid),
       .i_rd_page     (rd_page),

@@ -7,6 +7,7 @@ module ume_tracker_ctr
     parameter int unsigned WRITE_ENTRIES = WR_ENTRIES,
     parameter int unsigned QUEUE_DEPTH = 8,
     parameter int unsigned RETRY_DELAY = 16,
+    parameter int unsigned HOLD_LANES = 2,
     localparam int unsigned RD_IDX_W = $clog2(READ_ENTRIES),
     localparam int unsigned WR_IDX_W = $clog2(WRITE_ENTRIES)
 ) (
@@ -14,11 +15,13 @@ module ume_tracker_ctr
     input logic i_rst_n,
 
     // New protected entries, writes older in a shared cycle
-    input  logic                i_push_wr,
-    input  logic [WR_IDX_W-1:0] i_push_wr_idx,
-    input  logic                i_push_rd,
-    input  logic [RD_IDX_W-1:0] i_push_rd_idx,
-    output logic                o_space,
+    input  logic                     i_push_wr,
+    input  logic      [WR_IDX_W-1:0] i_push_wr_idx,
+    input  page_idx_t                i_push_wr_page,
+    input  logic                     i_push_rd,
+    input  logic      [RD_IDX_W-1:0] i_push_rd_idx,
+    input  page_idx_t                i_push_rd_page,
+    output logic                     o_space,
 
     // Entry fields
     input logic           [ READ_ENTRIES-1:0]                     i_rd_valid,
@@ -66,14 +69,46 @@ module ume_tracker_ctr
     return tag[TRK_TAG_W-1] ? wr[WR_IDX_W'(tag)] : rd[RD_IDX_W'(tag)];
   endfunction
 
+  function automatic logic page_waits(input page_idx_t page, input page_idx_t [READ_ENTRIES-1:0] rd,
+                                      input page_idx_t [WRITE_ENTRIES-1:0] wr,
+                                      input logic [READ_ENTRIES-1:0] rd_wait,
+                                      input logic [WRITE_ENTRIES-1:0] wr_wait);
+    logic waits;
+    waits = 1'b0;
+    for (int e = 0; e < READ_ENTRIES; e++) begin
+      waits |= rd_wait[e] && (rd[e] == page);
+    end
+    for (int e = 0; e < WRITE_ENTRIES; e++) begin
+      waits |= wr_wait[e] && (wr[e] == page);
+    end
+    return waits;
+  endfunction
+
   tag_t queue_r[QUEUE_DEPTH];
   logic [CQ_W-1:0] rd_ptr_r;
   logic [CQ_W-1:0] wr_ptr_r;
   logic [CQ_W:0] count_r;
   logic pop;
   tag_t head;
+  tag_t head_r;
   page_idx_t head_page;
+  page_idx_t head_page_r;
   logic blocked;
+  logic head_ready;
+  logic park;
+
+  logic [READ_ENTRIES-1:0] rd_retrying;
+  logic [WRITE_ENTRIES-1:0] wr_retrying;
+
+  logic [HOLD_LANES-1:0] lane_empty;
+  tag_t [HOLD_LANES-1:0] lane_head;
+  page_idx_t [HOLD_LANES-1:0] lane_page_r;
+  logic [HOLD_LANES-1:0] lane_go;
+  logic [HOLD_LANES-1:0] lane_match;
+  logic [HOLD_LANES-1:0] lane_push;
+  logic [HOLD_LANES-1:0] lane_pop;
+  logic [HOLD_LANES-1:0] lane_full;
+  logic lane_held;
 
   tag_t retry_head;
   logic retry_empty;
@@ -89,8 +124,8 @@ module ume_tracker_ctr
 
   // Queue in allocation order
   assign o_space = count_r <= (CQ_W + 1)'(QUEUE_DEPTH - 2);
-  assign head = queue_r[rd_ptr_r];
-  assign head_page = page_of(head, i_rd_page, i_wr_page);
+  assign head = head_r;
+  assign head_page = head_page_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,10 +148,42 @@ module ume_tracker_ctr
     end
   end
 
+  // Keep the head tag and its page in registers, so that the page checks
+  // start at a flop. A tag pushed this cycle brings its page along, because
+  // its entry fields are written at the same edge.
+  function automatic logic [TRK_TAG_W+PAGE_IDX_W-1:0] slot_next(
+      input logic [CQ_W-1:0] slot, input tag_t stored_tag, input page_idx_t stored_page);
+    if (i_push_wr && (wr_ptr_r == slot)) begin
+      return {1'b1, (TRK_TAG_W - 1)'(i_push_wr_idx), i_push_wr_page};
+    end else if (i_push_rd && ((wr_ptr_r + CQ_W'(i_push_wr)) == slot)) begin
+      return {1'b0, (TRK_TAG_W - 1)'(i_push_rd_idx), i_push_rd_page};
+    end
+    return {stored_tag, stored_page};
+  endfunction
+
+  tag_t second;
+  logic [TRK_TAG_W+PAGE_IDX_W-1:0] head_stay;
+  logic [TRK_TAG_W+PAGE_IDX_W-1:0] head_next;
+
+  assign second = queue_r[rd_ptr_r+1'b1];
+  assign head_stay = (count_r == '0) ? slot_next(
+      rd_ptr_r, head_r, head_page_r
+  ) : {head_r, head_page_r};
+  assign head_next = slot_next(rd_ptr_r + 1'b1, second, page_of(second, i_rd_page, i_wr_page));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+      head_page_r <= '0;
+    end else begin
+      {head_r, head_page_r} <= pop ? head_next : head_stay;
+    end
+  end
+
   // Hold younger requests to a page while older ones wait to retry on it,
   // so that a retry never receives a counter a younger write has moved on.
   always_comb begin
-    blocked = i_reenc_active && (head_page == i_reenc_page);
+    blocked = (i_reenc_active && (head_page == i_reenc_page)) || lane_held;
     for (int e = 0; e < READ_ENTRIES; e++) begin
       if (i_rd_valid[e] && ((i_rd_cs[e] == TRK_CS_RETRY) || (i_rd_cs[e] == TRK_CS_RESENT)) &&
           (i_rd_page[e] == head_page)) begin
@@ -130,6 +197,74 @@ module ume_tracker_ctr
       end
     end
   end
+
+  // Entries that wait to retry, which hold back younger requests to their page
+  always_comb begin
+    for (int e = 0; e < READ_ENTRIES; e++) begin
+      rd_retrying[e] = i_rd_valid[e] && ((i_rd_cs[e] == TRK_CS_RETRY) || (i_rd_cs[e] == TRK_CS_RESENT));
+    end
+    for (int e = 0; e < WRITE_ENTRIES; e++) begin
+      wr_retrying[e] = i_wr_valid[e] && ((i_wr_cs[e] == TRK_CS_RETRY) || (i_wr_cs[e] == TRK_CS_RESENT));
+    end
+  end
+
+  // Set aside a blocked head in a lane of its page, so that requests to other
+  // pages behind it go on. A page under re-encryption can wait for write data
+  // that the master holds, and must not hold back the rest of the queue.
+  always_comb begin
+    lane_held = 1'b0;
+    for (int l = 0; l < HOLD_LANES; l++) begin
+      lane_match[l] = !lane_empty[l] && (lane_page_r[l] == head_page);
+      lane_held |= lane_match[l];
+      lane_go[l] = !lane_empty[l] && !(i_reenc_active && (lane_page_r[l] == i_reenc_page)) &&
+          !page_waits(lane_page_r[l], i_rd_page, i_wr_page, rd_retrying, wr_retrying);
+    end
+  end
+
+  // Pick the lane of the page, else the lowest empty one
+  always_comb begin
+    lane_push = '0;
+    if (lane_held) begin
+      lane_push = lane_match;
+    end else begin
+      for (int l = HOLD_LANES - 1; l >= 0; l--) begin
+        if (lane_empty[l]) begin
+          lane_push = HOLD_LANES'(1) << l;
+        end
+      end
+    end
+    if (!park) begin
+      lane_push = '0;
+    end
+  end
+
+  for (genvar l = 0; l < HOLD_LANES; l++) begin : g_lane
+    ume_front_fifo #(
+        .DEPTH(READ_ENTRIES + WRITE_ENTRIES),
+        .WIDTH(TRK_TAG_W)
+    ) u_lane (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (lane_push[l]),
+        .i_data (head),
+        .i_pop  (lane_pop[l]),
+        .o_data (lane_head[l]),
+        .o_empty(lane_empty[l]),
+        .o_full (lane_full[l])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_page_r[l] <= '0;
+      end else if (lane_push[l] && lane_empty[l]) begin
+        lane_page_r[l] <= head_page;
+      end
+    end
+  end
+
+  // Every entry fits in one lane, so a lane never fills
+  logic unused_lane_full;
+  assign unused_lane_full = ^lane_full;
 
   logic retry_full;
   logic unused_retry_full;
@@ -158,18 +293,43 @@ module ume_tracker_ctr
       retry_head, i_rd_cs, i_wr_cs
   ) == TRK_CS_RETRY) && !(i_reenc_active && (retry_page == i_reenc_page));
 
-  // Pick the retry first, then the queue head
+  // Pick the retry first, then the lanes, then the queue head
+  assign head_ready = (count_r != '0) && !blocked;
+  assign park = (count_r != '0) && blocked && (lane_held || (lane_empty != '0));
+
+  tag_t lane_tag;
+  page_idx_t lane_page;
+  logic [HOLD_LANES-1:0] lane_pick;
+
+  always_comb begin
+    lane_tag  = lane_head[0];
+    lane_page = lane_page_r[0];
+    lane_pick = '0;
+    for (int l = HOLD_LANES - 1; l >= 0; l--) begin
+      if (lane_go[l]) begin
+        lane_tag  = lane_head[l];
+        lane_page = lane_page_r[l];
+        lane_pick = HOLD_LANES'(1) << l;
+      end
+    end
+  end
+
   always_comb begin
     o_sent = 1'b0;
     o_sent_retry = 1'b0;
     o_sent_tag = head;
-    pop = 1'b0;
+    lane_pop = '0;
+    pop = park;
     if (!req_valid_r || i_req_ready) begin
       if (retry_go) begin
         o_sent = 1'b1;
         o_sent_retry = 1'b1;
         o_sent_tag = retry_head;
-      end else if ((count_r != '0) && !blocked) begin
+      end else if (lane_go != '0) begin
+        o_sent = 1'b1;
+        o_sent_tag = lane_tag;
+        lane_pop = lane_pick;
+      end else if (head_ready) begin
         o_sent = 1'b1;
         pop = 1'b1;
       end
@@ -186,20 +346,34 @@ module ume_tracker_ctr
     end
   end
 
+  // Build each candidate request ahead of the choice, which comes late
+  function automatic ctr_req_t request_of(input tag_t tag, input page_idx_t page);
+    ctr_req_t req;
+    req.tag  = tag;
+    req.page = page;
+    if (tag[TRK_TAG_W-1]) begin
+      req.op = CTR_OP_INC;
+      req.line = i_wr_line[WR_IDX_W'(tag)];
+      req.key_id = i_wr_key[WR_IDX_W'(tag)];
+    end else begin
+      req.op = CTR_OP_READ;
+      req.line = i_rd_line[RD_IDX_W'(tag)];
+      req.key_id = i_rd_key[RD_IDX_W'(tag)];
+    end
+    return req;
+  endfunction
+
+  ctr_req_t retry_req;
+  ctr_req_t lane_req;
+  ctr_req_t head_req;
+
+  assign retry_req = request_of(retry_head, retry_page);
+  assign lane_req  = request_of(lane_tag, lane_page);
+  assign head_req  = request_of(head, head_page);
+
   always_ff @(posedge i_clk) begin
     if (o_sent) begin
-      req_r.tag <= o_sent_tag;
-      if (o_sent_tag[TRK_TAG_W-1]) begin
-        req_r.op <= CTR_OP_INC;
-        req_r.page <= i_wr_page[WR_IDX_W'(o_sent_tag)];
-        req_r.line <= i_wr_line[WR_IDX_W'(o_sent_tag)];
-        req_r.key_id <= i_wr_key[WR_IDX_W'(o_sent_tag)];
-      end else begin
-        req_r.op <= CTR_OP_READ;
-        req_r.page <= i_rd_page[RD_IDX_W'(o_sent_tag)];
-        req_r.line <= i_rd_line[RD_IDX_W'(o_sent_tag)];
-        req_r.key_id <= i_rd_key[RD_IDX_W'(o_sent_tag)];
-      end
+      req_r <= retry_go ? retry_req : (lane_go != '0) ? lane_req : head_req;
     end
   end
 
@@ -234,6 +408,22 @@ module ume_tracker_ctr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (CQ_W + 1)'(QUEUE_DEPTH));
   a_retry_head_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_pop |-> i_rsp.tag == retry_head);
+  a_lane_one_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> $onehot(lane_push));
+  a_lane_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_push & lane_full) == '0);
+  a_sent_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sent && !o_sent_retry |-> state_of(
+      o_sent_tag, i_rd_cs, i_wr_cs
+  ) == TRK_CS_QUEUED);
+  a_head_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_r != '0) |-> head_page_r == page_of(
+      head_r, i_rd_page, i_wr_page
+  ));
+  a_lane_page_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lane_push != '0) && ((lane_push & lane_empty) == '0) |-> lane_held);
 `endif
 
 endmodule

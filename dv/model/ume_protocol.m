@@ -40,6 +40,7 @@ const
   WAIT_VERIFIED : true;
   DISCARD_AT_DONE : true;
   RETRY_LINE_READS : true;
+  HOLD_PER_PAGE : true;
 
 type
   Page : 0..PAGES-1;
@@ -290,19 +291,20 @@ begin
   return false;
 end;
 
--- Count held requests, which keep younger ones behind them
-function held_count() : Count;
-var n : Count;
+-- Find an older held request that keeps e behind it, on its page only
+-- when requests are held per page
+function held_ahead(e : Ent) : boolean;
 begin
-  n := 0;
   for o : Ent do
-    if ent[o].live then
+    if o != e & ent[o].live then
       if !isundefined(ent[o].cst) then
-        if ent[o].cst = C_HOLD then n := n + 1; end;
+        if ent[o].cst = C_HOLD & older(o, e) & (!HOLD_PER_PAGE | ent[o].page = ent[e].page) then
+          return true;
+        end;
       end;
     end;
   end;
-  return n;
+  return false;
 end;
 
 function busy_page(p : Page) : boolean;
@@ -989,7 +991,7 @@ ruleset w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean d
     elsif BUSY_RULE = 2 & retry_waiting(e) then
       ent[e].cst := C_HOLD;
     elsif BUSY_RULE = 4
-          & (busy_page(p) | retry_waiting(e) | (COPY_AT_ALLOC & held_count() > 0)) then
+          & (busy_page(p) | retry_waiting(e) | (COPY_AT_ALLOC & held_ahead(e))) then
       ent[e].cst := C_HOLD;
     elsif !COPY_AT_ALLOC & !w & older_write_live(e) then
       ent[e].cst := C_HOLD;
@@ -1000,14 +1002,14 @@ ruleset w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean d
 end;
 
 ruleset e : Ent do
-  -- Send held requests in allocation order
+  -- Send held requests in allocation order, per page where held per page
   rule "tracker sends a held request"
     ent[e].live & ent[e].cst = C_HOLD & !locked
     & !(BUSY_RULE = 0 & busy_page(ent[e].page))
     & !(BUSY_RULE = 2 & retry_waiting(e))
     & !(BUSY_RULE = 4 & (busy_page(ent[e].page) | retry_waiting(e)))
     & !(!COPY_AT_ALLOC & !ent[e].write & older_write_live(e))
-    & !(exists o : Ent do ent[o].live & o != e & ent[o].cst = C_HOLD & older(o, e) endexists)
+    & !held_ahead(e)
   ==>
   begin
     push_chan(e);

@@ -151,25 +151,36 @@ module ume_tracker_ctr
   // Keep the head tag and its page in registers, so that the page checks
   // start at a flop. A tag pushed this cycle brings its page along, because
   // its entry fields are written at the same edge.
-  function automatic logic [TRK_TAG_W+PAGE_IDX_W-1:0] slot_next(
-      input logic [CQ_W-1:0] slot, input tag_t stored_tag, input page_idx_t stored_page);
-    if (i_push_wr && (wr_ptr_r == slot)) begin
-      return {1'b1, (TRK_TAG_W - 1)'(i_push_wr_idx), i_push_wr_page};
-    end else if (i_push_rd && ((wr_ptr_r + CQ_W'(i_push_wr)) == slot)) begin
-      return {1'b0, (TRK_TAG_W - 1)'(i_push_rd_idx), i_push_rd_page};
-    end
-    return {stored_tag, stored_page};
-  endfunction
+  localparam int unsigned HEAD_W = TRK_TAG_W + PAGE_IDX_W;
 
+  logic [HEAD_W-1:0] push_wr_head;
+  logic [HEAD_W-1:0] push_rd_head;
+  logic [CQ_W-1:0] push_rd_slot;
   tag_t second;
-  logic [TRK_TAG_W+PAGE_IDX_W-1:0] head_stay;
-  logic [TRK_TAG_W+PAGE_IDX_W-1:0] head_next;
+  logic [HEAD_W-1:0] head_stay;
+  logic [HEAD_W-1:0] head_next;
 
+  assign push_wr_head = {1'b1, (TRK_TAG_W - 1)'(i_push_wr_idx), i_push_wr_page};
+  assign push_rd_head = {1'b0, (TRK_TAG_W - 1)'(i_push_rd_idx), i_push_rd_page};
+  assign push_rd_slot = wr_ptr_r + CQ_W'(i_push_wr);
   assign second = queue_r[rd_ptr_r+1'b1];
-  assign head_stay = (count_r == '0) ? slot_next(
-      rd_ptr_r, head_r, head_page_r
-  ) : {head_r, head_page_r};
-  assign head_next = slot_next(rd_ptr_r + 1'b1, second, page_of(second, i_rd_page, i_wr_page));
+
+  // Head after this cycle without a pop, then with one
+  always_comb begin
+    head_stay = {head_r, head_page_r};
+    if ((count_r == '0) && i_push_wr) begin
+      head_stay = push_wr_head;
+    end else if ((count_r == '0) && i_push_rd) begin
+      head_stay = push_rd_head;
+    end
+
+    head_next = {second, page_of(second, i_rd_page, i_wr_page)};
+    if (i_push_wr && (wr_ptr_r == rd_ptr_r + 1'b1)) begin
+      head_next = push_wr_head;
+    end else if (i_push_rd && (push_rd_slot == rd_ptr_r + 1'b1)) begin
+      head_next = push_rd_head;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,7 +251,7 @@ module ume_tracker_ctr
 
   for (genvar l = 0; l < HOLD_LANES; l++) begin : g_lane
     ume_front_fifo #(
-        .DEPTH(READ_ENTRIES + WRITE_ENTRIES),
+        .DEPTH(RETRY_DEPTH),
         .WIDTH(TRK_TAG_W)
     ) u_lane (
         .i_clk  (i_clk),
@@ -287,11 +298,29 @@ module ume_tracker_ctr
   // Sized for every entry, so the queue never fills
   assign unused_retry_full = retry_full;
 
-  // Only the oldest retry is out at a time, and it waits a while after busy
+  // Check the retry head against re-encryption a cycle ahead, so that the
+  // choice of request starts at flops. A head that changed waits one cycle
+  // for its check, and a retry sent in the first cycle of a re-encryption is
+  // answered busy by the counter cache and asked again.
+  logic retry_reenc_r;
+  logic retry_settled_r;
+
   assign retry_page = page_of(retry_head, i_rd_page, i_wr_page);
-  assign retry_go = !retry_empty && (retry_wait_r == '0) && (state_of(
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_reenc_r   <= 1'b0;
+      retry_settled_r <= 1'b0;
+    end else begin
+      retry_reenc_r   <= i_reenc_active && (retry_page == i_reenc_page);
+      retry_settled_r <= !retry_empty && !retry_pop;
+    end
+  end
+
+  // Only the oldest retry is out at a time, and it waits a while after busy
+  assign retry_go = !retry_empty && retry_settled_r && (retry_wait_r == '0) && (state_of(
       retry_head, i_rd_cs, i_wr_cs
-  ) == TRK_CS_RETRY) && !(i_reenc_active && (retry_page == i_reenc_page));
+  ) == TRK_CS_RETRY) && !retry_reenc_r;
 
   // Pick the retry first, then the lanes, then the queue head
   assign head_ready = (count_r != '0) && !blocked;
@@ -347,18 +376,23 @@ module ume_tracker_ctr
   end
 
   // Build each candidate request ahead of the choice, which comes late
-  function automatic ctr_req_t request_of(input tag_t tag, input page_idx_t page);
+  function automatic ctr_req_t request_of(
+      input tag_t tag, input page_idx_t page,
+      input logic [READ_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] rd_line,
+      input key_id_t [READ_ENTRIES-1:0] rd_key,
+      input logic [WRITE_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] wr_line,
+      input key_id_t [WRITE_ENTRIES-1:0] wr_key);
     ctr_req_t req;
     req.tag  = tag;
     req.page = page;
     if (tag[TRK_TAG_W-1]) begin
       req.op = CTR_OP_INC;
-      req.line = i_wr_line[WR_IDX_W'(tag)];
-      req.key_id = i_wr_key[WR_IDX_W'(tag)];
+      req.line = wr_line[WR_IDX_W'(tag)];
+      req.key_id = wr_key[WR_IDX_W'(tag)];
     end else begin
       req.op = CTR_OP_READ;
-      req.line = i_rd_line[RD_IDX_W'(tag)];
-      req.key_id = i_rd_key[RD_IDX_W'(tag)];
+      req.line = rd_line[RD_IDX_W'(tag)];
+      req.key_id = rd_key[RD_IDX_W'(tag)];
     end
     return req;
   endfunction
@@ -367,9 +401,9 @@ module ume_tracker_ctr
   ctr_req_t lane_req;
   ctr_req_t head_req;
 
-  assign retry_req = request_of(retry_head, retry_page);
-  assign lane_req  = request_of(lane_tag, lane_page);
-  assign head_req  = request_of(head, head_page);
+  assign retry_req = request_of(retry_head, retry_page, i_rd_line, i_rd_key, i_wr_line, i_wr_key);
+  assign lane_req  = request_of(lane_tag, lane_page, i_rd_line, i_rd_key, i_wr_line, i_wr_key);
+  assign head_req  = request_of(head, head_page, i_rd_line, i_rd_key, i_wr_line, i_wr_key);
 
   always_ff @(posedge i_clk) begin
     if (o_sent) begin

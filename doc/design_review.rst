@@ -11,8 +11,8 @@ counterexamples that the protocol models found in rules the review had not
 stated. Rows DR-26 and DR-27 come from working cases through the
 initialization of part of the window, which changed the architecture. Row
 DR-28 comes from a top-level test of write data held by the master during
-re-encryption, which changed the rules that the specification sets for
-masters.
+re-encryption, which changed the order of counter requests and the rules that
+the specification sets for masters.
 
 The last column names the tests and runs that cover each row and their result
 on the committed design. Test results are those of the last ``make test``, in
@@ -66,9 +66,9 @@ every test, with the results of the last ``make formal``.
        major while its line is still stored under the old one, and the tag
        check fails.
      - critical
-     - Counter requests reach the counter cache in allocation order, the
-       cache marks the page busy and answers busy, and a busy entry drops
-       what it fetched and retries after re-encryption.
+     - Counter requests of one page reach the counter cache in allocation
+       order, the cache marks the page busy and answers busy, and a busy
+       entry drops what it fetched and retries after re-encryption.
      - * ``top_overflow_reads_in_flight`` passes.
        * ``ctr_overflow`` passes.
        * Model run ``reenc`` passes, and ``reenc_busy_at_alloc`` fails as
@@ -369,17 +369,22 @@ every test, with the results of the last ``make formal``.
        counter requests leave the tracker in allocation order, the read of
        the other page waits behind it. Nothing moves.
      - major
-     - None in the design. The specification now forbids a master to hold
-       the W beats of an accepted AW until a response to a later request, and
-       lists the case among its known limitations. Ordering counter requests
-       per page would remove it, and that change to the protocol was not
-       made.
-     - * ``top_wdata_held_other_page`` fails (listed in
-         ``dv/known_issues.txt``). The reads of the other page finish only
-         after the held data arrives.
+     - Counter requests leave the tracker in allocation order per page. A
+       request that must wait for its page is set aside in one of two hold
+       lanes, and requests to other pages go on. The rule that the
+       specification sets for masters now covers only responses to later
+       requests to the same page and responses ordered behind them on their
+       ID. The specification lists the waits on other pages that remain
+       when further pages overflow before the re-encryption ends.
+     - * ``top_wdata_held_other_page`` passes. The reads of the other page
+         finish about 5,500 cycles before the held write is answered.
        * ``top_overflow_w_held`` and ``top_wdata_held_overflow`` pass. A
          held W burst delays re-encryption of its page, which ends after the
          data arrives.
+       * Model runs ``reenc`` and ``overflow_chain`` pass with requests held
+         per page.
+       * The case of a second or third page that overflows before the
+         re-encryption ends has no test.
    * - FV-01
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.

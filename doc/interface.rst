@@ -1445,15 +1445,26 @@ A write line holds its tracker entry and its counter copy from its allocation
 until its W beats have arrived and its data write has been acknowledged. The
 re-encryption of its page waits for that entry, and so do an initialization
 command and a key reload that cover it. All three can therefore wait for the
-master's W beats. No cycle of waits can form if the master keeps one rule:
+master's W beats.
 
-* A master must not hold the W beats of an accepted AW until a response to a
-  request accepted after that AW.
+Counter requests leave the tracker in allocation order per 4 KiB page. A
+request whose page is under re-encryption, has a request waiting to retry, or
+already has requests set aside, is set aside in a hold lane of its page, and
+requests to other pages behind it go on. The tracker has two hold lanes. While
+both hold other pages, the next request that must be set aside waits at the
+head of the counter request queue, and every request behind it waits too.
 
-AXI already requires W beats to follow the order of their AWs. With that rule
-every wait in the table below points to work accepted earlier than the
-waiting party, or to DRAM, which always answers. Acceptance order is a total
-order, so the waits cannot close into a cycle.
+No cycle of waits can form if the master keeps the rule below, as long as no
+overflow of another page overlaps the re-encryption of P (see the end of this
+section):
+
+* A master must not hold the W beats of an accepted AW to page P until a
+  response to a request to P accepted after that AW, or until a response that
+  AXI orders behind such a response on its ID.
+
+AXI already requires W beats to follow the order of their AWs. The table below
+lists every party that can wait, directly or through others, for the W beats
+of a write line E to page P.
 
 .. list-table::
    :header-rows: 1
@@ -1462,45 +1473,58 @@ order, so the waits cannot close into a cycle.
    * - Party
      - Holds
      - Waits for
-   * - Write line E, accepted, no W beats yet
+   * - Write line E to page P, accepted, no W beats yet
      - its tracker entry and old counter copy
      - the master's W beats for E
-   * - Master
-     - the W beats of E and of every later AW
-     - at most responses to requests accepted before E's AW
-   * - Request R accepted before E
-     - its tracker entry, or its place in the front end
-     - DRAM, metadata fills and walks, older entries on its line, older
-       responses of its ID, and the re-encryption of a page whose
-       overflowing write is older than R
-   * - Re-encryption of page P, started by the overflowing write O
+   * - Request accepted after E to the line of E
+     - its tracker entry
+     - the data write of E (see `Same-line order`_)
+   * - Re-encryption of P, started by the overflowing write O
      - the re-encryption engine and P's busy state
      - entries on P that hold old counter copies, all older than O (E among
        them when E is older than O)
    * - Request to P accepted after O
-     - its tracker entry or its place in the front end, and the head of the
-       counter request queue
+     - its tracker entry or its place in the front end, and a place in a hold
+       lane
      - the end of P's re-encryption
-   * - Request to any page accepted after a request to P that holds the head
-       of the counter request queue
-     - its tracker entry or its place in the front end
-     - the request ahead of it in the counter request queue
-   * - Overflow of another page that finds the engine and its one waiting
-       place taken
-     - its increment, and every younger counter request
+   * - Response behind a waiting response of the same ID
+     - its tracker entry
+     - the response ahead of it (see `Responses`_)
+   * - Overflow of a second page Q while P is re-encrypted
+     - the engine's one waiting place and Q's busy state
+     - the end of P's re-encryption, and every request to Q with it
+   * - Overflow of a third page that finds the engine and its waiting place
+       taken
+     - its increment, and every younger counter request of any page
      - the end of P's re-encryption
+   * - Request that must be set aside while both hold lanes hold other pages
+     - the head of the counter request queue, and every younger counter
+       request of any page
+     - a free hold lane
+   * - Request with the key ID of E accepted after a reload of that slot
+       started
+     - its place in the front end, and every later request on its channel
+     - the reload, which waits for E
+   * - Initialization command that covers E
+     - the initialization engine
+     - E. Later requests to its region are refused, not held.
 
-Because counter requests leave in allocation order, a request to P accepted
-after O delays every later request, of any page, until P's re-encryption
-ends. A master that holds W beats until a later read of another page returns
-can therefore wait on itself, and the rule above forbids it for that reason.
+A request to a page other than P therefore waits for E only through its ID
+order, through a key reload of E's slot, or through an overflow of another
+page that overlaps the re-encryption of P. Such an overflow overlaps when the
+other page overflows before P's re-encryption ends, or still owes retries
+when it starts. Requests to that page then wait for P as well. A third page
+that overflows in that time, or must be set aside while the two lanes hold P
+and the second page, stops every counter request until P's re-encryption
+ends. A master that must never deadlock, even then, must not hold the W beats
+of an accepted AW until a response to any later request.
 
 The engine keeps the table true in these ways:
 
-* Entries are allocated and take their counter copies in acceptance order.
-  A request accepted after O is answered busy and never holds an old copy of
-  P, and every write line accepted before O already has its entry when O
-  increments.
+* Entries are allocated in acceptance order, and the entries of one page
+  take their counter copies in that order. A request accepted after O is answered busy and never holds
+  an old copy of P, and every write line accepted before O already has its
+  entry when O increments.
 * ``o_s_wready`` is high whenever the oldest write line that waits for W
   beats has its entry. No other condition holds W beats back.
 * Re-encryption and line writes wait only for older entries, never for an
@@ -1514,8 +1538,10 @@ a design that breaks one of them reports tampering that never happened,
 accepts a replayed line, or hangs, and the tests look for exactly those
 outcomes.
 
-#. Counter requests reach the counter cache in allocation order, and
-   allocation order equals acceptance order. The front end holds an AR or AW
+#. Counter requests of one page reach the counter cache in allocation order,
+   and allocation order equals acceptance order. Requests of different pages
+   may pass each other (see `Waits for write data`_). The front end holds an
+   AR or AW
    that overlaps the not yet allocated lines of an accepted burst on the other
    channel, including a burst still in a skid buffer, until those lines have
    entries.
@@ -2187,6 +2213,8 @@ Every part of the block is built. The following limitations remain:
   microsecond this takes more than a thousand years.
 * Data written under one key cannot be read after the slot is reloaded with
   another key, and such a read locks the engine.
-* A master that holds the W beats of an accepted AW until a response to a
-  later request, even one to another page, can deadlock the engine while a
-  page is re-encrypted (see `Waits for write data`_).
+* A master that holds the W beats of an accepted AW to a page until a
+  response to a later request to the same page can deadlock the engine while
+  the page is re-encrypted. If a second page overflows before that
+  re-encryption ends, holding W beats until a response to another page can
+  deadlock it too (see `Waits for write data`_).

@@ -35,7 +35,10 @@ owed-retry rule replaced the parking rule, which changed only the
 configurations with overflows. ``tree_long`` and ``line_errors_long`` were
 run again with that rule through ``make -C dv/model long``, and both passed
 within the five-minute limit. ``tree_long`` has no overflow and kept its state
-count. The configurations in the second table select an
+count. Holding requests per page (``HOLD_PER_PAGE``) changed the state counts
+of ``reenc`` and ``overflow_chain``, which were run again with it, as were
+``tree`` and ``tree_merge`` (unchanged counts) and the three ``reenc``
+variants that keep the owed-retry rule, which still fail as listed. The configurations in the second table select an
 earlier rule and must fail with the stated message. They run single-threaded, so that the
 search is breadth first and reports the same shortest trace every time. Each
 finds its trace in about a minute or less, and the log of each run in
@@ -62,8 +65,8 @@ most of it spent compiling the verifiers.
    * - ``reenc``
      - 2 pages of 2 lines, counters that overflow on the first write,
        wrong key IDs, 3 entries, 3 requests
-     - 769,400
-     - 37 s (loaded)
+     - 813,816
+     - 20 s (loaded)
    * - ``reenc_long``
      - as ``reenc`` with 1 page and 4 requests
      - 1,010,951
@@ -75,8 +78,8 @@ most of it spent compiling the verifiers.
    * - ``overflow_chain``
      - 3 pages of 1 line, counters that overflow on the first write, one read
        ID, a fixed order of 5 requests
-     - 12,388
-     - 1 s (loaded)
+     - 15,290
+     - under 1 s (loaded)
    * - ``line_errors``
      - 1 page of 2 lines, partial writes, 2 read errors, 1 retry, 3 requests
      - 577,264
@@ -183,7 +186,7 @@ configuration.
   fetched line and tag, and its ID. A write keeps its value, its old and new
   counters and its key ID, and can be partial. Entries are ranked by
   allocation age.
-- The counter channel, one FIFO in allocation order.
+- The counter channel, one FIFO in the order that the tracker sends.
 - The counter cache. Lines hold the counter block, a dirty bit and its
   version. One MSHR per page keeps its waiters in arrival order. The busy page
   is a register beside the lines.
@@ -282,7 +285,7 @@ come from counterexamples of the pipeline model while it was built, a
 request that overtook the waiters of its block and a fill that evicted a
 block whose waiters were still draining.
 
-#. Counter requests leave the tracker in allocation order at allocation, and
+#. Counter requests of one page leave the tracker in allocation order, and
    each entry keeps its copy for its whole life. A read takes its copy even
    while an older write to its line is still in flight (DR-06).
 #. The counter cache compares the key ID before it increments, so a refused
@@ -345,10 +348,14 @@ The plan left the following open, and the models settle them as stated.
   records the owed retries of each page, and the model now checks that rule
   (``BUSY_RULE`` 4, the default). The tracker holds every request allocated
   while its page is under re-encryption, or while an older request to the
-  page waits to retry, and every younger request behind a held one, so
-  counter requests still leave in allocation order. It sends the retries of
-  a page in any order once re-encryption has ended, and the counter cache
-  alone puts them in order (``reenc_owed_any`` fails without that).
+  page waits to retry, and every younger request to the same page behind a
+  held one, so counter requests of one page still leave in allocation order.
+  Requests to other pages pass a held request (``HOLD_PER_PAGE``), so a page
+  whose re-encryption waits for write data holds back no other page. With
+  ``HOLD_PER_PAGE`` false, every younger request waits behind a held one,
+  which was the order before DR-28. The tracker sends the retries of a page
+  in any order once re-encryption has ended, and the counter cache alone
+  puts them in order (``reenc_owed_any`` fails without that).
 - The specification gives two rules for a request that meets a page under
   re-encryption while the block's MSHR is still draining: the busy answer
   and the MSHR join. The model joins the MSHR, as the drain has priority over
@@ -388,6 +395,8 @@ The following are outside the models, and the tests must cover them.
 - AES and GHASH resources and arbitration. A MAC computation is one step.
 - The counter cache's spare record. The model has an owed list for every
   page, and its configurations have at most three pages.
+- The tracker's two hold lanes. The model holds requests of any number of
+  pages apart.
 - Four lines in flight in the re-encryption engine (the model has one).
 - Livelock. A cycle of states that never reaches rest is not reported.
 - An increment with a wrong key ID at minor 127 in the variant that

@@ -38,9 +38,8 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone. It ended with 214
-passed and 0 failed, and the one run listed in ``dv/known_issues.txt``
-(``top_wdata_held_other_page``) failed as listed. A test passes only when it
+committed design, run in a working copy. It ended with 215 passed and 0
+failed, and ``dv/known_issues.txt`` lists no test. A test passes only when it
 passes on every seed. A test marked planned does not exist yet.
 
 Unit tests
@@ -546,8 +545,8 @@ traffic drains).
    * - ``top_wdata_held_other_page``
      - As above, with reads of another page accepted behind a read of the
        page. They must finish before the held write is answered.
-     - DR-03
-     - fails, known issue
+     - DR-28
+     - passes
    * - ``top_reenc_tag``
      - A tampered line of a page under re-encryption is logged as
        ``REENC_TAG`` and locks the engine.

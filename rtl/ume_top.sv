@@ -925,13 +925,16 @@ module ume_top
       .i_ready(mac_inv_ready)
   );
 
-  // Drop every cached block for a quiesce, else the initialization region
+  // Drop the initialization region, else every cached block
+  // Pick the range by the registered initialization request, because the
+  // quiesce drop waits on the caches' readies and so on the resets. A quiesce
+  // never overlaps an initialization.
   assign ctr_inv_valid = init_ctr_inv_valid || q_ctr_drop_valid;
-  assign ctr_inv_first_page = q_ctr_drop_valid ? '0 : init_region_page;
-  assign ctr_inv_pages = q_ctr_drop_valid ? ALL_PAGES : init_region_pages;
+  assign ctr_inv_first_page = init_ctr_inv_valid ? init_region_page : '0;
+  assign ctr_inv_pages = init_ctr_inv_valid ? init_region_pages : ALL_PAGES;
   assign mac_inv_valid = init_mac_inv_valid || q_mac_drop_valid;
-  assign mac_inv_first_page = q_mac_drop_valid ? '0 : init_region_page;
-  assign mac_inv_pages = q_mac_drop_valid ? ALL_PAGES : init_region_pages;
+  assign mac_inv_first_page = init_mac_inv_valid ? init_region_page : '0;
+  assign mac_inv_pages = init_mac_inv_valid ? init_region_pages : ALL_PAGES;
 
 
   // Drop every node for a quiesce, else the region's
@@ -1370,5 +1373,11 @@ module ume_top
       aes_clk_en,
       ghash_clk_en
   };
+
+  // One source of cache drops at a time
+  a_one_ctr_drop :
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(init_ctr_inv_valid && q_ctr_drop_valid));
+  a_one_mac_drop :
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(init_mac_inv_valid && q_mac_drop_valid));
 
 endmodule

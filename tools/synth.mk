@@ -10,15 +10,20 @@ SYNTH_UNIT_SDC ?= syn/unit.sdc
 SYNTH_UNIT_DIR = $(BUILD)/synth/$(UNIT)
 UNIT_PARAMS ?= -
 
+# Units built without the rewrites that eqcheck finds hardest to prove. The
+# sums of the walker's entry budget stayed undecided after the default ones.
+SYNTH_PROVABLE_UNITS ?= ume_walker
+SYNTH_UNIT_REWRITES = $(if $(filter $(UNIT),$(SYNTH_PROVABLE_UNITS)),provable,all)
+
 .PHONY: synth-unit
 
 # make synth-unit UNIT=<module> [UNIT_PARAMS=NAME=VALUE,...]
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>"; exit 1; }
 	@mkdir -p $(SYNTH_UNIT_DIR)
-	@echo "synth-unit: $(UNIT) ($(UNIT_PARAMS)) at the slow corner, log in $(SYNTH_UNIT_DIR)/synth.log"
+	@echo "synth-unit: $(UNIT) ($(UNIT_PARAMS), $(SYNTH_UNIT_REWRITES) rewrites) at the slow corner, log in $(SYNTH_UNIT_DIR)/synth.log"
 	@$(SYNTH) tools/synth_unit.tcl $(UNIT) $(RTL_F) $(SYNTH_UNIT_SDC) $(SYNTH_UNIT_DIR) $(JOBS) \
-	  $(UNIT_PARAMS) $(SYNTH_UNIT_LIBS) > $(SYNTH_UNIT_DIR)/synth.log 2>&1 \
+	  $(UNIT_PARAMS) $(SYNTH_UNIT_REWRITES) $(SYNTH_UNIT_LIBS) > $(SYNTH_UNIT_DIR)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_UNIT_DIR)/synth.log; echo "synth-unit: $(UNIT) failed"; exit 1; }
 	@grep -q '^Startpoint\|^ *slack' $(SYNTH_UNIT_DIR)/synth.log \
 	  || { echo "synth-unit: no timing report in $(SYNTH_UNIT_DIR)/synth.log"; exit 1; }

@@ -1,8 +1,9 @@
 # Synthesis of one unit alone
 
-# Take the top, file list, constraints, output folder, threads, parameters and Liberty files
-lassign $argv top file_list sdc out_dir threads params
-set libs [lrange $argv 6 end]
+# Take the top, file list, constraints, output folder, threads, parameters,
+# rewrites and Liberty files
+lassign $argv top file_list sdc out_dir threads params rewrites
+set libs [lrange $argv 7 end]
 
 # Read the cells, macros last
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} $libs
@@ -41,7 +42,11 @@ read_sdc $sdc
 set_thread_count $threads
 
 # Build, write and report
-synthesize -stages $out_dir/stages
+if {$rewrites eq "provable"} {
+  synthesize -provable -stages $out_dir/stages
+} else {
+  synthesize -stages $out_dir/stages
+}
 write_netlist $out_dir/$top.v
 report_cell_usage
 report_checks -path_count 3

@@ -55,7 +55,6 @@ module ume_tracker_rsp
   logic [ID_W-1:0] issue_id;
   logic issue_last;
   logic rsp_lock_nxt;
-  logic [ID_W-1:0] rsp_lock_id_nxt;
   logic rsp_pick_valid;
   logic issue;
   logic [RD_IDX_W-1:0] rsp_out_idx_r;
@@ -108,7 +107,13 @@ module ume_tracker_rsp
   assign o_read = rsp_pick_valid && !rsp_hold_r && !i_port_busy;
 
   // Match every entry against the next burst lock a cycle ahead, so the
-  // pick reads one flop per entry instead of an ID compare
+  // pick reads one flop per entry instead of an ID compare. Both outcomes
+  // are formed before the issue is known, because the issue waits on the
+  // shared hash port's ready and must only pick one.
+  logic [READ_ENTRIES-1:0][ID_W-1:0] entry_id;
+  logic [READ_ENTRIES-1:0] lock_ok_issue;
+  logic [READ_ENTRIES-1:0] lock_ok_hold;
+
   always_comb begin
     issue_id = '0;
     for (int e = 0; e < READ_ENTRIES; e++) begin
@@ -116,15 +121,18 @@ module ume_tracker_rsp
     end
     issue_last = (rsp_grant & i_rd_last) != '0;
     rsp_lock_nxt = issue ? !issue_last : rsp_lock_r;
-    rsp_lock_id_nxt = issue ? issue_id : rsp_lock_id_r;
+  end
+
+  // Compare against the issued and the held lock
+  always_comb begin
     for (int e = 0; e < READ_ENTRIES; e++) begin
-      if (i_rd_alloc && (i_rd_alloc_idx == RD_IDX_W'(e))) begin
-        rsp_lock_ok_nxt[e] = !rsp_lock_nxt || (i_rd_alloc_id == rsp_lock_id_nxt);
-      end else begin
-        rsp_lock_ok_nxt[e] = !rsp_lock_nxt || (i_rd_id[e] == rsp_lock_id_nxt);
-      end
+      entry_id[e] = (i_rd_alloc && (i_rd_alloc_idx == RD_IDX_W'(e))) ? i_rd_alloc_id : i_rd_id[e];
+      lock_ok_issue[e] = issue_last || (entry_id[e] == issue_id);
+      lock_ok_hold[e] = !rsp_lock_r || (entry_id[e] == rsp_lock_id_r);
     end
   end
+
+  assign rsp_lock_ok_nxt = issue ? lock_ok_issue : lock_ok_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

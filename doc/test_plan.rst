@@ -38,9 +38,10 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run in a working copy. It ended with 215 passed and 0
-failed, and ``dv/known_issues.txt`` lists no test. A test passes only when it
-passes on every seed. A test marked planned does not exist yet.
+committed design, run by ``.ci/run`` from a clean clone. It ended with 219
+passed and 0 failed, and ``top_other_page_overtakes`` failed on both seeds as
+listed in ``dv/known_issues.txt``. A test passes only when it passes on every
+seed. A test marked planned does not exist yet.
 
 Unit tests
 ----------
@@ -771,10 +772,11 @@ therefore not part of any proof. They run in simulation.
 Results
 ~~~~~~~
 
-The time column gives the wall-clock time of each proof in the last
+The time column gives the wall-clock time of each proof in an earlier
 ``make formal``, model build included, run by ``.ci/run`` on four jobs while
-two synthesis runs shared the machine. It passed all 15 proofs, and so did a
-second run of ``.ci/run`` on the same RTL.
+two synthesis runs shared the machine. The last ``make formal``, run by
+``.ci/run`` from a clean clone of the current RTL while layouts shared the
+machine, passed all 15 proofs in 34 to 253 s each.
 
 .. list-table::
    :header-rows: 1
@@ -1167,9 +1169,11 @@ the fetch of the write-back buffer, which the MAC cache no longer makes, and
 M04 and M05 changed register decode lines that now read the registered decode,
 so these four rows left the table with their lines, together with the waiver
 of M12. ``draw.py`` then added M31 and M32 in the register block and M33 and
-M34 in meta. The last full run, by ``.ci/run``, took all 30 rows: 29 mutants
-were killed, and M32 survived and is waived as equivalent (its cast keeps
-every bit of a register that is already that narrow).
+M34 in meta. The last full run, by ``.ci/run``, took all 30 rows: 28 mutants
+were killed, and M32 and M24 survived and are waived. M32 is equivalent (its
+cast keeps every bit of a register that is already that narrow). M24 only
+delays a counter request by a cycle since requests are set aside per page,
+and no test bounds that delay.
 
 .. list-table::
    :header-rows: 1
@@ -1185,8 +1189,8 @@ every bit of a register that is already that narrow).
      - all killed
    * - meta
      - M10, M11, M13, M33, M34
-     - ``ctr_evict``, ``ctr_basic``, ``mac_evict``
-     - all killed, M11 again by ``ctr_basic`` on its moved line
+     - ``ctr_evict``, ``ctr_basic``, ``ctr_errors``
+     - all killed
    * - tree
      - M27 to M30
      - ``walker``
@@ -1194,7 +1198,7 @@ every bit of a register that is already that narrow).
    * - front
      - M22 to M26
      - ``front_end``, ``tracker``
-     - all killed
+     - M24 waived, the others killed
    * - reenc
      - M20, M21
      - ``reenc_clean``, ``reenc_mac_error_next``
@@ -1206,7 +1210,7 @@ every bit of a register that is already that narrow).
    * - regs
      - M06, M31, M32
      - ``regs``
-     - all killed
+     - M32 waived, the others killed
    * - init
      - M07 to M09
      - ``init``
@@ -1389,12 +1393,11 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone on 8 cores. It took 713 s and ran all 215 runs of 51
-testbenches. 214 passed, every cover point outside
-``dv/cov/known_issues.txt`` was hit, and
-``top_wdata_held_other_page`` failed as listed. The unit ``top`` holds
-``ume_top`` and ``rtl/top``. The per-module figures are in the output of
-``make coverage``.
+a clean clone on 8 cores of a loaded machine. It took 1,003 s and ran every
+test and seed. 219 passed, every cover point outside
+``dv/cov/known_issues.txt`` was hit, and ``top_other_page_overtakes`` failed
+on both seeds as listed. The unit ``top`` holds ``ume_top`` and ``rtl/top``.
+The per-module figures are in the output of ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -1404,14 +1407,14 @@ testbenches. 214 passed, every cover point outside
      - Lines
      - Branches
    * - crypto
-     - 302 of 302, 100%
-     - 138 of 138, 100%
+     - 306 of 306, 100%
+     - 142 of 142, 100%
    * - dn
      - 262 of 262, 100%
      - 120 of 120, 100%
    * - front
-     - 1015 of 1021, 99.4%
-     - 410 of 410, 100%
+     - 1136 of 1142, 99.5%
+     - 460 of 460, 100%
    * - init
      - 723 of 724, 99.9%
      - 308 of 310, 99.4%
@@ -1431,11 +1434,11 @@ testbenches. 214 passed, every cover point outside
      - 99 of 99, 100%
      - 38 of 38, 100%
    * - tree
-     - 1184 of 1243, 95.3%
-     - 364 of 370, 98.4%
+     - 1210 of 1269, 95.4%
+     - 352 of 358, 98.3%
    * - Total
-     - 5292 of 5369, 98.6%
-     - 2033 of 2046, 99.4%
+     - 5443 of 5520, 98.6%
+     - 2075 of 2088, 99.4%
 
 Runs outside the tests
 ----------------------

@@ -10,4 +10,5 @@
 rtl/top/ume_cmd_once.sv
 rtl/top/ume_activity.sv
 rtl/top/ume_reenc_line.sv
+rtl/top/ume_top_glue.sv
 rtl/ume_top.sv

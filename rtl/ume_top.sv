@@ -142,14 +142,12 @@ module ume_top
   localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
   localparam int unsigned POW_OPERANDS = 4;
   localparam int unsigned POW_RESULTS = 2;
-  localparam logic [WIN_PAGES_W-1:0] ALL_PAGES = WIN_PAGES_W'(1) << PAGE_IDX_W;
 
   // Resets
   // Retained state takes the cold reset alone, everything else either reset.
   logic rst_n;
   logic cold_rst_n;
 
-  assign rst_n = i_rst_n && i_warm_rst_n;
   assign cold_rst_n = i_rst_n;
 
   // Configuration and engine state
@@ -325,7 +323,6 @@ module ume_top
   tree_node_t init_top_node;
   logic init_tree_valid_set;
   logic init_clean_clear;
-  logic init_whole_window;
   logic init_ctr_inv_valid;
   logic init_mac_inv_valid;
   page_idx_t ctr_inv_first_page;
@@ -380,7 +377,6 @@ module ume_top
   logic cache_walk_valid;
   logic cache_walk_ready;
   walk_req_t cache_walk;
-  logic key_open;
   logic key_in_valid;
 
   // Statistics, interrupts and power
@@ -396,7 +392,6 @@ module ume_top
   logic [1:0] dn_stat_errors;
   logic [STATS-1:0][STAT_INC_W-1:0] stat_event;
   logic [INT_COUNT-1:0] int_event;
-  logic err_logged_r;
   logic [AES_LANES-1:0] aes_clk_en;
   logic ghash_clk_en;
   logic walker_clk_en;
@@ -423,15 +418,32 @@ module ume_top
   logic key_ready;
   logic [NUM_KEYS-1:0] slot_start;
 
-  // Data key handshakes, which start a reload of their slot
-  always_comb begin
-    slot_start = '0;
-    slot_start[i_key_id] = i_key_valid && o_key_ready && !i_key_tree;
-  end
-
-  // Hold new AR and AW off while a quiesce drains or holds the engine
-  assign s_arvalid = i_s_arvalid && !q_stop;
-  assign s_awvalid = i_s_awvalid && !q_stop;
+  // Glue outputs
+  logic init_begin;
+  logic init_pending;
+  logic key_tree_busy;
+  logic node_inval;
+  logic tree_valid_clear;
+  logic clean_clear;
+  logic rd_alloc_fire;
+  logic wr_alloc_fire;
+  logic rd_rsp_fire;
+  logic wr_rsp_fire;
+  logic ctr_req_fire;
+  logic ctr_rsp_fire;
+  logic reenc_pending;
+  logic m_ar_fire;
+  logic m_r_last_fire;
+  logic m_aw_fire;
+  logic m_b_fire;
+  cause_e err_cause;
+  level_t err_level;
+  logic [ADDR_W-1:0] err_addr;
+  logic tree_top_clk_en;
+  logic init_clk_en;
+  logic init_aes_valid;
+  logic init_aes_ready;
+  aes_req_t init_aes_req;
 
   // Upstream front end
   ume_front_end u_front_end (
@@ -482,7 +494,7 @@ module ume_top
       .i_slot_valid      (slot_valid),
       .i_slot_hold       (slot_hold),
       .i_slot_start      (slot_start),
-      .i_init_begin      (init_cmd_valid && init_cmd_ready),
+      .i_init_begin      (init_begin),
       .i_init_accepted   (init_accepted),
       .i_init_active     (init_region_valid),
       .i_init_closed     (init_region_closed),
@@ -673,14 +685,6 @@ module ume_top
       .o_err           (err[ERR_MAC])
   );
 
-  // Walker requests, the quiesce flush ahead of the counter cache
-  assign walk_req_valid = q_node_flush_valid || cache_walk_valid;
-  assign walk_req = q_node_flush_valid ?
-      '{tag: '0, op: WALK_FLUSH, page: '0, block: '0}
-      : cache_walk;
-  assign cache_walk_ready = walk_req_ready && !q_node_flush_valid;
-  assign q_node_flush_done = walk_rsp_valid && walk_rsp_ready && (walk_rsp.op == WALK_FLUSH);
-
   // Tree walker and node cache
   ume_walker u_walker (
       .i_clk           (i_clk),
@@ -688,7 +692,7 @@ module ume_top
       .i_test_en       (i_test_en),
       .i_meta_base     (cfg.meta_base),
       .i_locked        (locked),
-      .i_inval         (init_node_drop || q_node_drop),
+      .i_inval         (node_inval),
       .o_inval_done    (node_drop_done),
       .i_span          (node_drop_span),
       .i_init_valid    (init_walk_valid),
@@ -733,30 +737,8 @@ module ume_top
       .o_clk_en        (walker_clk_en)
   );
 
-  // Keep the higher of two marks raised in one cycle
-  assign hwm_valid = ctr_hwm_valid || init_hwm_valid;
-
-  always_comb begin
-    if (ctr_hwm_valid && (!init_hwm_valid || (ctr_hwm_major > init_hwm_value))) begin
-      hwm_value = ctr_hwm_major;
-    end else begin
-      hwm_value = init_hwm_value;
-    end
-  end
-
-  // A command over the whole window rebuilds the tree
-  assign init_whole_window = (init_region_page == '0) && (init_region_pages == cfg.win_pages);
-
   // Clock gate of the tree top
-  // Synthesis leaves the node registers ungated because their write enables
-  // arrive late, so the whole tree top is gated here. Its enable covers every
-  // input that moves one of its registers, both resets included.
-  logic tree_top_clk_en;
   logic tree_top_gclk;
-
-  assign tree_top_clk_en = !rst_n || !cold_rst_n || top_wr_valid || init_top_valid || hwm_valid ||
-      init_tree_valid_set || init_clean_clear || q_clean_set || ctr_changed || (|err_valid) ||
-      err_clear;
 
   ume_clock_gate u_tree_top_gate (
       .i_clk    (i_clk),
@@ -788,9 +770,9 @@ module ume_top
       .i_hwm_value       (hwm_value),
       .o_hwm             (hwm),
       .i_tree_valid_set  (init_tree_valid_set),
-      .i_tree_valid_clear(init_clean_clear && init_whole_window),
+      .i_tree_valid_clear(tree_valid_clear),
       .i_clean_set       (q_clean_set),
-      .i_clean_clear     (init_clean_clear || ctr_changed),
+      .i_clean_clear     (clean_clear),
       .o_tree_valid      (tree_valid),
       .o_clean           (clean),
       .o_locked          (locked),
@@ -846,27 +828,7 @@ module ume_top
       .o_clk_en       (ghash_clk_en)
   );
 
-  // A slot is in use by requests taken before a reload, by re-encryption and
-  // by an initialization that is running or whose start is on its way
-  always_comb begin
-    slot_busy = front_slot_busy | tracker_slot_busy | reenc_slot_busy;
-    if (init_busy) begin
-      slot_busy[init_key_id] = 1'b1;
-    end
-    if (init_cmd_valid) begin
-      slot_busy[init_cmd_key_id] = 1'b1;
-    end
-  end
-
-  // Close the key port while a quiesce is requested or granted
-  // The key table sees a load only in a cycle in which it can take it, so a
-  // load it has seen never has to be withdrawn when the port closes.
-  assign key_open = qreq_n_sync && !q_stop;
-  assign key_in_valid = i_key_valid && key_open && key_ready;
-
   // Key table
-  // A tree key load is refused while a tree is valid or being built, and a
-  // start still waiting in the register block counts as being built.
   ume_key_table u_key_table (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
@@ -876,7 +838,7 @@ module ume_top
       .i_key_id        (i_key_id),
       .i_key_tree      (i_key_tree),
       .i_key_value     (i_key_value),
-      .i_tree_valid    (tree_valid || init_busy || init_cmd_valid),
+      .i_tree_valid    (key_tree_busy),
       .o_tree_key_valid(tree_key_valid),
       .o_load_busy     (key_load_busy),
       .o_key_refused   (key_refused),
@@ -925,65 +887,29 @@ module ume_top
       .i_ready(mac_inv_ready)
   );
 
-  // Drop the initialization region, else every cached block
-  // Pick the range by the registered initialization request, because the
-  // quiesce drop waits on the caches' readies and so on the resets. A quiesce
-  // never overlaps an initialization.
-  assign ctr_inv_valid = init_ctr_inv_valid || q_ctr_drop_valid;
-  assign ctr_inv_first_page = init_ctr_inv_valid ? init_region_page : '0;
-  assign ctr_inv_pages = init_ctr_inv_valid ? init_region_pages : ALL_PAGES;
-  assign mac_inv_valid = init_mac_inv_valid || q_mac_drop_valid;
-  assign mac_inv_first_page = init_mac_inv_valid ? init_region_page : '0;
-  assign mac_inv_pages = init_mac_inv_valid ? init_region_pages : ALL_PAGES;
-
-
-  // Drop every node for a quiesce, else the region's
-  always_comb begin
-    node_drop_span = init_span;
-    if (q_node_drop) begin
-      node_drop_span.lo = '0;
-      node_drop_span.hi = '1;
-    end
-  end
-
   // Wait for the lines allocated before the region and for re-encryption
   ume_init_drain u_init_drain (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
       .i_region_valid  (init_region_valid),
-      .i_rd_alloc      (rd_alloc_valid && rd_alloc_ready),
+      .i_rd_alloc      (rd_alloc_fire),
       .i_rd_alloc_early(rd_alloc_early),
       .i_rd_alloc_idx  (rd_alloc_idx),
-      .i_rd_done       (rd_rsp_valid && rd_rsp_ready),
+      .i_rd_done       (rd_rsp_fire),
       .i_rd_done_idx   (rd_rsp_idx),
-      .i_wr_alloc      (wr_alloc_valid && wr_alloc_ready),
+      .i_wr_alloc      (wr_alloc_fire),
       .i_wr_alloc_early(wr_alloc_early),
       .i_wr_alloc_idx  (wr_alloc_idx),
-      .i_wr_done       (wr_rsp_valid && wr_rsp_ready),
+      .i_wr_done       (wr_rsp_fire),
       .i_wr_done_idx   (wr_rsp_idx),
       .i_front_early   (init_front_early),
-      .i_reenc_busy    (reenc_busy || reenc_valid),
+      .i_reenc_busy    (reenc_pending),
       .o_drained       (init_region_drained),
       .o_closed        (init_region_closed)
   );
 
   // Clock gate of the initialization engine
-  // The enable stays high for one cycle after busy falls, so that the
-  // registers of the last step settle. It also stays high for the first cycle
-  // after reset, in which the engine opens its command port.
-  logic init_clk_en;
   logic init_gclk;
-  logic init_busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      init_busy_r <= 1'b1;
-    end else begin
-      init_busy_r <= init_busy;
-    end
-  end
-
-  assign init_clk_en = !rst_n || init_cmd_valid || init_busy || init_busy_r;
 
   ume_clock_gate u_init_gate (
       .i_clk    (i_clk),
@@ -991,33 +917,6 @@ module ume_top
       .i_test_en(i_test_en),
       .o_gclk   (init_gclk)
   );
-
-  // Initialization AES requests
-  // Queue the engine's AES requests two deep in front of the pool. The pool's
-  // ready carries the warm reset input and the lane arbitration, which leaves
-  // too little of the cycle for the engine's line and count registers.
-  logic init_aes_valid;
-  logic init_aes_ready;
-  aes_req_t init_aes_req;
-  logic init_aes_empty;
-  logic init_aes_full;
-
-  ume_front_fifo #(
-      .DEPTH(2),
-      .WIDTH($bits(aes_req_t))
-  ) u_init_aes_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(rst_n),
-      .i_push (init_aes_valid && init_aes_ready),
-      .i_data (init_aes_req),
-      .i_pop  (aes_req_valid[AES_CL_INIT] && aes_req_ready[AES_CL_INIT]),
-      .o_data (aes_req[AES_CL_INIT]),
-      .o_empty(init_aes_empty),
-      .o_full (init_aes_full)
-  );
-
-  assign init_aes_ready = !init_aes_full;
-  assign aes_req_valid[AES_CL_INIT] = !init_aes_empty;
 
   // Initialization engine
   ume_init u_init (
@@ -1091,10 +990,10 @@ module ume_top
   ume_reenc_line u_reenc_line (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
-      .i_ctr_req_fire    (ctr_req_valid && ctr_req_ready),
+      .i_ctr_req_fire    (ctr_req_fire),
       .i_ctr_req_tag     (ctr_req.tag),
       .i_ctr_req_line    (ctr_req.line),
-      .i_ctr_rsp_fire    (ctr_rsp_valid && ctr_rsp_ready),
+      .i_ctr_rsp_fire    (ctr_rsp_fire),
       .i_ctr_rsp_tag     (ctr_rsp.tag),
       .i_ctr_rsp_overflow(ctr_rsp.overflow),
       .i_valid           (reenc_valid),
@@ -1199,71 +1098,20 @@ module ume_top
       .o_stat_dn_errors(dn_stat_errors)
   );
 
-  // Raise an interrupt for an error that reached the empty log
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      err_logged_r <= 1'b0;
-    end else begin
-      err_logged_r <= (|err_valid) && (!log_valid || err_clear);
-    end
-  end
-
-  always_comb begin
-    int_event = '0;
-    int_event[INT_INTEGRITY] = err_logged_r &&
-        (log_cause inside {CAUSE_DATA_TAG, CAUSE_TREE_MAC, CAUSE_REENC_TAG});
-    int_event[INT_DN_FATAL] = err_logged_r && (log_cause == CAUSE_DN_FATAL);
-    int_event[INT_KEY_REFUSED] = key_refused;
-    int_event[INT_REFUSED] = rd_refuse_valid || wr_refuse_valid || trk_refuse_valid;
-  end
-
-  // Count statistics events
-  always_comb begin
-    stat_event = '0;
-    stat_event[STAT_RD_LINES] = STAT_INC_W'(rd_alloc_valid && rd_alloc_ready &&
-                                            (rd_alloc.cls == TRK_PROT));
-    stat_event[STAT_WR_LINES] = STAT_INC_W'(wr_alloc_valid && wr_alloc_ready &&
-                                            (wr_alloc.cls == TRK_PROT));
-    stat_event[STAT_PASS_LINES] =
-        STAT_INC_W'(rd_alloc_valid && rd_alloc_ready && (rd_alloc.cls == TRK_PASS)) +
-        STAT_INC_W'(wr_alloc_valid && wr_alloc_ready && (wr_alloc.cls == TRK_PASS));
-    stat_event[STAT_CTR_HITS] = STAT_INC_W'(ctr_stat_hit);
-    stat_event[STAT_CTR_MISSES] = STAT_INC_W'(ctr_stat_miss);
-    stat_event[STAT_MAC_HITS] = STAT_INC_W'(mac_stat_hit);
-    stat_event[STAT_MAC_MISSES] = STAT_INC_W'(mac_stat_miss);
-    stat_event[STAT_NODE_HITS] = STAT_INC_W'(node_stat_hit);
-    stat_event[STAT_NODE_MISSES] = STAT_INC_W'(node_stat_miss);
-    stat_event[STAT_META_RD_LINES] = STAT_INC_W'(dn_stat_meta_rd);
-    stat_event[STAT_META_WR_LINES] = STAT_INC_W'(dn_stat_meta_wr);
-    stat_event[STAT_REFUSED] = STAT_INC_W'(rd_refuse_valid) + STAT_INC_W'(wr_refuse_valid) +
-        STAT_INC_W'(trk_refuse_valid);
-    stat_event[STAT_DN_ERRORS] = dn_stat_errors;
-    stat_event[STAT_OVERFLOWS] = STAT_INC_W'(ctr_stat_overflow);
-  end
-
   // Activity for QACTIVE
-  assign port_valid = i_s_arvalid || i_s_awvalid || i_s_wvalid || i_key_valid ||
-      o_m_arvalid || o_m_awvalid || o_m_wvalid;
-  assign engine_busy = front_busy || tracker_busy || key_load_busy || init_busy ||
-      init_cmd_valid || walker_clk_en || reenc_busy || q_busy;
-
   ume_activity u_activity (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
       .i_port_valid   (port_valid),
       .i_busy         (engine_busy),
-      .i_m_ar_fire    (o_m_arvalid && i_m_arready),
-      .i_m_r_last_fire(i_m_rvalid && o_m_rready && i_m_rlast),
-      .i_m_aw_fire    (o_m_awvalid && i_m_awready),
-      .i_m_b_fire     (i_m_bvalid && o_m_bready),
+      .i_m_ar_fire    (m_ar_fire),
+      .i_m_r_last_fire(m_r_last_fire),
+      .i_m_aw_fire    (m_aw_fire),
+      .i_m_b_fire     (m_b_fire),
       .o_active       (active)
   );
 
   // Q-channel controller
-  // Drained means every accepted request, key load and re-encryption is done.
-  assign q_drained = !front_busy && !tracker_busy && !key_load_busy && !reenc_busy &&
-      !reenc_valid && !reenc_start_valid;
-
   ume_qchannel u_qchannel (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
@@ -1271,7 +1119,7 @@ module ume_top
       .o_qaccept_n       (o_qaccept_n),
       .o_qdeny           (qdeny),
       .o_qreq_n_sync     (qreq_n_sync),
-      .i_init_busy       (init_busy || init_cmd_valid),
+      .i_init_busy       (init_pending),
       .i_locked          (locked),
       .i_drained         (q_drained),
       .i_walker_busy     (walker_clk_en),
@@ -1335,9 +1183,9 @@ module ume_top
       .i_init_done     (init_done),
       .i_init_refused  (init_refused),
       .i_init_failed   (init_failed),
-      .i_err_cause     (log_valid ? log_cause : CAUSE_NONE),
-      .i_err_level     (log_valid ? log_level : '0),
-      .i_err_addr      (log_valid ? log_addr : '0),
+      .i_err_cause     (err_cause),
+      .i_err_level     (err_level),
+      .i_err_addr      (err_addr),
       .o_err_clear     (err_clear),
       .i_int_event     (int_event),
       .o_irq           (irq),
@@ -1346,21 +1194,188 @@ module ume_top
       .i_quiesced      (q_quiesced)
   );
 
-  // Quiet every handshake while either reset is asserted
-  assign o_s_awready = s_awready && rst_n && !q_stop;
-  assign o_s_wready = s_wready && rst_n;
-  assign o_s_bvalid = s_bvalid && rst_n;
-  assign o_s_arready = s_arready && rst_n && !q_stop;
-  assign o_s_rvalid = s_rvalid && rst_n;
-  assign o_m_awvalid = m_awvalid && rst_n;
-  assign o_m_wvalid = m_wvalid && rst_n;
-  assign o_m_bready = m_bready && rst_n;
-  assign o_m_arvalid = m_arvalid && rst_n;
-  assign o_m_rready = m_rready && rst_n;
-  assign o_pready = pready && rst_n;
-  assign o_key_ready = key_ready && rst_n && key_open;
-  assign o_irq = irq && rst_n;
-  assign o_qdeny = qdeny && rst_n;
+  // Resets, port gating, events and the links between units
+  ume_top_glue #(
+      .ERR_SOURCES(ERR_SOURCES),
+      .INT_COUNT  (INT_COUNT),
+      .STAT_INC_W (STAT_INC_W)
+  ) u_glue (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_warm_rst_n         (i_warm_rst_n),
+      .o_rst_n              (rst_n),
+      .i_s_arvalid          (i_s_arvalid),
+      .i_s_awvalid          (i_s_awvalid),
+      .i_s_wvalid           (i_s_wvalid),
+      .o_s_arvalid          (s_arvalid),
+      .o_s_awvalid          (s_awvalid),
+      .i_s_awready          (s_awready),
+      .i_s_wready           (s_wready),
+      .i_s_bvalid           (s_bvalid),
+      .i_s_arready          (s_arready),
+      .i_s_rvalid           (s_rvalid),
+      .i_m_awvalid          (m_awvalid),
+      .i_m_wvalid           (m_wvalid),
+      .i_m_bready           (m_bready),
+      .i_m_arvalid          (m_arvalid),
+      .i_m_rready           (m_rready),
+      .i_pready             (pready),
+      .i_key_ready          (key_ready),
+      .i_irq                (irq),
+      .i_qdeny              (qdeny),
+      .o_s_awready          (o_s_awready),
+      .o_s_wready           (o_s_wready),
+      .o_s_bvalid           (o_s_bvalid),
+      .o_s_arready          (o_s_arready),
+      .o_s_rvalid           (o_s_rvalid),
+      .o_m_awvalid          (o_m_awvalid),
+      .o_m_wvalid           (o_m_wvalid),
+      .o_m_bready           (o_m_bready),
+      .o_m_arvalid          (o_m_arvalid),
+      .o_m_rready           (o_m_rready),
+      .o_pready             (o_pready),
+      .o_key_ready          (o_key_ready),
+      .o_irq                (o_irq),
+      .o_qdeny              (o_qdeny),
+      .i_m_awready          (i_m_awready),
+      .i_m_bvalid           (i_m_bvalid),
+      .i_m_arready          (i_m_arready),
+      .i_m_rvalid           (i_m_rvalid),
+      .i_m_rlast            (i_m_rlast),
+      .o_m_ar_fire          (m_ar_fire),
+      .o_m_r_last_fire      (m_r_last_fire),
+      .o_m_aw_fire          (m_aw_fire),
+      .o_m_b_fire           (m_b_fire),
+      .i_key_valid          (i_key_valid),
+      .i_key_id             (i_key_id),
+      .i_key_tree           (i_key_tree),
+      .i_qreq_n_sync        (qreq_n_sync),
+      .i_q_stop             (q_stop),
+      .i_tree_valid         (tree_valid),
+      .i_front_slot_busy    (front_slot_busy),
+      .i_tracker_slot_busy  (tracker_slot_busy),
+      .i_reenc_slot_busy    (reenc_slot_busy),
+      .o_key_in_valid       (key_in_valid),
+      .o_slot_start         (slot_start),
+      .o_slot_busy          (slot_busy),
+      .o_key_tree_busy      (key_tree_busy),
+      .i_init_cmd_valid     (init_cmd_valid),
+      .i_init_cmd_ready     (init_cmd_ready),
+      .i_init_cmd_key_id    (init_cmd_key_id),
+      .i_init_busy          (init_busy),
+      .i_init_key_id        (init_key_id),
+      .o_init_begin         (init_begin),
+      .o_init_pending       (init_pending),
+      .o_init_clk_en        (init_clk_en),
+      .i_init_aes_valid     (init_aes_valid),
+      .o_init_aes_ready     (init_aes_ready),
+      .i_init_aes_req       (init_aes_req),
+      .o_aes_req_valid      (aes_req_valid[AES_CL_INIT]),
+      .i_aes_req_ready      (aes_req_ready[AES_CL_INIT]),
+      .o_aes_req            (aes_req[AES_CL_INIT]),
+      .i_init_ctr_inv_valid (init_ctr_inv_valid),
+      .i_q_ctr_drop_valid   (q_ctr_drop_valid),
+      .i_init_mac_inv_valid (init_mac_inv_valid),
+      .i_q_mac_drop_valid   (q_mac_drop_valid),
+      .i_init_region_page   (init_region_page),
+      .i_init_region_pages  (init_region_pages),
+      .o_ctr_inv_valid      (ctr_inv_valid),
+      .o_ctr_inv_first_page (ctr_inv_first_page),
+      .o_ctr_inv_pages      (ctr_inv_pages),
+      .o_mac_inv_valid      (mac_inv_valid),
+      .o_mac_inv_first_page (mac_inv_first_page),
+      .o_mac_inv_pages      (mac_inv_pages),
+      .i_q_node_flush_valid (q_node_flush_valid),
+      .i_cache_walk_valid   (cache_walk_valid),
+      .o_cache_walk_ready   (cache_walk_ready),
+      .i_cache_walk         (cache_walk),
+      .o_walk_req_valid     (walk_req_valid),
+      .i_walk_req_ready     (walk_req_ready),
+      .o_walk_req           (walk_req),
+      .i_walk_rsp_valid     (walk_rsp_valid),
+      .i_walk_rsp_ready     (walk_rsp_ready),
+      .i_walk_rsp_op        (walk_rsp.op),
+      .o_node_flush_done    (q_node_flush_done),
+      .i_init_node_drop     (init_node_drop),
+      .i_q_node_drop        (q_node_drop),
+      .i_init_span          (init_span),
+      .o_node_inval         (node_inval),
+      .o_node_drop_span     (node_drop_span),
+      .i_ctr_hwm_valid      (ctr_hwm_valid),
+      .i_ctr_hwm_major      (ctr_hwm_major),
+      .i_init_hwm_valid     (init_hwm_valid),
+      .i_init_hwm_value     (init_hwm_value),
+      .o_hwm_valid          (hwm_valid),
+      .o_hwm_value          (hwm_value),
+      .i_win_pages          (cfg.win_pages),
+      .i_init_tree_valid_set(init_tree_valid_set),
+      .i_init_clean_clear   (init_clean_clear),
+      .i_ctr_changed        (ctr_changed),
+      .i_q_clean_set        (q_clean_set),
+      .i_top_wr_valid       (top_wr_valid),
+      .i_init_top_valid     (init_top_valid),
+      .o_tree_valid_clear   (tree_valid_clear),
+      .o_clean_clear        (clean_clear),
+      .o_tree_top_clk_en    (tree_top_clk_en),
+      .i_rd_alloc_valid     (rd_alloc_valid),
+      .i_rd_alloc_ready     (rd_alloc_ready),
+      .i_rd_alloc_cls       (rd_alloc.cls),
+      .i_wr_alloc_valid     (wr_alloc_valid),
+      .i_wr_alloc_ready     (wr_alloc_ready),
+      .i_wr_alloc_cls       (wr_alloc.cls),
+      .i_rd_rsp_valid       (rd_rsp_valid),
+      .i_rd_rsp_ready       (rd_rsp_ready),
+      .i_wr_rsp_valid       (wr_rsp_valid),
+      .i_wr_rsp_ready       (wr_rsp_ready),
+      .i_ctr_req_valid      (ctr_req_valid),
+      .i_ctr_req_ready      (ctr_req_ready),
+      .i_ctr_rsp_valid      (ctr_rsp_valid),
+      .i_ctr_rsp_ready      (ctr_rsp_ready),
+      .o_rd_alloc_fire      (rd_alloc_fire),
+      .o_wr_alloc_fire      (wr_alloc_fire),
+      .o_rd_rsp_fire        (rd_rsp_fire),
+      .o_wr_rsp_fire        (wr_rsp_fire),
+      .o_ctr_req_fire       (ctr_req_fire),
+      .o_ctr_rsp_fire       (ctr_rsp_fire),
+      .i_reenc_busy         (reenc_busy),
+      .i_reenc_valid        (reenc_valid),
+      .i_reenc_start_valid  (reenc_start_valid),
+      .o_reenc_pending      (reenc_pending),
+      .i_front_busy         (front_busy),
+      .i_tracker_busy       (tracker_busy),
+      .i_key_load_busy      (key_load_busy),
+      .i_walker_busy        (walker_clk_en),
+      .i_q_busy             (q_busy),
+      .o_port_valid         (port_valid),
+      .o_engine_busy        (engine_busy),
+      .o_drained            (q_drained),
+      .i_err_valid          (err_valid),
+      .i_err_clear          (err_clear),
+      .i_log_valid          (log_valid),
+      .i_log_cause          (log_cause),
+      .i_log_level          (log_level),
+      .i_log_addr           (log_addr),
+      .o_err_cause          (err_cause),
+      .o_err_level          (err_level),
+      .o_err_addr           (err_addr),
+      .i_key_refused        (key_refused),
+      .i_rd_refuse_valid    (rd_refuse_valid),
+      .i_wr_refuse_valid    (wr_refuse_valid),
+      .i_trk_refuse_valid   (trk_refuse_valid),
+      .i_ctr_stat_hit       (ctr_stat_hit),
+      .i_ctr_stat_miss      (ctr_stat_miss),
+      .i_ctr_stat_overflow  (ctr_stat_overflow),
+      .i_mac_stat_hit       (mac_stat_hit),
+      .i_mac_stat_miss      (mac_stat_miss),
+      .i_node_stat_hit      (node_stat_hit),
+      .i_node_stat_miss     (node_stat_miss),
+      .i_dn_stat_meta_rd    (dn_stat_meta_rd),
+      .i_dn_stat_meta_wr    (dn_stat_meta_wr),
+      .i_dn_stat_errors     (dn_stat_errors),
+      .o_int_event          (int_event),
+      .o_stat_event         (stat_event)
+  );
+
   assign o_qactive = active;
 
   // Outputs of idle ports and the clock-gate enables
@@ -1373,11 +1388,5 @@ module ume_top
       aes_clk_en,
       ghash_clk_en
   };
-
-  // One source of cache drops at a time
-  a_one_ctr_drop :
-  assert property (@(posedge i_clk) disable iff (!rst_n) !(init_ctr_inv_valid && q_ctr_drop_valid));
-  a_one_mac_drop :
-  assert property (@(posedge i_clk) disable iff (!rst_n) !(init_mac_inv_valid && q_mac_drop_valid));
 
 endmodule

@@ -77,7 +77,8 @@ pnr:
 
 # The same for each unit, synthesized alone
 PNR_UNITS ?= ume_aes_pool ume_ghash ume_tracker ume_front_end ume_ctr_cache ume_mac_cache \
-  ume_walker ume_tree_top ume_key_table ume_reenc ume_init ume_dn_arbiter ume_regs
+  ume_walker ume_tree_top ume_key_table ume_reenc ume_init ume_dn_arbiter ume_regs \
+  ume_top_glue ume_activity ume_cmd_once ume_init_drain ume_qchannel ume_reenc_line
 .PHONY: pnr-units
 pnr-units:
 	@fail=0; for unit in $(PNR_UNITS); do \

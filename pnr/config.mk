@@ -26,9 +26,24 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# The small units of the top level get a fixed square die, given by its side
+# in micrometres. At the usual utilization their core would be smaller than one
+# flop and their edges too short for their pins.
+PNR_DIE_SIDE_ume_activity = 20
+PNR_DIE_SIDE_ume_cmd_once = 20
+PNR_DIE_SIDE_ume_init_drain = 30
+PNR_DIE_SIDE_ume_qchannel = 20
+PNR_DIE_SIDE_ume_top_glue = 80
+PNR_DIE_SIDE = $(PNR_DIE_SIDE_$(DESIGN_NAME))
+
+ifneq ($(PNR_DIE_SIDE),)
+export DIE_AREA = 0 0 $(PNR_DIE_SIDE) $(PNR_DIE_SIDE)
+export CORE_AREA = 2 2 $(shell expr $(PNR_DIE_SIDE) - 2) $(shell expr $(PNR_DIE_SIDE) - 2)
+else
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 

@@ -2,6 +2,7 @@ rtl/front/ume_tracker_pkg.sv
 rtl/front/ume_front_pkg.sv
 rtl/front/ume_front_fifo.sv
 rtl/front/ume_front_rsp.sv
+rtl/front/ume_front_init_mark.sv
 rtl/front/ume_front_end.sv
 rtl/front/ume_tracker_age.sv
 rtl/front/ume_tracker_pick.sv

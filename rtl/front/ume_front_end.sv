@@ -139,6 +139,8 @@ module ume_front_end
   logic aw_pop;
   logic ar_conflict;
   logic aw_conflict;
+  logic ar_slice_deciding;
+  logic aw_slice_deciding;
   logic [NUM_KEYS-1:0] slot_gen_r;
 
   split_t ar_sp_r;
@@ -311,9 +313,9 @@ module ume_front_end
     end
   end
 
-  // Move a slice into its queue
-  assign ar_push = ar_slice_valid_r && (ar_count_r != 2'd2) && !ar_conflict;
-  assign aw_push = aw_slice_valid_r && (aw_count_r != 2'd2) && !aw_conflict;
+  // Move a slice into its queue once its refusal is decided
+  assign ar_push = ar_slice_valid_r && (ar_count_r != 2'd2) && !ar_conflict && !ar_slice_deciding;
+  assign aw_push = aw_slice_valid_r && (aw_count_r != 2'd2) && !aw_conflict && !aw_slice_deciding;
 
   // Move the queue head into the split register when it empties
   assign ar_pop = (ar_count_r != 2'd0) && (!ar_sp_valid_r || (ar_advance && ar_sp_r.last));
@@ -418,79 +420,33 @@ module ume_front_end
     end
   end
 
-  // Flag split registers inside the initialization region
-  // The compare is registered to keep its carry chain off the allocation
-  // path, and a loaded burst is compared by page address against registered
-  // bounds so that it does not wait for the page index. The flags lag the
-  // region by up to two cycles, so a protected line is held for two cycles
-  // after the region or the window base moves. Neither moves while the
-  // region is active, so the hold needs only the compare of the cycle before.
-  localparam int unsigned REGION_W = PAGE_ADDR_W + 2;
-
+  // Initialization region
+  // The bounds are registered to keep their adders off the compares, so they
+  // lag the command's region by a cycle. The region and the window base do
+  // not move from the cycle after a start until the command has ended.
   logic [REGION_W-1:0] init_lo_r;
   logic [REGION_W-1:0] init_hi_r;
-  logic ar_in_init_r;
-  logic aw_in_init_r;
-  page_idx_t init_page_r;
-  logic [WIN_PAGES_W-1:0] init_pages_r;
-  logic [PAGE_ADDR_W-1:0] win_base_r;
-  logic region_moved;
-  logic region_steady_r;
-  logic init_moved;
+  logic init_region_r;
+  logic init_refusing;
 
   always_ff @(posedge i_clk) begin
     init_lo_r <= REGION_W'(i_cfg.win_base) + REGION_W'(i_init_page);
     init_hi_r <= REGION_W'(i_cfg.win_base) + REGION_W'(i_init_page) + REGION_W'(i_init_pages);
   end
 
-  function automatic logic in_region(input logic [PAGE_ADDR_W-1:0] page_addr,
-                                     input logic [REGION_W-1:0] lo, input logic [REGION_W-1:0] hi);
-    return (REGION_W'(page_addr) >= lo) && (REGION_W'(page_addr) < hi);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (ar_pop) begin
-      ar_in_init_r <= in_region(ar_q_r[0].addr[ADDR_W-1:PAGE_OFS_W], init_lo_r, init_hi_r);
-    end else begin
-      ar_in_init_r <= init_hit(ar_sp_r.page_idx, 1'b1, i_init_page, i_init_pages);
-    end
-    if (aw_pop) begin
-      aw_in_init_r <= in_region(aw_q_r[0].addr[ADDR_W-1:PAGE_OFS_W], init_lo_r, init_hi_r);
-    end else begin
-      aw_in_init_r <= init_hit(aw_sp_r.page_idx, 1'b1, i_init_page, i_init_pages);
-    end
-    init_page_r  <= i_init_page;
-    init_pages_r <= i_init_pages;
-    win_base_r   <= i_cfg.win_base;
-  end
-
-  assign region_moved = (i_init_page != init_page_r) || (i_init_pages != init_pages_r) ||
-      (i_cfg.win_base != win_base_r);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      region_steady_r <= 1'b0;
+      init_region_r <= 1'b0;
     end else begin
-      region_steady_r <= !region_moved;
+      init_region_r <= i_init_active;
     end
   end
 
-  assign init_moved = i_init_active && !region_steady_r;
-
-  // Hold only lines not yet offered, because an offered line must stay valid.
-  // An offered line was accepted before the region moved, so it is early.
-  logic ar_offered_r;
-  logic aw_offered_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_offered_r <= 1'b0;
-      aw_offered_r <= 1'b0;
-    end else begin
-      ar_offered_r <= o_rd_alloc_valid && !i_rd_alloc_ready;
-      aw_offered_r <= o_wr_alloc_valid && !i_wr_alloc_ready;
-    end
-  end
+  // Refuse the region to requests accepted from the check of an accepted
+  // start to the cycle after the region closes, which is the last cycle of
+  // STATUS.INIT_BUSY. A request accepted in the start cycle is refused only
+  // if the check then accepts the start.
+  assign init_refusing = i_init_accepted || i_init_active || init_region_r;
 
   // -------------------------------------------------------------------------
   // Read line operations
@@ -498,12 +454,16 @@ module ume_front_end
 
   refuse_e ar_refuse;
   logic ar_early;
-  logic ar_init_refusing;
+  logic ar_refused;
+  logic ar_in_region;
+  logic ar_init_hit;
   logic ar_hold;
   logic rd_alloc_fire;
   rd_desc_t rd_desc_in;
 
-  assign ar_init_refusing = i_init_active && (!ar_early || i_init_closed);
+  // Refuse a line of a request accepted while the region was refused, or of
+  // an earlier one that reaches the region after the drain
+  assign ar_init_hit = ar_refused || (i_init_active && i_init_closed && ar_early && ar_in_region);
   assign ar_refuse = line_refusal(
       ar_sp_r.prot,
       ar_sp_r.meta,
@@ -511,14 +471,13 @@ module ume_front_end
       i_locked,
       i_tree_valid,
       ar_slot_valid_r,
-      ar_init_refusing && ar_in_init_r
+      ar_init_hit
   );
   // Hold a request that arrived while its slot reloads. One that arrived
   // before goes on with the old slot state, and the slot waits for it.
   assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && ar_slot_waits_r;
 
-  assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold &&
-      !(ar_sp_r.prot && init_moved && !ar_offered_r);
+  assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold;
   assign o_rd_alloc.cls = (ar_refuse != REFUSE_NONE) ? TRK_REFUSED : (ar_sp_r.prot ? TRK_PROT : TRK_PASS);
   assign o_rd_alloc.line_addr = {ar_sp_r.page_addr, ar_sp_r.offset[OFS_W-1:LINE_OFS_W]};
   assign o_rd_alloc.page = ar_sp_r.page_idx;
@@ -547,7 +506,9 @@ module ume_front_end
 
   refuse_e aw_refuse;
   logic aw_early;
-  logic aw_init_refusing;
+  logic aw_refused;
+  logic aw_in_region;
+  logic aw_init_hit;
   logic aw_hold;
   logic wr_alloc_fire;
   wr_desc_t wr_desc_in;
@@ -558,7 +519,7 @@ module ume_front_end
   logic wq_push;
   logic wq_pop;
 
-  assign aw_init_refusing = i_init_active && (!aw_early || i_init_closed);
+  assign aw_init_hit = aw_refused || (i_init_active && i_init_closed && aw_early && aw_in_region);
   assign aw_refuse = line_refusal(
       aw_sp_r.prot,
       aw_sp_r.meta,
@@ -566,15 +527,14 @@ module ume_front_end
       i_locked,
       i_tree_valid,
       aw_slot_valid_r,
-      aw_init_refusing && aw_in_init_r
+      aw_init_hit
   );
   assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && aw_slot_waits_r;
 
   // Give each line its entry as the AW is split, so its counter and pads
   // are ready by the time its data arrives. A held first part takes no
   // entry, only a place in the beat queue.
-  assign o_wr_alloc_valid = aw_sp_valid_r && !aw_sp_r.held && !aw_hold && !wq_full &&
-      !(aw_sp_r.prot && init_moved && !aw_offered_r);
+  assign o_wr_alloc_valid = aw_sp_valid_r && !aw_sp_r.held && !aw_hold && !wq_full;
   assign o_wr_alloc.cls = (aw_refuse != REFUSE_NONE) ? TRK_REFUSED : (aw_sp_r.prot ? TRK_PROT : TRK_PASS);
   assign o_wr_alloc.line_addr = {aw_sp_r.page_addr, aw_sp_r.offset[OFS_W-1:LINE_OFS_W]};
   assign o_wr_alloc.page = aw_sp_r.page_idx;
@@ -792,98 +752,84 @@ module ume_front_end
   end
 
   // -------------------------------------------------------------------------
-  // Requests older than the initialization command
+  // Initialization marks
   // -------------------------------------------------------------------------
 
   // A request accepted before INIT_BUSY rose is served, and the command's drain
   // waits until it has left the front end. The drain does not wait for a
   // channel whose head is held for a key reload, because the reload may itself
   // wait for the command. Such a request is refused if it reaches the region
-  // after the drain.
+  // after the drain. A request accepted while INIT_BUSY is set carries its
+  // refusal from the slice.
   logic ar_head_held;
   logic aw_head_held;
   logic ar_slice_early;
   logic aw_slice_early;
+  logic ar_queue_early;
+  logic aw_queue_early;
   logic ar_rest_early;
   logic aw_rest_early;
-  init_mark_t ar_slice_mark_r;
-  init_mark_t aw_slice_mark_r;
-  init_mark_t ar_q_mark_r[2];
-  init_mark_t aw_q_mark_r[2];
-  init_mark_t ar_sp_mark_r;
-  init_mark_t aw_sp_mark_r;
-  init_mark_t ar_slice_aged;
-  init_mark_t aw_slice_aged;
-  init_mark_t ar_q_aged[2];
-  init_mark_t aw_q_aged[2];
-  init_mark_t ar_sp_aged;
-  init_mark_t aw_sp_aged;
 
-  // Age the marks of the waiting bursts
-  always_comb begin
-    ar_slice_aged = age_mark(ar_slice_mark_r, i_init_begin, i_init_accepted);
-    aw_slice_aged = age_mark(aw_slice_mark_r, i_init_begin, i_init_accepted);
-    for (int q = 0; q < 2; q++) begin
-      ar_q_aged[q] = age_mark(ar_q_mark_r[q], i_init_begin, i_init_accepted);
-      aw_q_aged[q] = age_mark(aw_q_mark_r[q], i_init_begin, i_init_accepted);
-    end
-    ar_sp_aged = age_mark(ar_sp_mark_r, i_init_begin, i_init_accepted);
-    aw_sp_aged = age_mark(aw_sp_mark_r, i_init_begin, i_init_accepted);
-  end
+  ume_front_init_mark u_ar_mark (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_begin     (i_init_begin),
+      .i_init_accepted  (i_init_accepted),
+      .i_init_refusing  (init_refusing),
+      .i_region_lo      (init_lo_r),
+      .i_region_hi      (init_hi_r),
+      .i_init_page      (i_init_page),
+      .i_init_pages     (i_init_pages),
+      .i_load           (ar_load),
+      .i_slice_page     (ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W]),
+      .i_push           (ar_push),
+      .i_pop            (ar_pop),
+      .i_count          (ar_count_r),
+      .i_head_page      (ar_q_r[0].addr[ADDR_W-1:PAGE_OFS_W]),
+      .i_split_page     (ar_sp_r.page_idx),
+      .o_slice_deciding (ar_slice_deciding),
+      .o_slice_early    (ar_slice_early),
+      .o_queue_early    (ar_queue_early),
+      .o_split_early    (ar_early),
+      .o_split_refused  (ar_refused),
+      .o_split_in_region(ar_in_region)
+  );
 
-  // Move each mark with its burst. A burst accepted in the cycle of a start
-  // or later is not marked, because STATUS.INIT_BUSY is already set.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_slice_mark_r <= '0;
-      aw_slice_mark_r <= '0;
-      ar_q_mark_r <= '{default: '0};
-      aw_q_mark_r <= '{default: '0};
-      ar_sp_mark_r <= '0;
-      aw_sp_mark_r <= '0;
-    end else begin
-      ar_slice_mark_r <= ar_load ? '0 : ar_slice_aged;
-      aw_slice_mark_r <= aw_load ? '0 : aw_slice_aged;
+  ume_front_init_mark u_aw_mark (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_begin     (i_init_begin),
+      .i_init_accepted  (i_init_accepted),
+      .i_init_refusing  (init_refusing),
+      .i_region_lo      (init_lo_r),
+      .i_region_hi      (init_hi_r),
+      .i_init_page      (i_init_page),
+      .i_init_pages     (i_init_pages),
+      .i_load           (aw_load),
+      .i_slice_page     (aw_slice_r.addr[ADDR_W-1:PAGE_OFS_W]),
+      .i_push           (aw_push),
+      .i_pop            (aw_pop),
+      .i_count          (aw_count_r),
+      .i_head_page      (aw_q_r[0].addr[ADDR_W-1:PAGE_OFS_W]),
+      .i_split_page     (aw_sp_r.page_idx),
+      .o_slice_deciding (aw_slice_deciding),
+      .o_slice_early    (aw_slice_early),
+      .o_queue_early    (aw_queue_early),
+      .o_split_early    (aw_early),
+      .o_split_refused  (aw_refused),
+      .o_split_in_region(aw_in_region)
+  );
 
-      ar_q_mark_r <= ar_q_aged;
-      if (ar_pop) begin
-        ar_q_mark_r[0] <= ar_q_aged[1];
-      end
-      if (ar_push) begin
-        ar_q_mark_r[1'(ar_count_r-2'(ar_pop))] <= ar_slice_aged;
-      end
-      aw_q_mark_r <= aw_q_aged;
-      if (aw_pop) begin
-        aw_q_mark_r[0] <= aw_q_aged[1];
-      end
-      if (aw_push) begin
-        aw_q_mark_r[1'(aw_count_r-2'(aw_pop))] <= aw_slice_aged;
-      end
-
-      ar_sp_mark_r <= ar_pop ? ar_q_aged[0] : ar_sp_aged;
-      aw_sp_mark_r <= aw_pop ? aw_q_aged[0] : aw_sp_aged;
-    end
-  end
-
-  assign ar_early = ar_sp_mark_r.early;
-  assign aw_early = aw_sp_mark_r.early;
   assign ar_head_held = ar_sp_valid_r && ar_hold;
   assign aw_head_held = aw_sp_valid_r && aw_hold;
-  assign ar_slice_early = ar_slice_valid_r && ar_slice_mark_r.early;
-  assign aw_slice_early = aw_slice_valid_r && aw_slice_mark_r.early;
-
-  always_comb begin
-    ar_rest_early = ar_sp_valid_r && ar_early;
-    aw_rest_early = aw_sp_valid_r && aw_early;
-    for (int q = 0; q < 2; q++) begin
-      if (ar_count_r > 2'(q) && ar_q_mark_r[q].early) ar_rest_early = 1'b1;
-      if (aw_count_r > 2'(q) && aw_q_mark_r[q].early) aw_rest_early = 1'b1;
-    end
-  end
+  assign ar_rest_early = (ar_sp_valid_r && ar_early) || ar_queue_early;
+  assign aw_rest_early = (aw_sp_valid_r && aw_early) || aw_queue_early;
 
   assign o_init_early =
-      (!ar_head_held && (ar_rest_early || (ar_slice_early && !(ar_conflict && aw_head_held)))) ||
-      (!aw_head_held && (aw_rest_early || (aw_slice_early && !(aw_conflict && ar_head_held))));
+      (!ar_head_held && (ar_rest_early ||
+          (ar_slice_valid_r && ar_slice_early && !(ar_conflict && aw_head_held)))) ||
+      (!aw_head_held && (aw_rest_early ||
+          (aw_slice_valid_r && aw_slice_early && !(aw_conflict && ar_head_held))));
 
   assign o_busy = ar_slice_valid_r || aw_slice_valid_r || (ar_count_r != '0) ||
       (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || !wq_empty ||
@@ -930,7 +876,9 @@ module ume_front_end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wq_pop && wq_head.held |-> !wq_head.last);
   a_region_still :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_active |-> !region_moved);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init_active || init_region_r |-> $stable(i_init_page) && $stable(i_init_pages) &&
+      $stable(i_cfg.win_base));
   a_accepted_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_accepted |-> $past(i_init_begin));
 `endif

@@ -9,6 +9,7 @@ package ume_front_pkg;
   localparam logic [1:0] BURST_WRAP = 2'b10;
   localparam logic [2:0] SIZE_MAX = 3'd5;
   localparam logic [PAGE_ADDR_W-1:0] META_PAGES = PAGE_ADDR_W'(META_SPAN >> PAGE_OFS_W);
+  localparam int unsigned REGION_W = PAGE_ADDR_W + 2;
 
   typedef logic [LINE_IN_PAGE_W-1:0] line_ofs_t;
 
@@ -55,10 +56,12 @@ package ume_front_pkg;
   } wr_wait_t;
 
   // Whether a waiting burst came before the running initialization command,
-  // and whether it came before a start that is still being checked
+  // whether it came before a start that is still being checked, and whether
+  // it came while a command refused its region and lies in that region
   typedef struct packed {
     logic early;
     logic before_start;
+    logic refused;
   } init_mark_t;
 
   // Burst being split into line operations, with its current operation
@@ -231,7 +234,14 @@ package ume_front_pkg;
     init_mark_t aged;
     aged.early = mark.early || (mark.before_start && accepted);
     aged.before_start = start;
+    aged.refused = mark.refused;
     return aged;
+  endfunction
+
+  // Page address against registered region bounds
+  function automatic logic in_region(input logic [PAGE_ADDR_W-1:0] page_addr,
+                                     input logic [REGION_W-1:0] lo, input logic [REGION_W-1:0] hi);
+    return (REGION_W'(page_addr) >= lo) && (REGION_W'(page_addr) < hi);
   endfunction
 
   function automatic logic init_hit(input page_idx_t page, input logic active,

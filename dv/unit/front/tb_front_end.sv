@@ -72,6 +72,22 @@ module tb_front_end;
   page_idx_t init_page = '0;
   logic [WIN_PAGES_W-1:0] init_pages = '0;
 
+  // The command's region as the model sees it from the start cycle on, and
+  // whether the check will accept the start
+  page_idx_t model_page = '0;
+  logic [WIN_PAGES_W-1:0] model_pages = '0;
+  bit init_start_ok = 1'b0;
+  logic init_region_last = 1'b0;
+  int unsigned late_refusals = 0;
+
+  always @(posedge clk) init_region_last <= init_active;
+
+  // The region is refused to requests accepted from an accepted start to the
+  // cycle after the region closes, the last cycle of STATUS.INIT_BUSY
+  function automatic bit init_refusing();
+    return (init_begin && init_start_ok) || init_accepted || init_active || init_region_last;
+  endfunction
+
   logic rd_alloc_valid;
   logic rd_alloc_ready = 1'b0;
   trk_alloc_t rd_alloc;
@@ -280,7 +296,10 @@ module tb_front_end;
       if (locked) return REFUSE_LOCKED;
       if (!tree_valid) return REFUSE_NO_TREE;
       if (!slot_valid[b.key_id]) return REFUSE_NO_KEY;
-      if (init_active && index >= init_page && index < init_page + init_pages) return REFUSE_INIT;
+      if (init_refusing() && index >= model_page && index < model_page + model_pages) begin
+        if (!init_active && init_region_last) late_refusals++;
+        return REFUSE_INIT;
+      end
       if (is_bad(b)) return REFUSE_UNSUPPORTED;
     end else begin
       if (page >= META_BASE && page < META_BASE + (META_SPAN >> PAGE_OFS_W)) return REFUSE_META;
@@ -868,6 +887,8 @@ module tb_front_end;
     slot_valid[9] = 1'b1;
     init_page = 22'd5;
     init_pages = 23'd2;
+    model_page = 22'd5;
+    model_pages = 23'd2;
     @(posedge clk);
     init_active = 1'b1;
     for (int p = 4; p < 8; p++) queue_burst(1'b0, 6'd15, prot_addr(p, 64), 8'd1, 3'd5, INCR);
@@ -881,12 +902,19 @@ module tb_front_end;
     fail_pass_writes = 1'b0;
   endtask
 
-  // Pulse an initialization start, and accept it in the next cycle or not
-  task automatic start_init(input bit accept);
+  // Pulse an initialization start, and accept it in the next cycle or not.
+  // The region moves in the check cycle, as the engine's does.
+  task automatic start_init(input bit accept, input page_idx_t page = 22'd5,
+                            input logic [WIN_PAGES_W-1:0] pages = 23'd2);
+    init_start_ok = accept;
+    model_page = page;
+    model_pages = pages;
     init_begin <= 1'b1;
     @(posedge clk);
     init_begin <= 1'b0;
     init_accepted <= accept;
+    init_page <= page;
+    init_pages <= pages;
     @(posedge clk);
     init_accepted <= 1'b0;
     init_active   <= accept;
@@ -907,8 +935,6 @@ module tb_front_end;
       errors++;
       $error("a refused start marked the waiting requests");
     end
-    init_page  <= 22'd5;
-    init_pages <= 23'd2;
     start_init(1'b1);
     repeat (4) @(posedge clk);
     if (!init_early) begin
@@ -923,6 +949,61 @@ module tb_front_end;
     drain("requests waiting through a refused start");
     init_active <= 1'b0;
     @(posedge clk);
+  endtask
+
+  // Requests to the region accepted in the last cycles of a command are
+  // refused however late they are split, and those accepted after it are
+  // served. Some rounds stall the tracker as the region closes, some start
+  // another command with another region while the refused requests wait, and
+  // some refuse the start at its check.
+  task automatic queue_near(input int bursts, input int unsigned page);
+    for (int i = 0; i < bursts; i++) begin
+      automatic int unsigned line = $urandom_range(59);
+      queue_burst($urandom_range(1), 6'($urandom_range(3)),
+                  prot_addr(page - 1 + $urandom_range(3), 64 * line), 8'($urandom_range(7)), 3'd5,
+                  INCR);
+    end
+  endtask
+
+  task automatic phase_init_race();
+    int unsigned late_before = late_refusals;
+    for (int round = 0; round < 24; round++) begin
+      automatic int unsigned page = 4 + round % 3;
+      automatic bit accept = (round % 6) != 5;
+      automatic bit block = round[0];
+      stall_pct = (round % 4 == 3) ? 30 : 0;
+      queue_near(6, page);
+      repeat ($urandom_range(3)) @(posedge clk);
+      start_init(accept, 22'(page), 23'd2);
+      queue_near(40, page);
+      repeat ($urandom_range(2, 12)) @(posedge clk);
+      rd_alloc_block = block;
+      wr_alloc_block = block;
+      repeat (round % 8) @(posedge clk);
+      init_active <= 1'b0;
+      repeat ($urandom_range(4, 10)) @(posedge clk);
+      if (round % 3 == 0) begin
+        start_init(1'b1, 22'(page + 3), 23'd2);
+        queue_near(10, page + 3);
+        repeat (8) @(posedge clk);
+        rd_alloc_block = 1'b0;
+        wr_alloc_block = 1'b0;
+        while (ar_todo.size() > 0 || aw_todo.size() > 0) @(posedge clk);
+        repeat ($urandom_range(8)) @(posedge clk);
+        init_active <= 1'b0;
+        repeat (4) @(posedge clk);
+      end
+      rd_alloc_block = 1'b0;
+      wr_alloc_block = 1'b0;
+      drain($sformatf("requests around the end of command %0d", round));
+    end
+    stall_pct = 20;
+    $display("[%0d] %0d lines accepted in the cycle after their region closed and refused", cycle,
+             late_refusals - late_before);
+    if (late_refusals == late_before) begin
+      errors++;
+      $error("no line accepted in the last cycles of a command was refused");
+    end
   endtask
 
   // A slot on hold keeps its requests waiting
@@ -1161,6 +1242,7 @@ module tb_front_end;
     phase_directed();
     phase_refusals();
     phase_init_refused();
+    phase_init_race();
     phase_hold();
     phase_reload_nesting();
     phase_order();

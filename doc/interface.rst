@@ -1432,14 +1432,41 @@ where it queues behind a held request on the same channel.
 Initialization with traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Requests to the region accepted before ``STATUS.INIT_BUSY`` rises are served
-ahead of the command. This includes requests that still wait inside the front
-end when the command starts, for example because every tracker entry is
-taken. Requests to the region accepted while it is set are refused
-(``REFUSE_INIT``). Requests outside the region are served as usual while the
-command runs. The command waits for every request accepted before
-``STATUS.INIT_BUSY`` rose, inside the region or not, and never for later
-traffic, so traffic elsewhere cannot hold it off.
+Whether a request to the region is served or refused depends only on the
+cycle in which it is accepted, which is the cycle of its AR or AW handshake,
+and on ``STATUS.INIT_BUSY`` in that cycle. The value in a cycle is what a read
+whose setup phase falls in that cycle returns. For a start that passes its
+check, the lines of a request that lie in the region are treated as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Request accepted in
+     - Its lines in the region
+   * - a cycle before ``STATUS.INIT_BUSY`` first reads 1
+     - served ahead of the command
+   * - the first cycle in which ``STATUS.INIT_BUSY`` reads 1, which is the
+       cycle after the access phase of the write to ``INIT_CMD.START``
+     - refused (``REFUSE_INIT``)
+   * - every later cycle in which it reads 1, up to and including the last
+     - refused (``REFUSE_INIT``)
+   * - the first cycle in which it reads 0 again, which is the first cycle in
+       which ``INIT_CMD.DONE`` or ``INIT_CMD.FAILED`` reads 1, and any later
+       cycle
+     - served
+
+A line is refused however long its request waits inside the engine, even
+when it reaches the tracker after the command has ended. The requests served
+ahead of the command include those that still wait inside the front end when
+the command starts, for example because every tracker entry is taken.
+Requests accepted while a start that fails its check holds
+``STATUS.INIT_BUSY`` are served (see `Initialization`_).
+
+Requests outside the region are served as usual while the command runs. The
+command waits for every request accepted before ``STATUS.INIT_BUSY`` rose,
+inside the region or not, and never for later traffic, so traffic elsewhere
+cannot hold it off.
 
 A request held for a key reload (see `Key reload and drain`_) is the one
 exception. The command does not wait for such a request, nor for the requests
@@ -1720,7 +1747,9 @@ finds.
      - A protected line whose key ID differs from the page's. The counter is
        not changed, but a read may already have fetched the data line.
    * - Initialization (``REFUSE_INIT``)
-     - A protected line in the region of a running initialization command.
+     - A protected line in the region of an initialization command, of a
+       request accepted while ``STATUS.INIT_BUSY`` was set (see
+       `Initialization with traffic`_).
    * - Metadata region (``REFUSE_META``)
      - Every line in the metadata region.
    * - Unsupported (``REFUSE_UNSUPPORTED``)

@@ -79,6 +79,7 @@ module tb_front_end;
   bit init_start_ok = 1'b0;
   logic init_region_last = 1'b0;
   int unsigned late_refusals = 0;
+  int unsigned start_refusals = 0;
 
   always @(posedge clk) init_region_last <= init_active;
 
@@ -298,6 +299,7 @@ module tb_front_end;
       if (!slot_valid[b.key_id]) return REFUSE_NO_KEY;
       if (init_refusing() && index >= model_page && index < model_page + model_pages) begin
         if (!init_active && init_region_last) late_refusals++;
+        if (init_begin) start_refusals++;
         return REFUSE_INIT;
       end
       if (is_bad(b)) return REFUSE_UNSUPPORTED;
@@ -959,14 +961,14 @@ module tb_front_end;
   task automatic queue_near(input int bursts, input int unsigned page);
     for (int i = 0; i < bursts; i++) begin
       automatic int unsigned line = $urandom_range(59);
-      queue_burst($urandom_range(1), 6'($urandom_range(3)),
-                  prot_addr(page - 1 + $urandom_range(3), 64 * line), 8'($urandom_range(7)), 3'd5,
-                  INCR);
+      queue_burst($urandom_range(1), 6'($urandom_range(3)), prot_addr(
+                  page - 1 + $urandom_range(3), 64 * line), 8'($urandom_range(7)), 3'd5, INCR);
     end
   endtask
 
   task automatic phase_init_race();
     int unsigned late_before = late_refusals;
+    int unsigned start_before = start_refusals;
     for (int round = 0; round < 24; round++) begin
       automatic int unsigned page = 4 + round % 3;
       automatic bit accept = (round % 6) != 5;
@@ -1000,9 +1002,11 @@ module tb_front_end;
     stall_pct = 20;
     $display("[%0d] %0d lines accepted in the cycle after their region closed and refused", cycle,
              late_refusals - late_before);
-    if (late_refusals == late_before) begin
+    $display("[%0d] %0d lines accepted in the start cycle and refused", cycle,
+             start_refusals - start_before);
+    if (late_refusals == late_before || start_refusals == start_before) begin
       errors++;
-      $error("no line accepted in the last cycles of a command was refused");
+      $error("no line accepted in the first or the last cycle of a command was refused");
     end
   endtask
 

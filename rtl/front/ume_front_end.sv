@@ -423,7 +423,8 @@ module ume_front_end
   // Initialization region
   // The bounds are registered to keep their adders off the compares, so they
   // lag the command's region by a cycle. The region and the window base do
-  // not move from the cycle after a start until the command has ended.
+  // not move from the cycle after a start to the cycle after the region
+  // closes.
   logic [REGION_W-1:0] init_lo_r;
   logic [REGION_W-1:0] init_hi_r;
   logic init_region_r;

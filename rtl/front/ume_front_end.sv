@@ -113,6 +113,7 @@ module ume_front_end
 
     output logic [NUM_KEYS-1:0] o_slot_busy,
     output logic                o_init_early,
+    output logic                o_init_early_rd,
     output logic                o_busy
 );
 
@@ -826,11 +827,11 @@ module ume_front_end
   assign ar_rest_early = (ar_sp_valid_r && ar_early) || ar_queue_early;
   assign aw_rest_early = (aw_sp_valid_r && aw_early) || aw_queue_early;
 
-  assign o_init_early =
-      (!ar_head_held && (ar_rest_early ||
-          (ar_slice_valid_r && ar_slice_early && !(ar_conflict && aw_head_held)))) ||
-      (!aw_head_held && (aw_rest_early ||
-          (aw_slice_valid_r && aw_slice_early && !(aw_conflict && ar_head_held))));
+  // Report the early requests of each channel
+  assign o_init_early_rd = !ar_head_held && (ar_rest_early ||
+      (ar_slice_valid_r && ar_slice_early && !(ar_conflict && aw_head_held)));
+  assign o_init_early = o_init_early_rd || (!aw_head_held && (aw_rest_early ||
+      (aw_slice_valid_r && aw_slice_early && !(aw_conflict && ar_head_held))));
 
   assign o_busy = ar_slice_valid_r || aw_slice_valid_r || (ar_count_r != '0) ||
       (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || !wq_empty ||

@@ -68,6 +68,7 @@ module tb_front_end;
   logic init_begin = 1'b0;
   logic init_accepted = 1'b0;
   logic init_early;
+  logic init_early_rd;
   logic init_active = 1'b0;
   page_idx_t init_page = '0;
   logic [WIN_PAGES_W-1:0] init_pages = '0;
@@ -218,6 +219,7 @@ module tb_front_end;
       .o_wr_refuse_reason(wr_refuse_reason),
       .o_slot_busy       (slot_busy),
       .o_init_early      (init_early),
+      .o_init_early_rd   (init_early_rd),
       .o_busy            (busy)
   );
 
@@ -939,11 +941,19 @@ module tb_front_end;
     end
     start_init(1'b1);
     repeat (4) @(posedge clk);
-    if (!init_early) begin
+    if (!init_early || !init_early_rd) begin
       errors++;
       $error("an accepted start did not mark the waiting requests");
     end
+
+    // Reads leave first, and the write alone keeps the requests early
     rd_alloc_block = 1'b0;
+    repeat (10) @(posedge clk);
+    if (init_early_rd || !init_early) begin
+      errors++;
+      $error("early reads %0d and early requests %0d with only the write left", init_early_rd,
+             init_early);
+    end
     wr_alloc_block = 1'b0;
     while (init_early) @(posedge clk);
     queue_burst(1'b0, 6'd28, prot_addr(6, 0), 8'd1, 3'd5, INCR);

@@ -299,6 +299,7 @@ module ume_top
   logic init_region_drained;
   logic init_region_closed;
   logic init_front_early;
+  logic init_front_early_rd;
   logic rd_alloc_early;
   logic wr_alloc_early;
   logic init_ctr_drop;
@@ -520,6 +521,7 @@ module ume_top
       .o_wr_refuse_reason(wr_refuse_reason),
       .o_slot_busy       (front_slot_busy),
       .o_init_early      (init_front_early),
+      .o_init_early_rd   (init_front_early_rd),
       .o_busy            (front_busy)
   );
 
@@ -1371,7 +1373,8 @@ module ume_top
       wr_refuse_reason,
       trk_refuse_reason,
       aes_clk_en,
-      ghash_clk_en
+      ghash_clk_en,
+      init_front_early_rd
   };
 
   // One source of cache drops at a time

@@ -66,7 +66,7 @@ package ume_pkg;
   localparam int unsigned NODE_WAYS = 8;
   localparam int unsigned WALK_SLOTS = 8;
   localparam int unsigned AES_LANES = 3;
-  localparam int unsigned AES_ROUNDS_PER_STAGE = 1;
+  localparam int unsigned AES_ROUNDS_PER_STAGE = 2;
   localparam int unsigned DN_RETRIES = 4;
 
   // Requester tags

@@ -1,5 +1,8 @@
 rtl/crypto/ume_aes_pkg.sv
+rtl/crypto/ume_aes_mix_pkg.sv
+rtl/crypto/ume_aes_inverse.sv
 rtl/crypto/ume_aes_sbox.sv
+rtl/crypto/ume_aes_mix.sv
 rtl/crypto/ume_aes_key_step.sv
 rtl/crypto/ume_aes_round.sv
 rtl/crypto/ume_crypto_out_buf.sv

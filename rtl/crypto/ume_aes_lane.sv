@@ -47,6 +47,8 @@ module ume_aes_lane
   logic buf_full;
   logic buf_valid;
   logic [STAGES-1:0] valid_r;
+  logic [STAGES-1:0] stage_load;
+  logic [STAGES-1:0] stage_clk;
   block_t state_r[STAGES];
   key_t key_r[STAGES];
   logic [TAG_W-1:0] tag_r[STAGES];
@@ -78,13 +80,25 @@ module ume_aes_lane
     end
   end
 
-  // Whiten the block and map it into the tower field
-  always_ff @(posedge gclk) begin
-    if (i_valid && o_ready) begin
-      state_r[0] <= block_to_tower(i_block ^ i_key);
-      key_r[0]   <= i_round_key;
-      tag_r[0]   <= i_tag;
-    end
+  // Clock each stage register only when a block moves into it
+  // The stage registers take a clock gate each in place of a load enable, so that no enable
+  // multiplexer sits at the end of the two-round paths.
+  assign stage_load = {valid_r[STAGES-2:0], i_valid} & {STAGES{advance}};
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage_gate
+    ume_clock_gate u_clock_gate (
+        .i_clk    (i_clk),
+        .i_en     (stage_load[s]),
+        .i_test_en(i_test_en),
+        .o_gclk   (stage_clk[s])
+    );
+  end
+
+  // Whiten the block and map block and key into the tower field
+  always_ff @(posedge stage_clk[0]) begin
+    state_r[0] <= block_to_tower(i_block ^ i_key);
+    key_r[0]   <= block_to_tower(i_round_key);
+    tag_r[0]   <= i_tag;
   end
 
   // Run the rounds of each stage, every register holds the key of the next round
@@ -93,13 +107,7 @@ module ume_aes_lane
     key_t   round_key  [ROUNDS_PER_STAGE+1];
 
     assign round_state[0] = state_r[s];
-
-    // Map the key of round 1 after its register, because it arrives late from the pool's key step
-    if (s == 0) begin : g_first_key
-      assign round_key[0] = block_to_tower(key_r[s]);
-    end else begin : g_next_key
-      assign round_key[0] = key_r[s];
-    end
+    assign round_key[0]   = key_r[s];
 
     for (genvar r = 0; r < ROUNDS_PER_STAGE; r++) begin : g_round
       localparam int unsigned ROUND = s * ROUNDS_PER_STAGE + r + 1;
@@ -119,12 +127,10 @@ module ume_aes_lane
     assign stage_key[s]   = round_key[ROUNDS_PER_STAGE];
 
     if (s > 0) begin : g_reg
-      always_ff @(posedge gclk) begin
-        if (advance && valid_r[s-1]) begin
-          state_r[s] <= stage_state[s-1];
-          key_r[s]   <= stage_key[s-1];
-          tag_r[s]   <= tag_r[s-1];
-        end
+      always_ff @(posedge stage_clk[s]) begin
+        state_r[s] <= stage_state[s-1];
+        key_r[s]   <= stage_key[s-1];
+        tag_r[s]   <= tag_r[s-1];
       end
     end
   end
@@ -163,5 +169,6 @@ module ume_aes_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall |=> $stable(o_block));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall |=> $stable(o_tag));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_clk_en |-> !o_valid && valid_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_load != '0 |-> o_clk_en);
 
 endmodule

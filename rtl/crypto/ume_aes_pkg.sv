@@ -62,16 +62,6 @@ package ume_aes_pkg;
     return {gf4_mul(a[3:2] ^ a[1:0], b[3:2] ^ b[1:0]) ^ low, gf4_scale(high) ^ low};
   endfunction
 
-  function automatic logic [3:0] gf16_square(input logic [3:0] a);
-    logic [1:0] high;
-    high = gf4_square(a[3:2]);
-    return {high, gf4_scale(high) ^ gf4_square(a[1:0])};
-  endfunction
-
-  function automatic logic [3:0] gf16_scale(input logic [3:0] a);
-    return gf16_mul(a, 4'b1100);
-  endfunction
-
   // Invert through the GF(4) norm, whose inverse is its square and keeps zero at zero
   function automatic logic [3:0] gf16_inverse(input logic [3:0] a);
     logic [1:0] sum;
@@ -83,29 +73,25 @@ package ume_aes_pkg;
     return {gf4_mul(a[3:2], norm_inverse), gf4_mul(sum, norm_inverse)};
   endfunction
 
-  // GF(256)
-  function automatic logic [7:0] gf256_mul(input logic [7:0] a, input logic [7:0] b);
-    logic [3:0] high;
-    logic [3:0] low;
-    high = gf16_mul(a[7:4], b[7:4]);
-    low  = gf16_mul(a[3:0], b[3:0]);
-    return {gf16_mul(a[7:4] ^ a[3:0], b[7:4] ^ b[3:0]) ^ low, gf16_scale(high) ^ low};
-  endfunction
-
-  // Invert through the GF(16) norm, which maps zero to zero as the S-box needs
-  function automatic logic [7:0] gf256_inverse(input logic [7:0] a);
-    logic [3:0] sum;
-    logic [3:0] norm;
-    logic [3:0] norm_inverse;
-    sum = a[7:4] ^ a[3:0];
-    norm = gf16_scale(gf16_square(a[7:4])) ^ gf16_mul(sum, a[3:0]);
-    norm_inverse = gf16_inverse(norm);
-    return {gf16_mul(a[7:4], norm_inverse), gf16_mul(sum, norm_inverse)};
-  endfunction
-
-  // Multiply by the image of 02, as MixColumns needs
-  function automatic logic [7:0] tower_double(input logic [7:0] value);
-    return gf256_mul(value, 8'h5a);
+  // GF(256) norm (W + 1)Z * high^2 + high * low + low^2, written as single products of a low and
+  // a high bit plus the squares, so that it is one AND and a short XOR tree deep
+  function automatic logic [3:0] gf256_norm(input logic [3:0] high, input logic [3:0] low);
+    logic [3:0][3:0] p;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        p[i][j] = low[i] & high[j];
+      end
+    end
+    return {
+      ((p[0][3] ^ p[1][2]) ^ (p[1][3] ^ p[2][1])) ^ ((p[2][3] ^ p[3][0]) ^ (p[3][1] ^ p[3][2])) ^
+          (p[3][3] ^ (low[3] ^ high[0]) ^ (high[1] ^ high[2])),
+      ((p[0][2] ^ p[1][3]) ^ (p[2][0] ^ p[2][2])) ^ ((p[3][1] ^ p[3][3]) ^
+          ((low[2] ^ low[3]) ^ (high[0] ^ high[3]))),
+      ((p[0][1] ^ p[1][0]) ^ (p[1][1] ^ p[2][2])) ^ ((p[2][3] ^ p[3][2]) ^
+          (low[1] ^ low[2] ^ high[3])),
+      ((p[0][0] ^ p[1][1]) ^ (p[2][3] ^ p[3][2])) ^ (p[3][3] ^
+          ((low[0] ^ low[1]) ^ (low[3] ^ high[2] ^ high[3])))
+    };
   endfunction
 
   // Apply the affine step of the S-box to an inverse, with the result in either basis, where

@@ -3,6 +3,7 @@
 module ume_aes_round
   import ume_pkg::*;
   import ume_aes_pkg::*;
+  import ume_aes_mix_pkg::*;
 #(
     parameter bit FINAL = 1'b0
 ) (
@@ -14,63 +15,60 @@ module ume_aes_round
 );
 
   localparam int unsigned STATE_BYTES = BLOCK_W / 8;
+  localparam int unsigned COLUMNS = 4;
+  localparam int unsigned ROWS = 4;
 
-  logic [7:0] sub_bytes[STATE_BYTES];
-  logic [7:0] shifted  [STATE_BYTES];
+  // The S-box constant 8'h63 in the tower basis, which MixColumns leaves as it is
+  localparam logic [7:0] TOWER_SBOX_CONSTANT = 8'haf;
 
-  function automatic logic [7:0] xtime(input logic [7:0] value);
-    return tower_double(value);
-  endfunction
+  logic [7:0] inverse[STATE_BYTES];
+  logic [7:0] shifted[STATE_BYTES];
 
-  // Substitute every state byte, leaving the tower field after the last round
-  for (genvar b = 0; b < STATE_BYTES; b++) begin : g_sbox
-    ume_aes_sbox #(
-        .TOWER_IN (1'b1),
-        .TOWER_OUT(!FINAL)
-    ) u_sbox (
+  // Invert every state byte
+  for (genvar b = 0; b < STATE_BYTES; b++) begin : g_inverse
+    ume_aes_inverse u_inverse (
         .i_in (i_state[BLOCK_W-1-8*b-:8]),
-        .o_out(sub_bytes[b])
+        .o_out(inverse[b])
     );
   end
 
   // Shift rows, byte 4c+r comes from column c+r
   always_comb begin
-    for (int col = 0; col < 4; col++) begin
-      for (int row = 0; row < 4; row++) begin
-        shifted[4*col+row] = sub_bytes[4*((col+row)%4)+row];
+    for (int col = 0; col < COLUMNS; col++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        shifted[4*col+row] = inverse[4*((col+row)%COLUMNS)+row];
       end
     end
   end
 
-  // Mix columns except in the last round, then add the round key
+  // Finish the last round in the standard basis without MixColumns
   if (FINAL) begin : g_final
-    block_t shifted_block;
-
-    always_comb begin
-      for (int b = 0; b < STATE_BYTES; b++) begin
-        shifted_block[BLOCK_W-1-8*b-:8] = shifted[b];
-      end
+    for (genvar b = 0; b < STATE_BYTES; b++) begin : g_byte
+      logic [7:0] key_byte;
+      assign key_byte = to_normal(i_round_key[BLOCK_W-1-8*b-:8]);
+      assign o_state[BLOCK_W-1-8*b-:8] = affine_to_normal(shifted[b]) ^ key_byte;
     end
-
-    assign o_state = shifted_block ^ block_to_normal(i_round_key);
   end else begin : g_middle
-    block_t mixed_block;
+    // Map each shifted column straight into the next round's tower basis
+    for (genvar col = 0; col < COLUMNS; col++) begin : g_column
+      logic [COLUMN_W-1:0] column_inverse;
+      logic [COLUMN_W-1:0] column_key;
+      logic [COLUMN_W-1:0] column_state;
 
-    always_comb begin
-      for (int col = 0; col < 4; col++) begin
-        logic [7:0] s0, s1, s2, s3;
-        s0 = shifted[4*col];
-        s1 = shifted[4*col+1];
-        s2 = shifted[4*col+2];
-        s3 = shifted[4*col+3];
-        mixed_block[BLOCK_W-1-32*col-:8] = xtime(s0) ^ xtime(s1) ^ s1 ^ s2 ^ s3;
-        mixed_block[BLOCK_W-9-32*col-:8] = s0 ^ xtime(s1) ^ xtime(s2) ^ s2 ^ s3;
-        mixed_block[BLOCK_W-17-32*col-:8] = s0 ^ s1 ^ xtime(s2) ^ xtime(s3) ^ s3;
-        mixed_block[BLOCK_W-25-32*col-:8] = xtime(s0) ^ s0 ^ s1 ^ s2 ^ xtime(s3);
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        localparam int unsigned TOP = BLOCK_W - 1 - 8 * (4 * col + row);
+
+        assign column_inverse[8*row+:8] = shifted[4*col+row];
+        assign column_key[8*row+:8] = i_round_key[TOP-:8] ^ TOWER_SBOX_CONSTANT;
+        assign o_state[TOP-:8] = column_state[8*row+:8];
       end
-    end
 
-    assign o_state = mixed_block ^ i_round_key;
+      ume_aes_mix u_mix (
+          .i_inverse  (column_inverse),
+          .i_round_key(column_key),
+          .o_column   (column_state)
+      );
+    end
   end
 
   // Expand the key of the next round beside the state path

@@ -21,7 +21,10 @@ module ume_aes_sbox
   end
 
   // Invert
-  assign inverse = gf256_inverse(tower);
+  ume_aes_inverse u_inverse (
+      .i_in (tower),
+      .o_out(inverse)
+  );
 
   // Apply the affine step, folded into the map to the chosen basis
   if (TOWER_OUT) begin : g_tower_out

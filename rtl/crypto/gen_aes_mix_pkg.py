@@ -112,13 +112,15 @@ def main():
         "  // Row o selects the inverse bits that feed bit o of the next state column, where bit 8k+i",
         "  // is bit i of the inverse in row k of the shifted column",
         "  // verilog_format: off",
-        "  localparam logic [COLUMN_W-1:0][COLUMN_W-1:0] MIX_ROWS = {",
+        "  function automatic logic [COLUMN_W-1:0] mix_row(input int unsigned row);",
+        "    case (row)",
     ]
-    for o in reversed(range(COLUMN_W)):
-        tail = "," if o > 0 else ""
-        lines.append(f"      32'h{rows[o]:08x}{tail}  // {o}")
+    for o in range(COLUMN_W):
+        lines.append(f"      {o}: return 32'h{rows[o]:08x};")
     lines += [
-        "  };",
+        "      default: return '0;",
+        "    endcase",
+        "  endfunction",
         "  // verilog_format: on",
         "",
         "endpackage",

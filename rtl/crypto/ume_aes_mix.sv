@@ -10,7 +10,7 @@ module ume_aes_mix
 
   // Sum each bit's inverse inputs and key bit in one XOR tree
   for (genvar o = 0; o < COLUMN_W; o++) begin : g_bit
-    assign o_column[o] = ^{i_round_key[o], MIX_ROWS[o] & i_inverse};
+    assign o_column[o] = ^{i_round_key[o], mix_row(o) & i_inverse};
   end
 
 endmodule

@@ -7,40 +7,43 @@ package ume_aes_mix_pkg;
   // Row o selects the inverse bits that feed bit o of the next state column, where bit 8k+i
   // is bit i of the inverse in row k of the shifted column
   // verilog_format: off
-  localparam logic [COLUMN_W-1:0][COLUMN_W-1:0] MIX_ROWS = {
-      32'h538888db,  // 31
-      32'h845454d0,  // 30
-      32'h23525271,  // 29
-      32'hd8c3c31b,  // 28
-      32'h0d080805,  // 27
-      32'hc4f0f034,  // 26
-      32'h279090b7,  // 25
-      32'hab1515be,  // 24
-      32'hdb538888,  // 23
-      32'hd0845454,  // 22
-      32'h71235252,  // 21
-      32'h1bd8c3c3,  // 20
-      32'h050d0808,  // 19
-      32'h34c4f0f0,  // 18
-      32'hb7279090,  // 17
-      32'hbeab1515,  // 16
-      32'h88db5388,  // 15
-      32'h54d08454,  // 14
-      32'h52712352,  // 13
-      32'hc31bd8c3,  // 12
-      32'h08050d08,  // 11
-      32'hf034c4f0,  // 10
-      32'h90b72790,  // 9
-      32'h15beab15,  // 8
-      32'h8888db53,  // 7
-      32'h5454d084,  // 6
-      32'h52527123,  // 5
-      32'hc3c31bd8,  // 4
-      32'h0808050d,  // 3
-      32'hf0f034c4,  // 2
-      32'h9090b727,  // 1
-      32'h1515beab  // 0
-  };
+  function automatic logic [COLUMN_W-1:0] mix_row(input int unsigned row);
+    case (row)
+      0: return 32'h1515beab;
+      1: return 32'h9090b727;
+      2: return 32'hf0f034c4;
+      3: return 32'h0808050d;
+      4: return 32'hc3c31bd8;
+      5: return 32'h52527123;
+      6: return 32'h5454d084;
+      7: return 32'h8888db53;
+      8: return 32'h15beab15;
+      9: return 32'h90b72790;
+      10: return 32'hf034c4f0;
+      11: return 32'h08050d08;
+      12: return 32'hc31bd8c3;
+      13: return 32'h52712352;
+      14: return 32'h54d08454;
+      15: return 32'h88db5388;
+      16: return 32'hbeab1515;
+      17: return 32'hb7279090;
+      18: return 32'h34c4f0f0;
+      19: return 32'h050d0808;
+      20: return 32'h1bd8c3c3;
+      21: return 32'h71235252;
+      22: return 32'hd0845454;
+      23: return 32'hdb538888;
+      24: return 32'hab1515be;
+      25: return 32'h279090b7;
+      26: return 32'hc4f0f034;
+      27: return 32'h0d080805;
+      28: return 32'hd8c3c31b;
+      29: return 32'h23525271;
+      30: return 32'h845454d0;
+      31: return 32'h538888db;
+      default: return '0;
+    endcase
+  endfunction
   // verilog_format: on
 
 endpackage

@@ -2027,7 +2027,9 @@ after any other cycle.
 
 The AES lanes, the GHASH unit and the walker each have a clock gate whose
 enable is high while any of its stages holds a valid item or a request waits
-for it. The initialization engine and the re-encryption engine each have one
+for it. Inside an AES lane, every stage register has a gate of its own that
+opens only in a cycle in which a block moves into that stage, and only while
+the lane's gate is open. The initialization engine and the re-encryption engine each have one
 clock gate over the whole engine. Its enable is high while the engine is busy
 or a command or request waits for it, and for one more cycle after the
 initialization engine goes idle, so that its result pulses end. The tree top

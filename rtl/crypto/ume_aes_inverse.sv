@@ -26,8 +26,8 @@ module ume_aes_inverse
   assign norm = gf256_norm(high, low);
 
   // Scale the norm's inverse by each basis element
-  // Every bit of scaled is a function of the four norm bits alone, so synthesis takes the
-  // inversion and the scaling as one shallow block rather than an inverse and a multiplier.
+  // Every bit of scaled depends on the four norm bits alone. Synthesis can then build the
+  // inversion and the scaling as one shallow block instead of an inverse and a multiplier.
   assign norm_inverse = gf16_inverse(norm);
 
   for (genvar i = 0; i < HALF_W; i++) begin : g_scale

@@ -81,8 +81,8 @@ module ume_aes_lane
   end
 
   // Clock each stage register only when a block moves into it
-  // The stage registers take a clock gate each in place of a load enable, so that no enable
-  // multiplexer sits at the end of the two-round paths.
+  // Each stage register has its own clock gate instead of a load enable. This keeps the enable
+  // multiplexer off the end of the two-round paths.
   assign stage_load = {valid_r[STAGES-2:0], i_valid} & {STAGES{advance}};
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage_gate

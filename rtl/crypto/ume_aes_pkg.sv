@@ -73,8 +73,8 @@ package ume_aes_pkg;
     return {gf4_mul(a[3:2], norm_inverse), gf4_mul(sum, norm_inverse)};
   endfunction
 
-  // GF(256) norm (W + 1)Z * high^2 + high * low + low^2, written as single products of a low and
-  // a high bit plus the squares, so that it is one AND and a short XOR tree deep
+  // Expand the GF(256) norm (W + 1)Z high^2 + high low + low^2 into products of one low and one
+  // high bit plus the squares. The norm is then one AND and a short XOR tree deep.
   function automatic logic [3:0] gf256_norm(input logic [3:0] high, input logic [3:0] low);
     logic [3:0][3:0] p;
     for (int i = 0; i < 4; i++) begin

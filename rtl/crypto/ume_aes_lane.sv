@@ -49,11 +49,9 @@ module ume_aes_lane
   logic [STAGES-1:0] valid_r;
   logic [STAGES-1:0] stage_load;
   logic [STAGES-1:0] stage_clk;
-  block_t state_r[STAGES];
-  key_t key_r[STAGES];
-  logic [TAG_W-1:0] tag_r[STAGES];
   block_t stage_state[STAGES];
   key_t stage_key[STAGES];
+  logic [TAG_W-1:0] stage_tag[STAGES];
   logic [RESULT_W-1:0] result;
 
   // Gate the lane clock when idle
@@ -94,20 +92,32 @@ module ume_aes_lane
     );
   end
 
-  // Whiten the block and map block and key into the tower field
-  always_ff @(posedge stage_clk[0]) begin
-    state_r[0] <= block_to_tower(i_block ^ i_key);
-    key_r[0]   <= block_to_tower(i_round_key);
-    tag_r[0]   <= i_tag;
-  end
-
   // Run the rounds of each stage, every register holds the key of the next round
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    block_t state_r;
+    key_t key_r;
+    logic [TAG_W-1:0] tag_r;
     block_t round_state[ROUNDS_PER_STAGE+1];
-    key_t   round_key  [ROUNDS_PER_STAGE+1];
+    key_t round_key[ROUNDS_PER_STAGE+1];
 
-    assign round_state[0] = state_r[s];
-    assign round_key[0]   = key_r[s];
+    // Whiten the block and map block and key into the tower field
+    if (s == 0) begin : g_first
+      always_ff @(posedge stage_clk[s]) begin
+        state_r <= block_to_tower(i_block ^ i_key);
+        key_r   <= block_to_tower(i_round_key);
+        tag_r   <= i_tag;
+      end
+    end else begin : g_next
+      // Take the previous stage's result
+      always_ff @(posedge stage_clk[s]) begin
+        state_r <= stage_state[s-1];
+        key_r   <= stage_key[s-1];
+        tag_r   <= stage_tag[s-1];
+      end
+    end
+
+    assign round_state[0] = state_r;
+    assign round_key[0]   = key_r;
 
     for (genvar r = 0; r < ROUNDS_PER_STAGE; r++) begin : g_round
       localparam int unsigned ROUND = s * ROUNDS_PER_STAGE + r + 1;
@@ -125,14 +135,7 @@ module ume_aes_lane
 
     assign stage_state[s] = round_state[ROUNDS_PER_STAGE];
     assign stage_key[s]   = round_key[ROUNDS_PER_STAGE];
-
-    if (s > 0) begin : g_reg
-      always_ff @(posedge stage_clk[s]) begin
-        state_r[s] <= stage_state[s-1];
-        key_r[s]   <= stage_key[s-1];
-        tag_r[s]   <= tag_r[s-1];
-      end
-    end
+    assign stage_tag[s]   = tag_r;
   end
 
   // The key after the last round is never used
@@ -140,7 +143,7 @@ module ume_aes_lane
   assign unused_final_key = ^stage_key[STAGES-1];
 
   // Buffer results so the pipeline stalls on registered state only
-  assign result = {tag_r[STAGES-1], stage_state[STAGES-1]};
+  assign result = {stage_tag[STAGES-1], stage_state[STAGES-1]};
 
   ume_crypto_out_buf #(
       .WIDTH(RESULT_W)

@@ -1445,7 +1445,9 @@ Runs outside the tests
 
 Each unit is synthesized alone at the slow corner against the 2.60 ns clock
 with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
-of each. The AES lanes run one round per stage (DR-14). With the S-box
-computed in a tower field, one lane alone meets the clock at two rounds per
-stage, but the pool and ``make synth`` still miss it there on paths inside the
-lanes. The whole design has not been placed or routed.
+of each. The AES lanes run two rounds per stage (DR-14). One lane alone meets
+the clock by 99.0 ps and the pool by 29.5 ps. ``make synth`` of the whole
+design has not been run at two rounds per stage. Earlier whole-design runs
+gave paths inside the lanes about 140 ps less slack than the lane alone, so
+the whole design may still miss the clock there. The whole design has not
+been placed or routed.

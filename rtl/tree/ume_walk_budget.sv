@@ -6,7 +6,8 @@ module ume_walk_budget
 #(
     parameter  int unsigned SLOTS    = WALK_SLOTS,
     parameter  int unsigned MSHRS    = 16,
-    parameter  int unsigned RESERVE  = TREE_DRAM_LEVELS,
+    parameter  int unsigned LEVELS   = TREE_DRAM_LEVELS,
+    parameter  int unsigned RESERVE  = LEVELS,
     localparam int unsigned MSHR_W   = (MSHRS > 1) ? $clog2(MSHRS) : 1,
     localparam int unsigned BUDGET_W = MSHR_W + 1
 ) (
@@ -17,11 +18,11 @@ module ume_walk_budget
     input entry_t [MSHRS-1:0] i_entry,
 
     // Room for a requester that needs k more entries, all walks or verify walks only
-    output logic [TREE_DRAM_LEVELS:0] o_room_ok,
-    output logic [TREE_DRAM_LEVELS:0] o_verify_ok
+    output logic [LEVELS:0] o_room_ok,
+    output logic [LEVELS:0] o_verify_ok
 );
 
-  localparam level_t TOP_LEVEL = 3'd5;
+  localparam level_t TOP_LEVEL = level_t'(LEVELS);
 
   logic [BUDGET_W-1:0] reserved;
   logic [BUDGET_W-1:0] verify_held;
@@ -29,8 +30,8 @@ module ume_walk_budget
 
   // The same sums compared a cycle ahead, for timing. A reservation is taken
   // at most every other cycle, so the cycle-old figures never overstate.
-  logic [TREE_DRAM_LEVELS:0] room_ok_r;
-  logic [TREE_DRAM_LEVELS:0] verify_ok_r;
+  logic [LEVELS:0] room_ok_r;
+  logic [LEVELS:0] verify_ok_r;
 
   // Budget a requester at a level may still need
   function automatic logic [BUDGET_W-1:0] budget(input level_t level);
@@ -66,7 +67,7 @@ module ume_walk_budget
       room_ok_r   <= '0;
       verify_ok_r <= '0;
     end else begin
-      for (int k = 0; k <= TREE_DRAM_LEVELS; k++) begin
+      for (int k = 0; k <= LEVELS; k++) begin
         room_ok_r[k]   <= free_count >= reserved + BUDGET_W'(k);
         verify_ok_r[k] <= verify_held + BUDGET_W'(k) <= BUDGET_W'(MSHRS - RESERVE);
       end

@@ -63,7 +63,6 @@ module ume_walk_drop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_state_r <= DROP_IDLE;
-      drop_set_r   <= '0;
       drop_done_r  <= 1'b0;
     end else begin
       drop_done_r <= 1'b0;
@@ -76,11 +75,9 @@ module ume_walk_drop
         DROP_QUIET: begin
           if (!span_busy) begin
             drop_state_r <= DROP_SWEEP;
-            drop_set_r   <= '0;
           end
         end
         DROP_SWEEP: begin
-          drop_set_r <= drop_set_r + 1'b1;
           if (drop_set_r == SET_W'(SETS - 1)) begin
             drop_state_r <= DROP_WB;
           end
@@ -97,6 +94,15 @@ module ume_walk_drop
           end
         end
       endcase
+    end
+  end
+
+  // Sweep the sets in order, from set 0 at each start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (drop_state_r != DROP_SWEEP)) begin
+      drop_set_r <= '0;
+    end else begin
+      drop_set_r <= drop_set_r + 1'b1;
     end
   end
 

@@ -6,16 +6,17 @@ module ume_walk_entries
 #(
     parameter  int unsigned SLOTS   = WALK_SLOTS,
     parameter  int unsigned MSHRS   = 16,
-    parameter  int unsigned RESERVE = TREE_DRAM_LEVELS,
+    parameter  int unsigned LEVELS  = TREE_DRAM_LEVELS,
+    parameter  int unsigned RESERVE = LEVELS,
     localparam int unsigned MSHR_W  = (MSHRS > 1) ? $clog2(MSHRS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Room in the entries for the slots and entries that may still allocate
-    input  slot_t [         SLOTS-1:0] i_slot,
-    output logic  [TREE_DRAM_LEVELS:0] o_room_ok,
-    output logic  [TREE_DRAM_LEVELS:0] o_verify_ok,
+    input  slot_t [SLOTS-1:0] i_slot,
+    output logic  [ LEVELS:0] o_room_ok,
+    output logic  [ LEVELS:0] o_verify_ok,
 
     // Finished MACs
     input logic [AES_LANES-1:0]            i_mac_valid,
@@ -85,7 +86,7 @@ module ume_walk_entries
     output logic               o_busy
 );
 
-  localparam level_t TOP_LEVEL = 3'd5;
+  localparam level_t TOP_LEVEL = level_t'(LEVELS);
 
   entry_t [MSHRS-1:0] entry_r, entry_nxt;
 
@@ -162,6 +163,7 @@ module ume_walk_entries
   ume_walk_budget #(
       .SLOTS  (SLOTS),
       .MSHRS  (MSHRS),
+      .LEVELS (LEVELS),
       .RESERVE(RESERVE)
   ) u_budget (
       .i_clk      (i_clk),

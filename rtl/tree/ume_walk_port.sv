@@ -7,6 +7,7 @@ module ume_walk_port
     parameter  int unsigned SLOTS    = WALK_SLOTS,
     parameter  int unsigned MSHRS    = 16,
     parameter  int unsigned LINES    = NODE_SETS * NODE_WAYS,
+    parameter  int unsigned LEVELS   = TREE_DRAM_LEVELS,
     localparam int unsigned SLOT_W   = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int unsigned MSHR_W   = (MSHRS > 1) ? $clog2(MSHRS) : 1,
     localparam int unsigned SCAN_W   = $clog2(LINES + 1),
@@ -16,17 +17,17 @@ module ume_walk_port
     input logic i_rst_n,
 
     // Requesters and their room
-    input slot_t  [         SLOTS-1:0] i_slot,
-    input entry_t [         MSHRS-1:0] i_entry,
-    input logic   [TREE_DRAM_LEVELS:0] i_room_ok,
-    input logic   [TREE_DRAM_LEVELS:0] i_verify_ok,
-    input logic                        i_acquired,
-    input logic                        i_update_busy,
-    input logic                        i_top_update,
-    input logic                        i_commit_fill,
-    input logic   [        MSHR_W-1:0] i_commit_entry,
-    input logic                        i_wb_credit,
-    input logic   [        SCAN_W-1:0] i_scan,
+    input slot_t  [ SLOTS-1:0] i_slot,
+    input entry_t [ MSHRS-1:0] i_entry,
+    input logic   [  LEVELS:0] i_room_ok,
+    input logic   [  LEVELS:0] i_verify_ok,
+    input logic                i_acquired,
+    input logic                i_update_busy,
+    input logic                i_top_update,
+    input logic                i_commit_fill,
+    input logic   [MSHR_W-1:0] i_commit_entry,
+    input logic                i_wb_credit,
+    input logic   [SCAN_W-1:0] i_scan,
 
     // Node cache command
     output logic                      o_cmd_valid,
@@ -50,7 +51,7 @@ module ume_walk_port
     output logic              o_acquired
 );
 
-  localparam level_t TOP_LEVEL = 3'd5;
+  localparam level_t TOP_LEVEL = level_t'(LEVELS);
   localparam int unsigned REQS = SLOTS + MSHRS;
   localparam int unsigned REQ_W = $clog2(REQS + 1);
 
@@ -69,6 +70,17 @@ module ume_walk_port
   logic [REQS-1:0][NODE_IDX_W-1:0] req_index;
   logic [REQS-1:0][JOB_W-1:0] req_tag;
   logic [REQS-1:0] req_token;
+  level_t [REQS-1:0] req_own_level;
+
+  // Room flags over every level value. Levels above the DRAM levels never ask
+  // for the node cache, so their rows are zero and no index leaves the vector.
+  localparam int unsigned LEVEL_ROWS = 2 ** $bits(level_t);
+
+  logic [LEVEL_ROWS-1:0] room_ok_rows;
+  logic [LEVEL_ROWS-1:0] verify_ok_rows;
+
+  assign room_ok_rows   = LEVEL_ROWS'(i_room_ok);
+  assign verify_ok_rows = LEVEL_ROWS'(i_verify_ok);
 
   // Levels a requester may still need
   function automatic level_t need(input level_t level);
@@ -98,14 +110,16 @@ module ume_walk_port
     for (int s = 0; s < SLOTS; s++) begin
       req_level[s] = i_slot[s].level + 1'b1;
       req_index[s] = NODE_IDX_W'(i_slot[s].index >> 3);
-      req_tag[s]   = {KIND_SLOT, TAG_ID_W'(s)};
+      req_tag[s] = {KIND_SLOT, TAG_ID_W'(s)};
       req_token[s] = i_slot[s].token;
+      req_own_level[s] = i_slot[s].level;
     end
     for (int e = 0; e < MSHRS; e++) begin
       req_level[SLOTS+e] = i_entry[e].level + 1'b1;
       req_index[SLOTS+e] = NODE_IDX_W'(i_entry[e].index >> 3);
-      req_tag[SLOTS+e]   = {KIND_ENTRY, TAG_ID_W'(e)};
+      req_tag[SLOTS+e] = {KIND_ENTRY, TAG_ID_W'(e)};
       req_token[SLOTS+e] = i_entry[e].token;
+      req_own_level[SLOTS+e] = i_entry[e].level;
     end
   end
 
@@ -177,15 +191,15 @@ module ume_walk_port
     for (int s = 0; s < SLOTS; s++) begin
       port_want[s] = (i_slot[s].state == SLOT_LOOKUP) && !i_slot[s].token;
       port_update[s] = (i_slot[s].state == SLOT_UP_WRITE) && (i_slot[s].level < TOP_LEVEL) && !i_update_busy &&
-          !i_top_update && !i_acquired && i_room_ok[need(i_slot[s].level)];
+          !i_top_update && !i_acquired && room_ok_rows[need(i_slot[s].level)];
       port_req[s] = port_update[s] || ((i_slot[s].state == SLOT_LOOKUP) && i_slot[s].token) ||
-          (port_want[s] && !i_acquired && i_room_ok[need(3'd0)] && i_verify_ok[need(3'd0)] &&
+          (port_want[s] && !i_acquired && room_ok_rows[need(3'd0)] && verify_ok_rows[need(3'd0)] &&
           (!waiter_valid_r || (waiter_r == REQ_W'(s))));
     end
     for (int e = 0; e < MSHRS; e++) begin
       port_req[SLOTS+e] = i_entry[e].valid && (i_entry[e].parent == PARENT_NEED) && (i_entry[e].result == RESULT_NONE) &&
-          (i_entry[e].token || (!i_acquired && i_room_ok[need(i_entry[e].level)] &&
-          (i_entry[e].for_update || i_verify_ok[need(i_entry[e].level)])));
+          (i_entry[e].token || (!i_acquired && room_ok_rows[need(i_entry[e].level)] &&
+          (i_entry[e].for_update || verify_ok_rows[need(i_entry[e].level)])));
     end
 
     // Pick one-hot, round robin from the pointer, so the command fields
@@ -263,6 +277,19 @@ module ume_walk_port
       waiter_r <= waiter_nxt;
     end
   end
+
+  // Only requesters at the DRAM levels ask for the node cache
+  logic high_request;
+
+  always_comb begin
+    high_request = 1'b0;
+    for (int r = 0; r < REQS; r++) begin
+      high_request |= port_req[r] && (req_own_level[r] > TOP_LEVEL);
+    end
+  end
+
+  a_dram_levels_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !high_request);
 
   // One grant a cycle
   a_one_grant :

@@ -7,6 +7,7 @@ module ume_walk_slots
     parameter  int unsigned SLOTS     = WALK_SLOTS,
     parameter  int unsigned MSHRS     = 16,
     parameter  int unsigned LINES     = NODE_SETS * NODE_WAYS,
+    parameter  int unsigned LEVELS    = TREE_DRAM_LEVELS,
     localparam int unsigned SLOT_W    = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int unsigned MSHR_W    = (MSHRS > 1) ? $clog2(MSHRS) : 1,
     localparam int unsigned SCAN_W    = $clog2(LINES + 1),
@@ -104,7 +105,8 @@ module ume_walk_slots
     output logic              o_busy
 );
 
-  localparam level_t TOP_LEVEL = 3'd5;
+  localparam level_t TOP_LEVEL = level_t'(LEVELS);
+  localparam level_t LEVEL_LAST = TOP_LEVEL + 3'd2;
   localparam level_t LEVEL_ROOT = 3'd0;
 
   slot_t [SLOTS-1:0] slot_r, slot_nxt;
@@ -210,9 +212,9 @@ module ume_walk_slots
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       top_wait[s] = (slot_r[s].state == SLOT_UP_WRITE) && (slot_r[s].level >= TOP_LEVEL) &&
-          ((slot_r[s].level == 3'd7) || (!update_valid_r && !update_reserved_r));
+          ((slot_r[s].level == LEVEL_LAST) || (!update_valid_r && !update_reserved_r));
       top_below_root[s] = (slot_r[s].state == SLOT_UP_WRITE) && (slot_r[s].level >= TOP_LEVEL) &&
-          (slot_r[s].level != 3'd7);
+          (slot_r[s].level != LEVEL_LAST);
     end
     top_grant = top_wait & (~top_wait + 1'b1);
     top_pick = |top_wait;
@@ -224,7 +226,7 @@ module ume_walk_slots
       top_slot_index |= top_grant[s] ? slot_r[s].index : '0;
       top_slot_mac |= top_grant[s] ? slot_r[s].mac : '0;
     end
-    top_root = top_slot_level == 3'd7;
+    top_root = top_slot_level == LEVEL_LAST;
   end
 
   // Hold off the update port while any write below the root waits for the
@@ -257,8 +259,8 @@ module ume_walk_slots
   line_addr_t level6_line_r, level7_line_r;
 
   always_ff @(posedge i_clk) begin
-    level6_line_r <= line_addr_t'(node_addr(i_meta_base, 3'd6, '0) >> LINE_OFS_W);
-    level7_line_r <= line_addr_t'(node_addr(i_meta_base, 3'd7, '0) >> LINE_OFS_W);
+    level6_line_r <= line_addr_t'(node_addr(i_meta_base, TOP_LEVEL + 3'd1, '0) >> LINE_OFS_W);
+    level7_line_r <= line_addr_t'(node_addr(i_meta_base, LEVEL_LAST, '0) >> LINE_OFS_W);
   end
 
   always_comb begin
@@ -369,7 +371,7 @@ module ume_walk_slots
     // Update writes to the on-chip levels
     for (int s = 0; s < SLOTS; s++) begin
       top_id |= top_grant[s] ? SLOT_W'(s) : '0;
-      if (top_grant[s] && (slot_r[s].level == 3'd7)) begin
+      if (top_grant[s] && (slot_r[s].level == LEVEL_LAST)) begin
         slot_nxt[s].state = SLOT_DONE;
       end else if (top_grant[s]) begin
         slot_nxt[s].level = slot_r[s].level + 1'b1;

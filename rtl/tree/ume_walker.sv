@@ -9,6 +9,7 @@ module ume_walker
     parameter int unsigned SETS = NODE_SETS,
     parameter int unsigned WAYS = NODE_WAYS,
     parameter int unsigned WB_DEPTH = 4,
+    parameter int unsigned LEVELS = TREE_DRAM_LEVELS,
     localparam int unsigned TOP_IDX_W = $clog2(L6_NODES)
 ) (
     input logic i_clk,
@@ -84,17 +85,14 @@ module ume_walker
   localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int unsigned WB_TAG_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
   localparam int unsigned TAG_ID_W = JOB_W - 2;
-  localparam int unsigned UPDATE_RESERVE = TREE_DRAM_LEVELS;
+  localparam int unsigned UPDATE_RESERVE = LEVELS;
 
-  // Walk length bound. Let M bound one node read from request to last beat,
-  // H one tree MAC from request to result, and P = 2 * (SLOTS + MSHRS) + 4
-  // the wait for one node cache command. A verify walk that meets no
-  // write-back or update hazard answers within
-  // 5 * (P + 5) + (DN_RETRIES + 1) * M + H + 8 * MSHRS + 5 * (SLOTS - 1) + 12
-  // cycles (5M + H + 460 at the default sizes). A walk that must first wait for
-  // node entries, a pending write-back of its node or an update of its node
-  // waits at most one more such period, one write-back of
-  // (DN_RETRIES + 1) * M, or one update walk.
+  // Walk length bound. Let R bound one node read and W one node write-back,
+  // from the offer on the master port to the last beat or the write response.
+  // A commit fill waits for a free write-back place, so besides the wait for
+  // its own node's write-back a verify walk can wait for MSHRS / WB_DEPTH
+  // write-backs, each with its retries. At the default sizes a walk with no
+  // hazard answers within 5R + 20W + H + 460 cycles (H one tree MAC).
 
   logic gclk;
 
@@ -105,8 +103,8 @@ module ume_walker
   logic entries_busy;
 
   // Room in the node entries for each need, a cycle old
-  logic [TREE_DRAM_LEVELS:0] room_ok_r;
-  logic [TREE_DRAM_LEVELS:0] verify_ok_r;
+  logic [LEVELS:0] room_ok_r;
+  logic [LEVELS:0] verify_ok_r;
   logic acquired_r, acquired_nxt;
 
   // Lines waiting for the hash engine: walk blocks, updated nodes, fetched nodes
@@ -367,9 +365,10 @@ module ume_walker
   logic top_update;
 
   ume_walk_port #(
-      .SLOTS(SLOTS),
-      .MSHRS(MSHRS),
-      .LINES(LINES)
+      .SLOTS (SLOTS),
+      .MSHRS (MSHRS),
+      .LINES (LINES),
+      .LEVELS(LEVELS)
   ) u_port (
       .i_clk         (gclk),
       .i_rst_n       (i_rst_n),
@@ -457,9 +456,10 @@ module ume_walker
 
   // Walk slots
   ume_walk_slots #(
-      .SLOTS(SLOTS),
-      .MSHRS(MSHRS),
-      .LINES(LINES)
+      .SLOTS (SLOTS),
+      .MSHRS (MSHRS),
+      .LINES (LINES),
+      .LEVELS(LEVELS)
   ) u_slots (
       .i_clk              (gclk),
       .i_rst_n            (i_rst_n),
@@ -539,6 +539,7 @@ module ume_walker
   ume_walk_entries #(
       .SLOTS  (SLOTS),
       .MSHRS  (MSHRS),
+      .LEVELS (LEVELS),
       .RESERVE(UPDATE_RESERVE)
   ) u_entries (
       .i_clk              (gclk),
@@ -597,7 +598,7 @@ module ume_walker
   );
 
   // On-chip level port, shared by update writes and parent reads
-  assign o_top_rd_level = top_write ? top_level : 3'd6;
+  assign o_top_rd_level = top_write ? top_level : level_t'(LEVELS + 1);
   assign o_top_rd_index = top_write ? top_index : TOP_IDX_W'(top_read_index >> 3);
   assign o_top_wr_valid = top_write && i_rst_n;
   assign o_top_wr_level = top_level;
@@ -686,8 +687,7 @@ module ume_walker
   // Sizes
   initial begin
     if (MSHRS > WALK_MAX_MSHRS) $error("MSHRS must fit the walker's entry links");
-    if (MSHRS < 2 * TREE_DRAM_LEVELS)
-      $error("MSHRS must hold a verify chain and the update reserve");
+    if (MSHRS < 2 * LEVELS) $error("MSHRS must hold a verify chain and the update reserve");
     if (SLOTS < 2) $error("SLOTS must leave one slot to update walks");
   end
 

@@ -8,6 +8,7 @@ module tb_walker_env
     parameter int unsigned SETS = NODE_SETS,
     parameter int unsigned WAYS = NODE_WAYS,
     parameter int unsigned MSHRS = 16,
+    parameter int unsigned WRITE_SLOWDOWN = 1,
     parameter string NAME = "walker"
 );
 
@@ -278,6 +279,10 @@ module tb_walker_env
     logic [JOB_W-1:0] job;
     block_t value;
     bit held;
+    bit forced;
+    bit meet;
+    bit root;
+    int slot;
   } crypto_item_t;
 
   crypto_item_t gh_queue[$];
@@ -285,6 +290,89 @@ module tb_walker_env
   int gh_ready_percent = 80;
   int aes_ready_percent = 80;
   bit aes_hold_next = 1'b0;
+
+  // Hold update MACs of on-chip levels so that a root write and an update
+  // write below it become ready in one cycle. Root MACs are held, then the
+  // level 5 and 6 MACs of higher slots and the MACs of node entries.
+  bit meet_mode = 1'b0;
+  int meet_released = 0;
+  longint unsigned meet_since = 0;
+
+  function automatic bit root_held_below(input int slot);
+    foreach (aes_queue[i]) begin
+      if (aes_queue[i].held && aes_queue[i].meet && aes_queue[i].root &&
+          (aes_queue[i].slot < slot)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void meet_hold(input logic [JOB_W-1:0] job, inout crypto_item_t item);
+    int slot;
+    item.meet = 1'b0;
+    item.root = 1'b0;
+    item.slot = WALK_SLOTS;
+    if (!meet_mode) return;
+    if (job[JOB_W-1-:2] == 2'b00) begin
+      slot = int'(job[JOB_W-3:0]);
+      if (u_walker.slot_r[slot].op != WALK_UPDATE) return;
+      if (u_walker.slot_r[slot].level == 3'd7) begin
+        item.meet = 1'b1;
+        item.root = 1'b1;
+        item.slot = slot;
+      end else if ((u_walker.slot_r[slot].level inside {3'd5, 3'd6}) && root_held_below(slot)) begin
+        item.meet = 1'b1;
+        item.slot = slot;
+      end
+    end else if (root_held_below(WALK_SLOTS)) begin
+      item.meet = 1'b1;
+    end
+    if (item.meet && meet_since == 0) meet_since = cycle;
+    item.held = item.held || item.meet;
+  endfunction
+
+  // Release every held MAC at once when a root MAC and a lower write's MAC
+  // are both held, or give up after a while or at the end of the case
+  always @(posedge clk) begin
+    bit pair;
+    if (rst_n && meet_since != 0) begin
+      pair = 1'b0;
+      foreach (aes_queue[i]) begin
+        if (aes_queue[i].held && aes_queue[i].meet && !aes_queue[i].root &&
+            (aes_queue[i].slot < WALK_SLOTS) && root_held_below(
+                aes_queue[i].slot
+            )) begin
+          pair = 1'b1;
+        end
+      end
+      if (pair || !meet_mode || (cycle - meet_since > 600)) begin
+        automatic crypto_item_t roots [$];
+        automatic crypto_item_t writes[$];
+        automatic crypto_item_t checks[$];
+        automatic crypto_item_t rest  [$];
+        foreach (aes_queue[i]) begin
+          automatic crypto_item_t item = aes_queue[i];
+          if (item.meet && item.held) begin
+            item.held = 1'b0;
+            item.forced = 1'b1;
+            item.due = cycle;
+            item.meet = 1'b0;
+            if (item.root) roots.push_back(item);
+            else if (item.slot < WALK_SLOTS) writes.push_back(item);
+            else checks.push_back(item);
+          end else begin
+            rest.push_back(item);
+          end
+        end
+
+        // Deliver root and lower write MACs in one cycle, node checks beside them
+        aes_queue = {roots, writes, checks, rest};
+        meet_released += pair;
+        meet_since = 0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -357,13 +445,18 @@ module tb_walker_env
         item.job = aes_req.job;
         item.value = tree_aes(aes_req.data);
         item.held = aes_hold_next;
+        item.forced = 1'b0;
         aes_hold_next = 1'b0;
+        meet_hold(aes_req.job, item);
         aes_queue.push_back(item);
       end
       aes_rsp_valid <= '0;
       lane = 0;
       for (int i = 0; i < aes_queue.size() && lane < AES_LANES; i++) begin
-        if (aes_queue[i].due <= cycle && !aes_queue[i].held && ($urandom_range(3) != 0)) begin
+        if (aes_queue[i].due <= cycle && !aes_queue[i].held &&
+            (aes_queue[i].forced || ($urandom_range(
+                3
+            ) != 0))) begin
           if (aes_rsp_ready != '1) begin
             errors++;
             $error("walker not ready for AES results");
@@ -413,13 +506,14 @@ module tb_walker_env
       dn_req_ready <= ($urandom_range(99) < dn_ready_percent);
       if (dn_req_valid && dn_req_ready) begin
         dram_item_t item;
-        item.tag   = dn_req.tag;
+        item.tag = dn_req.tag;
         item.write = dn_req.cls == DN_META_WR;
-        item.addr  = dn_req.line_addr;
-        item.data  = dn_req.data;
-        item.beat  = 0;
-        item.resp  = RESP_OKAY;
-        item.due   = cycle + $urandom_range(latency_min, latency_max);
+        item.addr = dn_req.line_addr;
+        item.data = dn_req.data;
+        item.beat = 0;
+        item.resp = RESP_OKAY;
+        item.due = cycle +
+            (item.write ? WRITE_SLOWDOWN : 1) * $urandom_range(latency_min, latency_max);
         if (!(dn_req.cls inside {DN_META_RD, DN_META_WR})) begin
           errors++;
           $error("walker request of class %s", dn_req.cls.name());
@@ -542,6 +636,73 @@ module tb_walker_env
             overwrites++;
           end
         end
+      end
+    end
+  end
+
+  // Write-back traffic and the waits it causes
+  int dirty_evictions = 0;
+  int write_back_holds = 0;
+  int fill_waits = 0;
+  int fill_wait_run = 0;
+  int longest_fill_wait = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_walker.wb_push) dirty_evictions++;
+      if (u_walker.cache_rsp_valid && !u_walker.cache_rsp_hit && u_walker.wb_query_hit &&
+          (u_walker.rsp_kind inside {2'd0, 2'd1})) begin
+        write_back_holds++;
+      end
+      if (u_walker.commit_fill_want && !u_walker.wb_credit) begin
+        fill_waits++;
+        fill_wait_run++;
+        if (fill_wait_run > longest_fill_wait) longest_fill_wait = fill_wait_run;
+      end else begin
+        fill_wait_run = 0;
+      end
+    end
+  end
+
+  // Node checks held while an update write of level 6 or 7 waits for the
+  // on-chip port, and root writes that go first. The specification allows
+  // one cycle plus one for each root write that goes first, at most
+  // (walk slots - 1) cycles.
+  int top_hold_run = 0;
+  int longest_top_hold = 0;
+  int check_hold_run = 0;
+  int longest_check_hold = 0;
+  int roots_first = 0;
+  int roots_first_on_check = 0;
+
+  always @(posedge clk) begin
+    bit top_hold;
+    bit check_ready;
+    if (!rst_n) begin
+      top_hold_run   = 0;
+      check_hold_run = 0;
+    end else begin
+      top_hold = (|u_walker.u_slots.top_below_root) && !u_walker.u_slots.update_valid_r &&
+          !u_walker.u_slots.update_reserved_r && !u_walker.overwrite_valid[0];
+      check_ready = 1'b0;
+      for (int e = 0; e < MSHRS; e++) begin
+        if (u_walker.entry_r[e].valid && u_walker.entry_r[e].result == 2'd0 &&
+            u_walker.entry_r[e].parent == 3'd4 && u_walker.entry_r[e].mac_valid) begin
+          check_ready = 1'b1;
+        end
+      end
+      top_hold_run = top_hold ? top_hold_run + 1 : 0;
+      if (top_hold_run > longest_top_hold) longest_top_hold = top_hold_run;
+      check_hold_run = (top_hold && check_ready) ? check_hold_run + 1 : 0;
+      if (check_hold_run > longest_check_hold) longest_check_hold = check_hold_run;
+      if (top_hold && u_walker.u_slots.top_pick && u_walker.u_slots.top_root) begin
+        roots_first++;
+        if (check_ready) roots_first_on_check++;
+      end
+      if (check_hold_run > WALK_SLOTS - 1) begin
+        errors++;
+        $error("node check held %0d cycles behind on-chip update writes, bound %0d",
+               check_hold_run, WALK_SLOTS - 1);
       end
     end
   end
@@ -875,6 +1036,14 @@ module tb_walker_env
     tree_h = aes128_encrypt(tree_key, '0);
     $display("%s: %0d pages, %0d nodes, %0d updates loaded", NAME, win_pages, base_node.size(),
              update_page.size());
+
+    // State the DRAM's times to the bound checker: the model's longest
+    // latency, the one delayed fetch below, and room for ready stalls and
+    // responses queued behind others
+    if (WRITE_SLOWDOWN > 1) begin
+      u_walker.u_bound_props.set_dram_times(longint'(latency_max + 600 + 40),
+                                            longint'(WRITE_SLOWDOWN * latency_max + 40));
+    end
 
     repeat (4) @(posedge clk);
     cold_rst_n <= 1'b1;
@@ -1286,6 +1455,60 @@ module tb_walker_env
 
     mixed_phase = 1'b0;
 
+    // A root write goes first while an update write of level 6 or 7 waits,
+    // with a node check ready. The updates carry the pages' current blocks,
+    // so the tree keeps its content.
+    $display("%s: root write first while a lower on-chip update write waits", NAME);
+    meet_mode = 1'b1;
+    for (int attempt = 0; attempt < 12 && roots_first_on_check == 0; attempt++) begin
+      int first_page;
+      int second_page;
+      int check_page;
+      int first_tag;
+      int second_tag;
+      int check_tag;
+      int waited;
+      first_page  = update_page[(2*attempt)%update_page.size()];
+      second_page = update_page[(2*attempt+1)%update_page.size()];
+      check_page  = (first_page + 61 * (attempt + 1)) % win_pages;
+      if (second_page == first_page || check_page == first_page || check_page == second_page) begin
+        continue;
+      end
+      issue(WALK_UPDATE, first_page, current[first_page], first_tag);
+      waited = 0;
+      while (!root_held_below(
+          WALK_SLOTS
+      ) && waited < MAX_WALK_CYCLES) begin
+        @(posedge clk);
+        waited++;
+      end
+      issue(WALK_UPDATE, second_page, current[second_page], second_tag);
+      issue(WALK_VERIFY, check_page, current[check_page], check_tag);
+      expect_result("first update", first_tag, 1'b0);
+      expect_result("second update", second_tag, 1'b0);
+      expect_result("check under the on-chip writes", check_tag, 1'b0);
+      $display("%s: attempt %0d, %0d root writes first, %0d with a node check ready", NAME,
+               attempt, roots_first, roots_first_on_check);
+      foreach (err_seen[i]) begin
+        $display("%s: attempt %0d error %s level %0d addr %h (pages %0d %0d check %0d)", NAME,
+                 attempt, err_seen[i].cause.name(), err_seen[i].level, err_seen[i].addr,
+                 first_page, second_page, check_page);
+      end
+      err_seen.delete();
+    end
+    meet_mode = 1'b0;
+    wait_idle("root write first");
+    if (WRITE_SLOWDOWN > 1 && (dirty_evictions == 0 || write_back_holds == 0 || fill_waits == 0)) begin
+      errors++;
+      $error(
+          "slow writes: %0d dirty evictions, %0d fetches held behind a write-back, %0d fill waits",
+          dirty_evictions, write_back_holds, fill_waits);
+    end
+    if (roots_first == 0) begin
+      errors++;
+      $error("no root write went first while a lower on-chip update write waited");
+    end
+
     // Flush with one retried write-back error
     $display("%s: flush", NAME);
     write_errors[node_line(1, 13>>3)] = 1;
@@ -1362,6 +1585,13 @@ module tb_walker_env
     $display(
         "%s: %0d fetches held behind a write-back or an update, %0d waiting expected MACs overwritten",
         NAME, hazard_holds, overwrites + slot_overwrites);
+    $display(
+        "%s: %0d dirty node evictions, %0d fetches held behind a write-back, %0d cycles of fills waiting for a write-back place (longest %0d)",
+        NAME, dirty_evictions, write_back_holds, fill_waits, longest_fill_wait);
+    $display(
+        "%s: %0d root writes first while a level 6 or 7 write waits (%0d with a node check ready), longest hold %0d cycles, longest node check hold %0d cycles, bound %0d",
+        NAME, roots_first, roots_first_on_check, longest_top_hold, longest_check_hold,
+        WALK_SLOTS - 1);
     $display("%s: %0d errors in %0d cycles", NAME, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

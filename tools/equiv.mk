@@ -7,6 +7,10 @@ EQUIV_WORK = $(CURDIR)/$(BUILD)/equiv/$(EQUIV_TOP)
 EQUIV_BUDGET ?= 3600
 EQUIV_LIBS = $(SYNTH_UNIT_LIBS)
 
+# Units whose reference holds no unknown value; gatesyn ref finding one fails
+# the check instead of giving the job golden_x: dont_care
+EQUIV_X_FREE_UNITS ?= ume_walker
+
 .PHONY: equiv
 
 # make equiv [PNR_TOP=<module>] [EQUIV_NETLIST=<file>]
@@ -21,6 +25,9 @@ equiv:
 	@if [ -n "$(EQUIV_HINTS)" ]; then cp -r $(EQUIV_HINTS) $(EQUIV_WORK)/in/hints; fi
 	@x_rule=free; \
 	  if grep -q -E '^(x|undriven|full_case|parallel_case)\b' $(EQUIV_WORK)/in/findings.txt; then \
+	    if echo " $(EQUIV_X_FREE_UNITS) " | grep -q " $(EQUIV_TOP) "; then \
+	      grep -E '^(x|undriven|full_case|parallel_case)\b' $(EQUIV_WORK)/in/findings.txt | sed 's/^/equiv: /'; \
+	      echo "equiv: $(EQUIV_TOP) must prove without don't-care values"; exit 1; fi; \
 	    x_rule=dont_care; fi; \
 	  { echo "input_paths:"; \
 	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \

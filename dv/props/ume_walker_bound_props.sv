@@ -48,6 +48,18 @@ module ume_walker_bound_props
   longint unsigned stated_read = 0;
   longint unsigned stated_write = 0;
 
+  // Take stated times from the command line, +walk_dram_read=N and
+  // +walk_dram_write=N, so a file list can give them
+  initial begin
+    longint unsigned value;
+    if ($value$plusargs("walk_dram_read=%d", value)) stated_read = value;
+    if ($value$plusargs("walk_dram_write=%d", value)) stated_write = value;
+    if (stated_read != 0 || stated_write != 0) begin
+      $display("walker bound props: DRAM reads within %0d cycles, writes within %0d", stated_read,
+               stated_write);
+    end
+  end
+
   // Call from the testbench to bound walks by the DRAM's own read and write
   // times instead of the longest ones seen so far
   function automatic void set_dram_times(input longint unsigned read_time,

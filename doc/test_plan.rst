@@ -707,6 +707,18 @@ Q-channel, initialization and key reload
        second reload of the slot is taken. Each is stored under the key that
        its acceptance cycle names.
      - passes
+   * - ``top_init_busy_edge``
+     - A one-page command runs four times with the DRAM holding the response
+       of its last write, so the testbench knows the cycle in which
+       ``INIT_BUSY`` falls (the first cycle of ``o_irq`` with only
+       ``INIT_DONE`` enabled, checked against back-to-back ``STATUS`` reads).
+       Single-line and two-line reads and full and partial writes to the
+       region are accepted in each of the last ten cycles of ``INIT_BUSY``
+       and the first three after it. Each must be refused before the fall
+       and served from it on, and the lines are read back. The run prints
+       the offset at which every burst was accepted and fails when one of
+       the last eight cycles or the first after is not hit.
+     - fails at offsets -5 to -1 on the current design, known issue
 
 Measured targets
 ~~~~~~~~~~~~~~~~

@@ -4306,6 +4306,101 @@ def scenario_other_page_overtakes():
     s.save()
 
 
+# Initialization refusal race
+RACE_BIAS = 16
+RACE_HELD_LINE = 63
+RACE_QUIET = 200
+
+
+def race_finish(s, region, key_id):
+    """The model's side of the end of a one-page command, as finish_region without the poll."""
+    m = s.model
+    m.init_running = None
+    m.initialize(key_id, region, 1)
+    for level in range(1, DRAM_LEVELS + 1):
+        m.forget(m.node_addr(level, region >> (3 * level)))
+
+
+def race_round(s, region, offsets, read_lines=1, partial=False, idents=(None, None), parity=0):
+    """A command over one page, with a write and a read planned at each offset from the fall of
+    INIT_BUSY, refused before it and served from it on. The front end takes a two-line read in two
+    cycles, so those go at every other offset, of the given parity."""
+    m = s.model
+    held = page_line(region, RACE_HELD_LINE)
+    s.sync()
+    s.op("dram_hold_b", held)
+    start_region(s, region, 1, 5)
+    done = False
+    touched = []
+    for n, offset in enumerate(sorted(offsets)):
+        if offset >= 0 and not done:
+            race_finish(s, region, 5)
+            done = True
+        read_addr = page_line(region, n * read_lines)
+        write_addr = page_line(region, 32 + n)
+        if read_lines == 1 or offset % 2 == parity:
+            s.op("race", offset + RACE_BIAS)
+            s.read_lines(read_addr, read_lines, user=5, ident=idents[0])
+            touched += [read_addr + k * LINE for k in range(read_lines)]
+        s.op("race", offset + RACE_BIAS)
+        if partial:
+            s.write(write_addr, [s.rng.randbytes(32), bytes(32)], [0xFFFF_FFFF, 0], user=5,
+                    ident=idents[1])
+        else:
+            s.write_lines(write_addr, 1, user=5, ident=idents[1])
+        touched.append(write_addr)
+    if not done:
+        race_finish(s, region, 5)
+    s.op("init_race", held, RACE_QUIET)
+    s.sync()
+    s.apb_read(REG_INIT_CMD, 5 << 8 | INIT_DONE, INIT_FIELDS)
+    s.note("lines of the round read back")
+    for addr in touched:
+        s.read_lines(addr, 1, user=5)
+    s.sync()
+    s.check_interrupts(0x1F)
+    s.clear_interrupts()
+
+
+def scenario_init_busy_edge():
+    s = Scenario("init_busy_edge", 1101)
+    s.model = RegionEngine()
+    m = s.model
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_INIT_DONE)
+    m.int_enable = INT_INIT_DONE
+    region = 13
+    s.note("data in pages 12 to 14")
+    for page in (12, 13, 14):
+        for line in range(0, 64, 8):
+            s.write_lines(page_line(page, line), 1, user=5)
+    s.sync()
+
+    s.note("page 13 initialized again with its last write response held, to time the fall of INIT_BUSY")
+    race_round(s, region, [])
+    s.note("a read and a write in each of the last eight cycles of INIT_BUSY and the first after")
+    race_round(s, region, range(-8, 1))
+    s.note("two-line reads at even offsets and partial writes from ten cycles before the fall to two after")
+    race_round(s, region, range(-10, 3), read_lines=2, partial=True)
+    s.note("two-line reads at odd offsets and full writes from nine cycles before the fall to one after")
+    race_round(s, region, range(-9, 2), read_lines=2, parity=1)
+    s.note("the same cycles with every read on one ID and every write on another")
+    race_round(s, region, range(-8, 1), idents=(7, 8))
+    s.op("race_report")
+
+    s.note("pages around the region are served")
+    for page in (12, 14):
+        for line in range(0, 64, 8):
+            s.read_lines(page_line(page, line), 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -4406,6 +4501,7 @@ def main():
     scenario_init_refused_held()
     scenario_id_order_across_pages()
     scenario_other_page_overtakes()
+    scenario_init_busy_edge()
 
 
 if __name__ == "__main__":

@@ -202,6 +202,11 @@ module tb_axi_master
     return $urandom_range(99) < pct;
   endfunction
 
+  // Present a burst only once its planned cycle has been set and reached
+  function automatic bit due(input axi_txn txn);
+    return !txn.deferred && txn.not_before <= i_cycle;
+  endfunction
+
   initial begin
     o_arvalid = 1'b0;
     o_awvalid = 1'b0;
@@ -223,7 +228,8 @@ module tb_axi_master
         ar_current = null;
         o_arvalid <= 1'b0;
       end
-      if (ar_current == null && ar_queue.size() > 0 && !gap(valid_gap_pct)) begin
+      if (ar_current == null && ar_queue.size() > 0 && due(ar_queue[0]) &&
+          !gap(valid_gap_pct)) begin
         ar_current = ar_queue.pop_front();
         rd_expect[ar_current.id].push_back(ar_current);
         o_arvalid <= 1'b1;
@@ -251,7 +257,8 @@ module tb_axi_master
         aw_current = null;
         o_awvalid <= 1'b0;
       end
-      if (aw_current == null && aw_queue.size() > 0 && !gap(valid_gap_pct)) begin
+      if (aw_current == null && aw_queue.size() > 0 && due(aw_queue[0]) &&
+          !gap(valid_gap_pct)) begin
         aw_current = aw_queue.pop_front();
         wr_expect[aw_current.id].push_back(aw_current);
         o_awvalid <= 1'b1;
@@ -336,7 +343,9 @@ module tb_axi_master
               txn.resp = txn.old_resp;
             end
           end
+          txn.seen_resp = i_rresp;
           if ((i_rdata & mask) !== (txn.data[beat] & mask) || i_rresp !== txn.resp[beat]) begin
+            txn.mismatch = 1'b1;
             errors++;
             if (errors <= REPORT_LIMIT)
               $error(
@@ -398,7 +407,9 @@ module tb_axi_master
                   i_bid
               );
           end
+          txn.seen_resp = i_bresp;
           if (i_bresp !== txn.resp[0]) begin
+            txn.mismatch = 1'b1;
             errors++;
             if (errors <= REPORT_LIMIT)
               $error(

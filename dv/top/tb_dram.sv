@@ -91,6 +91,14 @@ module tb_dram
   longint read_latency_max_seen = 0;
   longint write_latency_max_seen = 0;
 
+  // Write responses slower than reads by this factor, off at 0 or 1
+  int unsigned write_slowdown = 0;
+
+  // One line whose write response is held until a release cycle
+  bit b_hold = 1'b0;
+  line_index_t b_hold_line;
+  longint b_release_cycle = 0;
+
   // Metadata region for the traffic counts
   logic [39:0] meta_lo = '0;
   logic [39:0] meta_hi = '0;
@@ -235,10 +243,28 @@ module tb_dram
 
   function automatic longint write_delay();
     longint delay;
+    if (write_slowdown > 1) begin
+      delay = random_latency ? draw(read_min, read_max) : longint'(read_latency) + jitter();
+      delay *= longint'(write_slowdown);
+      if (delay > write_latency_max_seen) write_latency_max_seen = delay;
+      return delay;
+    end
     if (!random_latency) return longint'(write_latency) + jitter();
     delay = draw(write_min, write_max);
     if (delay > write_latency_max_seen) write_latency_max_seen = delay;
     return delay;
+  endfunction
+
+  // True while the held line's write has been committed and waits for its release
+  function automatic bit b_held_pending();
+    if (!b_hold) return 1'b0;
+    foreach (b_pending[i]) if (b_pending[i].addr[39:6] == b_hold_line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The held response goes out in its release cycle at the earliest
+  function automatic bit b_held(input dram_req req);
+    return b_hold && req.addr[39:6] == b_hold_line && i_cycle + 1 < b_release_cycle;
   endfunction
 
   // Oldest request of its ID that is due, picked at random when reordering
@@ -249,7 +275,7 @@ module tb_dram
     foreach (queue[i]) begin
       if (!seen.exists(queue[i].id)) begin
         seen[queue[i].id] = 1'b1;
-        if (queue[i].ready_cycle <= i_cycle) eligible.push_back(i);
+        if (queue[i].ready_cycle <= i_cycle && (reads || !b_held(queue[i]))) eligible.push_back(i);
       end
     end
     if (eligible.size() == 0) return -1;

@@ -754,6 +754,7 @@ module tb_top;
   task automatic send(input axi_txn txn);
     if (ordered_next) wait_accept(last_txn);
     ordered_next = 1'b0;
+    race_mark(txn);
     u_master.send(txn);
     last_txn = txn;
     if (txn.write) last_write = txn;
@@ -1195,6 +1196,235 @@ module tb_top;
              cycle, low[0], high[0], low[1], high[1], low[2], high[2]);
   endtask
 
+  // Initialization refusal race
+  localparam int RACE_BIAS = 16;
+  localparam int RACE_FIRST = -8;
+  localparam int RACE_LAST = 0;
+  localparam longint RACE_LIMIT = 20000;
+
+  bit race_next = 1'b0;
+  int race_next_offset = 0;
+  axi_txn race_txns[$];
+  longint race_lag = -1;
+  bit race_armed = 1'b0;
+  longint race_fall = -1;
+  longint race_poll_setup[$];
+  logic race_poll_busy[$];
+  int unsigned race_read_hits[int];
+  int unsigned race_write_hits[int];
+  int unsigned race_read_wrong[int];
+  int unsigned race_write_wrong[int];
+
+  // Take the first cycle of the interrupt, which rises as INIT_BUSY falls
+  always @(posedge clk) begin
+    if (race_armed && irq === 1'b1 && race_fall < 0) race_fall = cycle;
+  end
+
+  // Hold back the next burst for its planned offset
+  function automatic void race_mark(input axi_txn txn);
+    if (!race_next) return;
+    race_next = 1'b0;
+    txn.deferred = 1'b1;
+    txn.race_offset = race_next_offset;
+    race_txns.push_back(txn);
+  endfunction
+
+  // Read STATUS back to back until a few cycles after the interrupt
+  task automatic race_poll(input longint start);
+    longint setup;
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= REG_STATUS;
+    pwdata <= '0;
+    pstrb <= 4'h0;
+    forever begin
+      setup = cycle + 1;
+      @(posedge clk);
+      penable <= 1'b1;
+      @(posedge clk);
+      if (pready !== 1'b1) begin
+        tb_errors++;
+        $error("race: PREADY low in the access phase of a STATUS read");
+      end
+      race_poll_setup.push_back(setup);
+      race_poll_busy.push_back(prdata[ST_INIT_BUSY]);
+      penable <= 1'b0;
+      if (race_fall >= 0 && cycle > race_fall + 6 || cycle - start > RACE_LIMIT) begin
+        psel <= 1'b0;
+        break;
+      end
+    end
+    tb_progress = cycle;
+  endtask
+
+  // Release the held response, place the bursts around the fall of INIT_BUSY and check offsets
+  task automatic init_race(input logic [39:0] held, input longint quiet);
+    longint start;
+    longint release_at;
+    longint lag;
+    longint b_cycle;
+    int first_offset;
+    int unsigned misses;
+
+    // Wait until the held write is the only transaction left
+    start = cycle;
+    while (!u_dram.b_held_pending() || u_dram.outstanding != 1 ||
+           cycle - u_dram.last_progress < quiet) begin
+      @(posedge clk);
+      if (cycle - start > RACE_LIMIT) begin
+        tb_errors++;
+        $error("race: the write of %h was not the last one left after %0d cycles", held,
+               RACE_LIMIT);
+        return;
+      end
+    end
+    tb_progress = cycle;
+    $display("[%0d] race: initialization writes done except %h, held for %0d cycles", cycle,
+             held, cycle - start);
+
+    // Plan the release so that the earliest burst can still be presented in time
+    first_offset = 0;
+    foreach (race_txns[i]) begin
+      if (race_txns[i].race_offset < first_offset) first_offset = race_txns[i].race_offset;
+    end
+    if (race_lag < 0 && race_txns.size() != 0) begin
+      tb_errors++;
+      $error("race: bursts planned before the lag from the response to the interrupt is known");
+    end
+    release_at = cycle + 4;
+    if (race_lag >= 0 && release_at + race_lag + first_offset < cycle + 3) begin
+      release_at = cycle + 3 - race_lag - first_offset;
+    end
+    if (irq !== 1'b0) begin
+      tb_errors++;
+      $error("race: interrupt already high before the release");
+    end
+    race_fall = -1;
+    race_armed = 1'b1;
+    u_dram.b_release_cycle = release_at;
+    foreach (race_txns[i]) begin
+      race_txns[i].not_before = release_at + race_lag + race_txns[i].race_offset - 1;
+      race_txns[i].deferred = 1'b0;
+    end
+    $display("[%0d] race: response released in cycle %0d, INIT_BUSY expected to fall in cycle %0d",
+             cycle, release_at, race_lag < 0 ? -1 : release_at + race_lag);
+    race_poll(start);
+    race_armed = 1'b0;
+    u_dram.b_hold = 1'b0;
+    if (race_fall < 0) begin
+      tb_errors++;
+      $error("race: no interrupt within %0d cycles", RACE_LIMIT);
+      race_txns.delete();
+      return;
+    end
+
+    // Measure the lag from the response to the fall
+    b_cycle = u_dram.write_b_cycle.exists(held[39:6]) ? u_dram.write_b_cycle[held[39:6]] : -1;
+    if (b_cycle != release_at) begin
+      tb_errors++;
+      $error("race: held response in cycle %0d, planned for %0d", b_cycle, release_at);
+    end
+    lag = race_fall - b_cycle;
+    $display("[%0d] race: INIT_BUSY fell in cycle %0d, %0d cycles after the last write response",
+             cycle, race_fall, lag);
+    if (race_lag < 0) race_lag = lag;
+    else if (lag != race_lag) $display("[%0d] race: lag %0d differs from %0d", cycle, lag, race_lag);
+
+    // Check STATUS reads against the interrupt
+    foreach (race_poll_setup[i]) begin
+      if (race_poll_busy[i] !== (race_poll_setup[i] < race_fall)) begin
+        tb_errors++;
+        $error("race: STATUS read set up in cycle %0d reads INIT_BUSY %b, interrupt rose in cycle %0d",
+               race_poll_setup[i], race_poll_busy[i], race_fall);
+      end
+    end
+    $display("[%0d] race: %0d STATUS reads agree with the interrupt", cycle, race_poll_setup.size());
+    race_poll_setup.delete();
+    race_poll_busy.delete();
+
+    // Compare each acceptance with its plan
+    while (u_master.unaccepted != 0) @(posedge clk);
+    misses = 0;
+    foreach (race_txns[i]) begin
+      axi_txn txn;
+      int offset;
+      txn = race_txns[i];
+      offset = int'(txn.accept_cycle - race_fall);
+      $display("[%0d] race: %s %0d at %h accepted in cycle %0d, offset %0d, planned %0d, %s",
+               cycle, txn.write ? "write" : "read", txn.number, txn.addr, txn.accept_cycle,
+               offset, txn.race_offset, txn.race_offset < 0 ? "refused" : "served");
+      if (offset != txn.race_offset) begin
+        misses++;
+        tb_errors++;
+        $error("race: %s %0d accepted at offset %0d, planned %0d", txn.write ? "write" : "read",
+               txn.number, offset, txn.race_offset);
+      end
+      if (txn.write) race_write_hits[offset]++;
+      else race_read_hits[offset]++;
+    end
+    $display("[%0d] race: %0d bursts, %0d off their planned cycle", cycle, race_txns.size(), misses);
+
+    // Print each response against the specification's outcome
+    wait_all();
+    foreach (race_txns[i]) begin
+      axi_txn txn;
+      txn = race_txns[i];
+      $display("[%0d] race: offset %0d %s at %h answered %s, expected %s%s", cycle,
+               int'(txn.accept_cycle - race_fall), txn.write ? "write" : "read", txn.addr,
+               txn.seen_resp == 2'b00 ? "OKAY" : "SLVERR", txn.race_offset < 0 ? "SLVERR" : "OKAY",
+               txn.mismatch ? ", MISMATCH" : "");
+      if (txn.mismatch) begin
+        if (txn.write) race_write_wrong[int'(txn.accept_cycle - race_fall)]++;
+        else race_read_wrong[int'(txn.accept_cycle - race_fall)]++;
+      end
+    end
+    race_txns.delete();
+  endtask
+
+  // Print the cycles hit and require each of the last eight and the first after
+  task automatic race_report();
+    for (int offset = RACE_FIRST; offset <= RACE_LAST; offset++) begin
+      int unsigned reads;
+      int unsigned writes;
+      reads  = race_read_hits.exists(offset) ? race_read_hits[offset] : 0;
+      writes = race_write_hits.exists(offset) ? race_write_hits[offset] : 0;
+      $display(
+          "[%0d] race: offset %0d from the fall of INIT_BUSY, %0d reads and %0d writes accepted, %0d and %0d answered wrongly",
+          cycle, offset, reads, writes, race_read_wrong.exists(offset) ? race_read_wrong[offset] : 0,
+          race_write_wrong.exists(offset) ? race_write_wrong[offset] : 0);
+      if (reads == 0 || writes == 0) begin
+        tb_errors++;
+        $error("race: no read or no write accepted at offset %0d", offset);
+      end
+    end
+  endtask
+
+  task automatic race_op(input string op);
+    case (op)
+      "race": begin
+        race_next = 1'b1;
+        race_next_offset = int'(number()) - RACE_BIAS;
+      end
+      "dram_hold_b": begin
+        logic [39:0] addr;
+        addr = 40'(number());
+        u_dram.b_hold = 1'b1;
+        u_dram.b_hold_line = addr[39:6];
+        u_dram.b_release_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
+      end
+      "init_race": begin
+        logic [39:0] held;
+        held = 40'(number());
+        init_race(held, longint'(number()));
+      end
+      "race_report": race_report();
+      "dram_write_slow": u_dram.write_slowdown = int'(number());
+      default: ;
+    endcase
+  endtask
+
   // Scenario interpreter
   initial begin
     string op;
@@ -1503,6 +1733,7 @@ module tb_top;
           write_latency_report();
           u_master.history_on = 1'b0;
         end
+        "race", "dram_hold_b", "init_race", "race_report", "dram_write_slow": race_op(op);
         default: begin
           $error("scenario %s: unknown operation '%s'", scenario_name, op);
           finish_test(1'b1);

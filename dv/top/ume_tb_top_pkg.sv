@@ -32,6 +32,12 @@ package ume_tb_top_pkg;
     longint issue_cycle;
     longint accept_cycle;
     longint first_cycle;
+    // Burst held back until a cycle set at run time, for acceptance at a planned offset
+    bit deferred;
+    int race_offset;
+    longint not_before;
+    logic [1:0] seen_resp;
+    bit mismatch;
   endclass
 
   // Background and stream data, one 32-bit word per aligned address

@@ -593,6 +593,16 @@ traffic drains).
        whole metadata image.
      - none
      - passes
+   * - ``top_walk_slow_writes``
+     - The DRAM answers every write three times later than a read. In six
+       rounds, dirty counter blocks of pages 8 to 15 are evicted by cold
+       walks while level-1 node 1 and level-2 node 0, dirtied by their update
+       walks, are evicted and walks of the same pages wait for their
+       write-backs. Three rounds fail two write-backs of each node first, and
+       two use random latency. The data is checked, and the walker's bound
+       checkers must not fire.
+     - none
+     - passes
 
 Resets
 ~~~~~~
@@ -717,7 +727,10 @@ Q-channel, initialization and key reload
        and the first three after it. Each must be refused before the fall
        and served from it on, and the lines are read back. The run prints
        the offset at which every burst was accepted and fails when one of
-       the last eight cycles or the first after is not hit.
+       the last eight cycles or the first after is not hit. A last command
+       is started so that a read and a write are accepted in each of the
+       four cycles before ``INIT_BUSY`` rises, which are served ahead of the
+       command, and in each of its first four cycles, which are refused.
      - fails at offsets -5 to -1 on the current design, known issue
 
 Measured targets

@@ -4362,11 +4362,46 @@ def race_round(s, region, offsets, read_lines=1, partial=False, idents=(None, No
     s.clear_interrupts()
 
 
+def race_start_round(s, region, offsets):
+    """A start timed so that a read and a write of the region are accepted at each offset from the
+    first cycle of INIT_BUSY, served ahead of the command before it and refused from it on."""
+    m = s.model
+    s.sync()
+    m.init_page, m.init_pages, m.init_key = region, 1, 5
+    m.init_done, m.init_refused = True, False
+    s.apb_write(REG_INIT_PAGE, region)
+    s.apb_write(REG_INIT_PAGES, 1)
+    touched = []
+    for n, offset in enumerate(sorted(offsets)):
+        if offset >= 0:
+            m.init_running = (region, region + 1)
+        s.op("race", offset + RACE_BIAS)
+        s.read_lines(page_line(region, n), 1, user=5)
+        s.op("race", offset + RACE_BIAS)
+        s.write_lines(page_line(region, 32 + n), 1, user=5)
+        touched += [page_line(region, n), page_line(region, 32 + n)]
+    m.init_running = (region, region + 1)
+    s.op("init_start_race", 5 << 8 | 1)
+    s.sync()
+    s.poll(REG_STATUS, ST_INIT_BUSY, 0, 20_000 + 400)
+    s.apb_read(REG_INIT_CMD, 5 << 8 | INIT_DONE, INIT_FIELDS)
+    race_finish(s, region, 5)
+    s.note("lines of the round read back")
+    for addr in touched:
+        s.read_lines(addr, 1, user=5)
+    s.sync()
+    s.check_interrupts(0x1F)
+    s.clear_interrupts()
+
+
 def scenario_init_busy_edge():
     s = Scenario("init_busy_edge", 1101)
     s.model = RegionEngine()
     m = s.model
     s.quiet_timing()
+
+    # Keep the valids and the DRAM exact for the planned cycles, and vary RREADY and BREADY by seed
+    s.pacing(0, 30, 0, 0)
     s.op("watchdog", 100000)
     s.bring_up(32, [5], 5)
     s.apb_write(REG_INT_ENABLE, INT_INIT_DONE)
@@ -4389,6 +4424,8 @@ def scenario_init_busy_edge():
     s.note("the same cycles with every read on one ID and every write on another")
     race_round(s, region, range(-8, 1), idents=(7, 8))
     s.op("race_report")
+    s.note("a read and a write in each of the four cycles before INIT_BUSY rises and the first four of it")
+    race_start_round(s, region, range(-4, 4))
 
     s.note("pages around the region are served")
     for page in (12, 14):
@@ -4399,6 +4436,56 @@ def scenario_init_busy_edge():
     s.check_error_log()
     s.expect_window()
     s.save()
+
+
+# Walk bound with slow DRAM writes
+WRITE_SLOWDOWN = 3
+
+
+def slow_write_round(s, round_index, pages, retries=0):
+    """Dirty counter blocks of pages, then their evictions, dirty node evictions and verify walks
+    under those nodes, all in one group. With retries, the write-backs of level-1 node 1 and
+    level-2 node 0 fail that many times first."""
+    m = s.model
+    group = round_index % 2
+    s.note("round %d: pages %d to %d written, then their counter blocks and nodes evicted under walks"
+           % (round_index, pages[0], pages[-1]))
+    for page in pages:
+        s.write_lines(page_line(page, 1 + round_index), 1, user=1, ident=1)
+    s.sync()
+    if retries:
+        s.note("the next %d write-backs of both nodes fail and are retried" % retries)
+        s.op("dram_error", 1, m.node_addr(1, 1), SLVERR, retries)
+        s.op("dram_error", 1, m.node_addr(2, 0), SLVERR, retries)
+    for page in pages:
+        evict_counter(s, page, group)
+        s.read_lines(page_line(page, 1 + round_index), 1, user=1, ident=2)
+    evict_level1(s, 9, group)
+    evict_level2_node0(s)
+    for page in pages:
+        s.read_lines(page_line(page, 40 + round_index), 1, user=1, ident=3)
+    s.sync()
+
+
+def scenario_walk_slow_writes():
+    s = model_setup("walk_slow_writes", 1102, 4128)
+    m = s.model
+    watch(s, 0, m.node_addr(1, 1))
+    watch(s, 1, m.node_addr(2, 0))
+    s.note("write responses three times slower than read data")
+    s.op("dram_write_slow", WRITE_SLOWDOWN)
+    for round_index in range(4):
+        slow_write_round(s, round_index, list(range(8, 16)), retries=2 * (round_index % 2))
+    s.note("random read latency from 20 to 120 cycles, writes three times that")
+    s.op("dram_random", 0x5EED_0002, 20, 120, 0, 0)
+    for round_index in range(4, 6):
+        slow_write_round(s, round_index, list(range(8, 16)), retries=2 * (round_index % 2))
+    s.op("dram_random", 0, 0, 0, 0, 0)
+    s.op("dram_write_slow", 0)
+    reached(s, 0, 2, 1, "level-1 node 1")
+    reached(s, 1, 2, 1, "level-2 node 0")
+    s.expect_window(sample=0.0)
+    model_end(s)
 
 
 def check_examples():
@@ -4502,6 +4589,7 @@ def main():
     scenario_id_order_across_pages()
     scenario_other_page_overtakes()
     scenario_init_busy_edge()
+    scenario_walk_slow_writes()
 
 
 if __name__ == "__main__":

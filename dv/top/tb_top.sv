@@ -1266,7 +1266,6 @@ module tb_top;
     longint lag;
     longint b_cycle;
     int first_offset;
-    int unsigned misses;
 
     // Wait until the held write is the only transaction left
     start = cycle;
@@ -1344,43 +1343,78 @@ module tb_top;
     race_poll_setup.delete();
     race_poll_busy.delete();
 
-    // Compare each acceptance with its plan
+    race_check(race_fall, 1'b1);
+  endtask
+
+  // Compare each acceptance with its plan, and each response with the outcome of its offset
+  task automatic race_check(input longint reference, input bit fall);
+    int unsigned slips;
+    slips = 0;
     while (u_master.unaccepted != 0) @(posedge clk);
-    misses = 0;
     foreach (race_txns[i]) begin
       axi_txn txn;
       int offset;
+      bit refused;
       txn = race_txns[i];
-      offset = int'(txn.accept_cycle - race_fall);
+      offset = int'(txn.accept_cycle - reference);
+      refused = fall ? txn.race_offset < 0 : txn.race_offset >= 0;
       $display("[%0d] race: %s %0d at %h accepted in cycle %0d, offset %0d, planned %0d, %s",
                cycle, txn.write ? "write" : "read", txn.number, txn.addr, txn.accept_cycle,
-               offset, txn.race_offset, txn.race_offset < 0 ? "refused" : "served");
-      if (offset != txn.race_offset) begin
-        misses++;
+               offset, txn.race_offset, refused ? "refused" : "served");
+      if (offset != txn.race_offset) slips++;
+
+      // A slip that keeps the side of the edge keeps the outcome
+      if ((offset < 0) != (txn.race_offset < 0)) begin
         tb_errors++;
-        $error("race: %s %0d accepted at offset %0d, planned %0d", txn.write ? "write" : "read",
-               txn.number, offset, txn.race_offset);
+        $error("race: %s %0d accepted at offset %0d, planned %0d, across the edge",
+               txn.write ? "write" : "read", txn.number, offset, txn.race_offset);
       end
-      if (txn.write) race_write_hits[offset]++;
-      else race_read_hits[offset]++;
+      if (fall && txn.write) race_write_hits[offset]++;
+      if (fall && !txn.write) race_read_hits[offset]++;
     end
-    $display("[%0d] race: %0d bursts, %0d off their planned cycle", cycle, race_txns.size(), misses);
+    $display("[%0d] race: %0d bursts, %0d off their planned cycle", cycle, race_txns.size(), slips);
 
     // Print each response against the specification's outcome
     wait_all();
     foreach (race_txns[i]) begin
       axi_txn txn;
+      bit refused;
       txn = race_txns[i];
+      refused = fall ? txn.race_offset < 0 : txn.race_offset >= 0;
       $display("[%0d] race: offset %0d %s at %h answered %s, expected %s%s", cycle,
-               int'(txn.accept_cycle - race_fall), txn.write ? "write" : "read", txn.addr,
-               txn.seen_resp == 2'b00 ? "OKAY" : "SLVERR", txn.race_offset < 0 ? "SLVERR" : "OKAY",
+               int'(txn.accept_cycle - reference), txn.write ? "write" : "read", txn.addr,
+               txn.seen_resp == 2'b00 ? "OKAY" : "SLVERR", refused ? "SLVERR" : "OKAY",
                txn.mismatch ? ", MISMATCH" : "");
-      if (txn.mismatch) begin
-        if (txn.write) race_write_wrong[int'(txn.accept_cycle - race_fall)]++;
-        else race_read_wrong[int'(txn.accept_cycle - race_fall)]++;
+      if (fall && txn.mismatch) begin
+        if (txn.write) race_write_wrong[int'(txn.accept_cycle - reference)]++;
+        else race_read_wrong[int'(txn.accept_cycle - reference)]++;
       end
     end
     race_txns.delete();
+  endtask
+
+  // Start a command with the held-back bursts placed around the first cycle of INIT_BUSY
+  task automatic init_start_race(input logic [APB_DATA_W-1:0] command);
+    localparam int unsigned LEAD = 8;
+    longint rise;
+    logic [APB_DATA_W-1:0] status;
+
+    // The write's setup phase follows the LEAD-th edge from here, so INIT_BUSY rises two later
+    @(posedge clk);
+    rise = cycle + LEAD + 3;
+    foreach (race_txns[i]) begin
+      race_txns[i].not_before = rise + race_txns[i].race_offset - 1;
+      race_txns[i].deferred = 1'b0;
+    end
+    $display("[%0d] race: INIT_CMD written so that INIT_BUSY rises in cycle %0d", cycle, rise);
+    repeat (LEAD - 1) @(posedge clk);
+    apb_write(REG_INIT_CMD, command, 4'hF, 1'b0);
+    apb_read(REG_STATUS, status, 1'b0);
+    if (status[ST_INIT_BUSY] !== 1'b1) begin
+      tb_errors++;
+      $error("race: STATUS read right after the start has INIT_BUSY %b", status[ST_INIT_BUSY]);
+    end
+    race_check(rise, 1'b0);
   endtask
 
   // Print the cycles hit and require each of the last eight and the first after
@@ -1420,6 +1454,7 @@ module tb_top;
         init_race(held, longint'(number()));
       end
       "race_report": race_report();
+      "init_start_race": init_start_race(APB_DATA_W'(number()));
       "dram_write_slow": u_dram.write_slowdown = int'(number());
       default: ;
     endcase
@@ -1733,7 +1768,8 @@ module tb_top;
           write_latency_report();
           u_master.history_on = 1'b0;
         end
-        "race", "dram_hold_b", "init_race", "race_report", "dram_write_slow": race_op(op);
+        "race", "dram_hold_b", "init_race", "race_report", "dram_write_slow", "init_start_race":
+        race_op(op);
         default: begin
           $error("scenario %s: unknown operation '%s'", scenario_name, op);
           finish_test(1'b1);

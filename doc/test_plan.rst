@@ -599,8 +599,10 @@ traffic drains).
        walks while level-1 node 1 and level-2 node 0, dirtied by their update
        walks, are evicted and walks of the same pages wait for their
        write-backs. Three rounds fail two write-backs of each node first, and
-       two use random latency. The data is checked, and the walker's bound
-       checkers must not fire.
+       two use random latency. The data is checked, the walker's bound
+       checkers must not fire, and each node must be read again within ten
+       cycles of one of its write responses, which shows a walk that waited
+       for the write-back.
      - none
      - passes
 

@@ -4484,6 +4484,9 @@ def scenario_walk_slow_writes():
     s.op("dram_write_slow", 0)
     reached(s, 0, 2, 1, "level-1 node 1")
     reached(s, 1, 2, 1, "level-2 node 0")
+    s.note("walks that fetched a node right after its write-back")
+    s.op("dram_watch_refetch", 0, 1)
+    s.op("dram_watch_refetch", 1, 1)
     s.expect_window(sample=0.0)
     model_end(s)
 

@@ -112,6 +112,11 @@ module tb_dram
   logic [39:0] watch_lo[2] = '{'0, '0};
   logic [39:0] watch_hi[2] = '{'0, '0};
 
+  // Reads of a watched range soon after one of its write responses, as a fetch that waited
+  localparam longint REFETCH_GAP = 10;
+  longint watch_last_b[2] = '{-1, -1};
+  longint watch_refetches[2] = '{0, 0};
+
   int unsigned errors = 0;
   int unsigned outstanding = 0;
   longint last_progress = 0;
@@ -205,6 +210,9 @@ module tb_dram
       if (addr >= watch_lo[i] && addr < watch_hi[i]) begin
         if (write) watch_writes[i]++;
         else watch_reads[i]++;
+        if (!write && watch_last_b[i] >= 0 && i_cycle - watch_last_b[i] <= REFETCH_GAP) begin
+          watch_refetches[i]++;
+        end
       end
     end
   endfunction
@@ -457,6 +465,9 @@ module tb_dram
         write_ids.delete(o_bid);
         write_lines.delete(b_addr[39:6]);
         write_b_cycle[b_addr[39:6]] = i_cycle;
+        for (int i = 0; i < 2; i++) begin
+          if (b_addr >= watch_lo[i] && b_addr < watch_hi[i]) watch_last_b[i] = i_cycle;
+        end
         o_bvalid <= 1'b0;
         last_progress = i_cycle;
         outstanding--;

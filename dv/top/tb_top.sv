@@ -1456,6 +1456,19 @@ module tb_top;
       "race_report": race_report();
       "init_start_race": init_start_race(APB_DATA_W'(number()));
       "dram_write_slow": u_dram.write_slowdown = int'(number());
+      "dram_watch_refetch": begin
+        int slot;
+        longint least;
+        slot  = int'(number());
+        least = longint'(number());
+        $display("[%0d] %0d reads of %h..%h within %0d cycles of its write response, at least %0d expected",
+                 cycle, u_dram.watch_refetches[slot], u_dram.watch_lo[slot], u_dram.watch_hi[slot],
+                 u_dram.REFETCH_GAP, least);
+        if (u_dram.watch_refetches[slot] < least) begin
+          tb_errors++;
+          $error("too few fetches of %h right after its write-back", u_dram.watch_lo[slot]);
+        end
+      end
       default: ;
     endcase
   endtask
@@ -1659,6 +1672,8 @@ module tb_top;
           u_dram.watch_hi[slot] = 40'(number());
           u_dram.watch_reads[slot] = 0;
           u_dram.watch_writes[slot] = 0;
+          u_dram.watch_last_b[slot] = -1;
+          u_dram.watch_refetches[slot] = 0;
         end
         "dram_watch_check": begin
           int slot;
@@ -1768,7 +1783,8 @@ module tb_top;
           write_latency_report();
           u_master.history_on = 1'b0;
         end
-        "race", "dram_hold_b", "init_race", "race_report", "dram_write_slow", "init_start_race":
+        "race", "dram_hold_b", "init_race", "race_report", "dram_write_slow", "init_start_race",
+            "dram_watch_refetch":
         race_op(op);
         default: begin
           $error("scenario %s: unknown operation '%s'", scenario_name, op);

@@ -593,6 +593,18 @@ traffic drains).
        whole metadata image.
      - none
      - passes
+   * - ``top_walk_slow_writes``
+     - The DRAM answers every write three times later than a read. In six
+       rounds, dirty counter blocks of pages 8 to 15 are evicted by cold
+       walks while level-1 node 1 and level-2 node 0, dirtied by their update
+       walks, are evicted and walks of the same pages wait for their
+       write-backs. Three rounds fail two write-backs of each node first, and
+       two use random latency. The data is checked, the walker's bound
+       checkers must not fire, and each node must be read again within ten
+       cycles of one of its write responses, which shows a walk that waited
+       for the write-back.
+     - none
+     - passes
 
 Resets
 ~~~~~~
@@ -707,6 +719,21 @@ Q-channel, initialization and key reload
        second reload of the slot is taken. Each is stored under the key that
        its acceptance cycle names.
      - passes
+   * - ``top_init_busy_edge``
+     - A one-page command runs four times with the DRAM holding the response
+       of its last write, so the testbench knows the cycle in which
+       ``INIT_BUSY`` falls (the first cycle of ``o_irq`` with only
+       ``INIT_DONE`` enabled, checked against back-to-back ``STATUS`` reads).
+       Single-line and two-line reads and full and partial writes to the
+       region are accepted in each of the last ten cycles of ``INIT_BUSY``
+       and the first three after it. Each must be refused before the fall
+       and served from it on, and the lines are read back. The run prints
+       the offset at which every burst was accepted and fails when one of
+       the last eight cycles or the first after is not hit. A last command
+       is started so that a read and a write are accepted in each of the
+       four cycles before ``INIT_BUSY`` rises, which are served ahead of the
+       command, and in each of its first four cycles, which are refused.
+     - fails at offsets -5 to -1 on the current design, known issue
 
 Measured targets
 ~~~~~~~~~~~~~~~~

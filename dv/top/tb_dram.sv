@@ -91,6 +91,14 @@ module tb_dram
   longint read_latency_max_seen = 0;
   longint write_latency_max_seen = 0;
 
+  // Write responses slower than reads by this factor, off at 0 or 1
+  int unsigned write_slowdown = 0;
+
+  // One line whose write response is held until a release cycle
+  bit b_hold = 1'b0;
+  line_index_t b_hold_line;
+  longint b_release_cycle = 0;
+
   // Metadata region for the traffic counts
   logic [39:0] meta_lo = '0;
   logic [39:0] meta_hi = '0;
@@ -103,6 +111,11 @@ module tb_dram
   longint watch_writes[2] = '{0, 0};
   logic [39:0] watch_lo[2] = '{'0, '0};
   logic [39:0] watch_hi[2] = '{'0, '0};
+
+  // Reads of a watched range soon after one of its write responses, as a fetch that waited
+  localparam longint REFETCH_GAP = 10;
+  longint watch_last_b[2] = '{-1, -1};
+  longint watch_refetches[2] = '{0, 0};
 
   int unsigned errors = 0;
   int unsigned outstanding = 0;
@@ -197,6 +210,9 @@ module tb_dram
       if (addr >= watch_lo[i] && addr < watch_hi[i]) begin
         if (write) watch_writes[i]++;
         else watch_reads[i]++;
+        if (!write && watch_last_b[i] >= 0 && i_cycle - watch_last_b[i] <= REFETCH_GAP) begin
+          watch_refetches[i]++;
+        end
       end
     end
   endfunction
@@ -235,10 +251,28 @@ module tb_dram
 
   function automatic longint write_delay();
     longint delay;
+    if (write_slowdown > 1) begin
+      delay = random_latency ? draw(read_min, read_max) : longint'(read_latency) + jitter();
+      delay *= longint'(write_slowdown);
+      if (delay > write_latency_max_seen) write_latency_max_seen = delay;
+      return delay;
+    end
     if (!random_latency) return longint'(write_latency) + jitter();
     delay = draw(write_min, write_max);
     if (delay > write_latency_max_seen) write_latency_max_seen = delay;
     return delay;
+  endfunction
+
+  // True while the held line's write has been committed and waits for its release
+  function automatic bit b_held_pending();
+    if (!b_hold) return 1'b0;
+    foreach (b_pending[i]) if (b_pending[i].addr[39:6] == b_hold_line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The held response goes out in its release cycle at the earliest
+  function automatic bit b_held(input dram_req req);
+    return b_hold && req.addr[39:6] == b_hold_line && i_cycle + 1 < b_release_cycle;
   endfunction
 
   // Oldest request of its ID that is due, picked at random when reordering
@@ -249,7 +283,7 @@ module tb_dram
     foreach (queue[i]) begin
       if (!seen.exists(queue[i].id)) begin
         seen[queue[i].id] = 1'b1;
-        if (queue[i].ready_cycle <= i_cycle) eligible.push_back(i);
+        if (queue[i].ready_cycle <= i_cycle && (reads || !b_held(queue[i]))) eligible.push_back(i);
       end
     end
     if (eligible.size() == 0) return -1;
@@ -431,6 +465,9 @@ module tb_dram
         write_ids.delete(o_bid);
         write_lines.delete(b_addr[39:6]);
         write_b_cycle[b_addr[39:6]] = i_cycle;
+        for (int i = 0; i < 2; i++) begin
+          if (b_addr >= watch_lo[i] && b_addr < watch_hi[i]) watch_last_b[i] = i_cycle;
+        end
         o_bvalid <= 1'b0;
         last_progress = i_cycle;
         outstanding--;

@@ -1446,8 +1446,6 @@ Runs outside the tests
 Each unit is synthesized alone at the slow corner against the 2.60 ns clock
 with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
 of each. The AES lanes run two rounds per stage (DR-14). One lane alone meets
-the clock by 99.0 ps and the pool by 29.5 ps. ``make synth`` of the whole
-design has not been run at two rounds per stage. Earlier whole-design runs
-gave paths inside the lanes about 140 ps less slack than the lane alone, so
-the whole design may still miss the clock there. The whole design has not
-been placed or routed.
+the clock by 99.0 ps and the pool by 29.5 ps, but ``make synth`` of the whole
+design (``JOBS=3``) misses it by 35.4 ps on six endpoints inside the lanes.
+The whole design has not been placed or routed.

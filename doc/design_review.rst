@@ -441,9 +441,9 @@ every test, with the results of the last ``make formal``.
      - major
      - The walker states its bound in its source.
      - * No proof. See the gaps in the test plan.
-       * ``a_walk_bound`` checks every verify walk in every test against
-         twice the stated bound, with the node read and tree MAC times
-         measured in the run.
+       * ``a_walk_within_bound`` checks every verify walk in every test
+         against the bound of the specification, with the DRAM read and
+         write times stated by the testbench or measured in the run.
    * - FV-06
      - A verify or update walk accepted at the walker's port is not answered
        within the walk bound of the specification.
@@ -451,12 +451,12 @@ every test, with the results of the last ``make formal``.
      - The bound is stated at the walker's ports in the specification, as V
        for a verify walk with the allowed waits added, and as the update walk
        bound for update walks.
-     - * No proof. The smallest legal walker (two slots, ten node entries)
-         has V near 300 cycles, far past the depth that bounded model
-         checking reaches in CI. See the gaps in the test plan.
+     - * No proof. A k-induction proof and a PDR proof of each slot's age at
+         a reduced walker (two slots, two DRAM levels) did not finish. See
+         the gaps in the test plan.
        * ``a_walk_within_bound`` checks every verify and update walk in every
-         test at the ports, with node read and tree MAC times measured in the
-         run.
+         test at the ports, with the node read, write-back and tree MAC times
+         stated by the testbench or measured in the run.
    * - FV-07
      - Re-encryption writes a line before its old copy passed the check,
        writes one twice, touches the written line, writes under a counter

@@ -1654,41 +1654,58 @@ Walk bound
 
 Every walk finishes within a bound once the memory and the cipher units answer
 within theirs. Let R bound the time from the walker offering a node read on
-the master port to its last beat, H the time from a tree MAC's GHASH request to
-its AES result, and P = 2 x (walk slots + node entries) + 4 the longest wait of
-one requester for the node cache, which the walk slots and node entries share
-round robin at up to two cycles each. P is 52 at the built sizes (8 slots, 16
-entries).
+the master port to its last beat, and W the time from the walker offering a
+node write-back to its write response. The two are kept apart because a DRAM
+can answer writes much later than reads. Let H bound the time from a tree
+MAC's GHASH request to its AES result, and P = 2 x (walk slots + node entries)
++ 4 the longest wait of one requester for the node cache, which the walk slots
+and node entries share round robin at up to two cycles each. P is 52 at the
+built sizes (8 slots, 16 entries).
 
 A verify walk that meets no hazard answers within
 V = 5 x (P + 5) + (``DN_RETRIES`` + 1) x R + H + 8 x (node entries) +
-5 x (walk slots - 1) + 12 cycles, which is 5R + H + 460 at the built sizes.
-The terms are five node-cache lookups of five cycles each after their wait,
-the slowest node fetch with all its retries (the missing levels are fetched
-and hashed in parallel), one tree MAC, the commit engine passing once over all
-16 entries at up to eight cycles each (read, install and its wait for the
-port), the waits of the five node checks, and 12 cycles of request, response
-and error registers. A node check waits in the cycle in which an update walk
-writes a node in the node cache, and while an update walk waits to write level
-6 or 7. The second wait lasts one cycle plus one for each root write that goes
-first. The waiting write and those root writes each take a slot other than the
-verify walk's, so one check waits at most (walk slots - 1) cycles.
-A walk that first waits for the write-back of its node adds
-(``DN_RETRIES`` + 1) x R, and one that waits for node entries or for an
-update walk on its node adds at most one more V.
+5 x (walk slots - 1) + 12 + F x (``DN_RETRIES`` + 1) x W cycles, where
+F = ceil(node entries / write-back places). The walker has four write-back
+places, so F is 4 and V is 5R + 20W + H + 460 at the built sizes. The terms
+are five node-cache lookups of five cycles each after their wait, the slowest
+node fetch with all its retries (the missing levels are fetched and hashed in
+parallel), one tree MAC, the commit engine passing once over all 16 entries at
+up to eight cycles each (read, install and its wait for the port), the waits
+of the five node checks, 12 cycles of request, response and error registers,
+and the commit engine's waits for a write-back place.
 
-An update walk moves up one level per step, and each step takes one node-cache
+A fill that evicts a dirty node needs a free place in the write-back buffer.
+While every place is taken, the fill waits until one write-back has been
+answered, with all its retries. The places drain in parallel, so one pass of
+the commit engine waits for at most F write-backs. A flush also takes places,
+and the bound holds for walks that do not overlap a flush.
+
+A node check waits in the cycle in which an update walk writes a node in the
+node cache, and while an update walk waits to write level 6 or 7. The second
+wait lasts one cycle plus one for each root write that goes first. The
+waiting write and those root writes each take a slot other than the verify
+walk's, so one check waits at most (walk slots - 1) cycles.
+A walk that first waits for the write-back of its node adds
+(``DN_RETRIES`` + 1) x W, and one that waits for node entries or for an
+update walk on its node adds at most one more V. A verify walk therefore
+answers within 2V + (``DN_RETRIES`` + 1) x W, which is
+10R + 45W + 2H + 920 at the built sizes.
+
+An update walk moves up one level per step. Each step takes one node-cache
 write, one tree MAC and, when the parent is not cached, one verified fetch
-bounded by V. The walker hashes one updated node at a time, so with U update
-walks in the walker the last one finishes within
-7 x U x (P + 5 + H + V) + U - 1 cycles, which is 280R + 112H + 28959 at the
-built sizes with all eight slots taken. The last term is one cycle for the
-root write of each other walk, because a write of level 6 or 7 that waits
-while a root write goes first also holds back the node-cache writes of the
-update walks. A flush issues one node-cache command per line (256) and then
-waits for the write-back of at most 256 dirty nodes, each within
-(``DN_RETRIES`` + 1) x R of reaching the master port. These bounds are derived
-from the structure above and are not proved yet.
+bounded by V, after a wait of at most (``DN_RETRIES`` + 1) x W for the
+parent's own write-back. The walker hashes one updated node at a time, so with
+U update walks in the walker the last one finishes within
+7 x U x (P + 5 + H + V + (``DN_RETRIES`` + 1) x W) + U - 1 cycles, which is
+280R + 1400W + 112H + 28959 at the built sizes with all eight slots taken.
+The last term is one cycle for the root write of each other walk, because a
+write of level 6 or 7 that waits while a root write goes first also holds back
+the node-cache writes of the update walks. A flush issues one node-cache
+command per line (256) and then waits for the write-back of at most 256 dirty
+nodes, each within (``DN_RETRIES`` + 1) x W of reaching the master port.
+
+These bounds are derived from the structure above. The proof and the tests
+that check them are listed in the test plan.
 
 Errors and lock
 ---------------

@@ -157,10 +157,24 @@ their own, because they answer in a fixed order or check the requests.
        waiting expected MAC, racing update and verify walks, flush, reset,
        and initialization walks with the region drop over one page, a region
        across level-1 and level-2 node boundaries and the window's last pages.
+       A root write goes first while an update write of level 6 or 7 waits:
+       the testbench holds the tree MACs of a root write, of a lower update
+       write in a higher slot and of node checks, and releases them in one
+       cycle. The run fails if no root write went first or if a node check
+       waits longer than (walk slots - 1) cycles behind on-chip update writes.
      - passes
    * - ``walker_small``
      - tree
      - The same steps with a node cache of two sets of four ways.
+     - passes
+   * - ``walker_slow_write``
+     - tree
+     - The steps of ``walker_small`` with DRAM writes answering three times
+       more slowly than reads (30 to 180 cycles against 10 to 60). The
+       testbench states its DRAM times to the bound checker (reads within
+       700 cycles, writes within 220). The run fails unless it sees dirty
+       node evictions, fetches held behind a write-back and commit fills
+       waiting for a write-back place.
      - passes
    * - ``tree_top``
      - tree
@@ -1050,32 +1064,52 @@ and top-level test. They observe unit ports only.
      - ``a_hwm_rises``, ``a_hwm_taken``
    * - ``ume_walker_props``
      - ``ume_walker``
-     - ``a_walk_rsp_open``, ``a_walk_bound``
+     - ``a_walk_rsp_open``
    * - ``ume_walker_bound_props``
      - ``ume_walker``
      - ``a_walk_within_bound``, at the ports only, against the bounds of the
-       specification: 2V + (``DN_RETRIES`` + 1) x R for a verify walk and
-       7 x (walk slots) x (P + 5 + H + V) + (walk slots) - 1 for an update
-       walk, with R and H the longest node read and tree MAC of the run so far
+       specification: 2V + (``DN_RETRIES`` + 1) x W for a verify walk and
+       7 x (walk slots) x (P + 5 + H + V + (``DN_RETRIES`` + 1) x W) +
+       (walk slots) - 1 for an update walk. H is the longest tree MAC of the
+       run so far. R and W are the DRAM times that the testbench states
+       through the checker's ``set_dram_times`` function, and otherwise the
+       longest node read and write-back of the run so far, in flight ones
+       included. ``a_read_within_stated`` and ``a_write_within_stated`` check
+       the stated times. At the end of a run the checker prints its longest
+       verify and update walks with their bounds, and its longest node read
+       and write-back.
 
 Gaps
 ~~~~
 
-* No proof covers the walk bound, and ``walker/bound`` is not in
-  ``formal/proofs.txt``. The harness in ``formal/walker`` drives the walker
-  at its ports only, with two walk slots, ten node entries (the least that
-  the walker accepts) and a node cache of two lines, reads the walker's
-  files from its file list, and asserts the specification's bounds on every
-  verify and update walk. At that size P is 28 and V is at least 262 + 5R +
-  H, near 300 cycles with stand-ins that answer in the next cycle, and the
-  update bound is several thousand. Two runs were made, each under a limit
-  of 900 seconds on a loaded machine. The cover task reached step 13 with no
-  walk answered, and the bounded check at depth 320 did not finish building
-  its model. A proof needs a depth past V, or an inductive invariant on the
-  walker's slots and node entries, which the port-level harness does not
-  have.
-  ``a_walk_bound`` and ``a_walk_within_bound`` check the bound in every
-  simulation.
+* No proof covers the walk bound. ``formal/walker_age`` holds the walker at
+  a reduced configuration: two walk slots, two DRAM tree levels (``LEVELS``
+  = 2), four node entries, one node cache set of two ways and two
+  write-back places. Stand-ins for DRAM, GHASH and AES take one request at a
+  time and answer in the next cycle, and update walks have a proof of their
+  own. The harness counts the age of each walk slot from the cycle it leaves
+  idle. Task ``verify`` asserts that the age stays within 440 cycles with
+  verify walks, which is the specification's verify bound at this size with
+  R = 4, W = 3 and H = 8. Task ``update`` asserts 3,585 cycles with update
+  walks, the update bound at this size. Task ``answer`` asserts that every
+  verify walk is answered once, under an open tag. None of them is in
+  ``formal/proofs.txt``, because none finished in the two attempts made on
+  a loaded machine:
+
+  - ``verify`` by k-induction (smtbmc with Yices, induction length 24),
+    bound 400: the base case passed all 24 steps in about 20 minutes. The
+    induction step reached its last solver call (step 0) and was undecided
+    at the 30-minute limit.
+  - ``verify`` with ``abc pdr``, bound 400: stopped at its 25-minute limit in
+    frame 17 with the verify slot's age undecided. Only the age of the
+    update slot, which verify walks never take, was proved.
+  - ``answer`` with ``abc pdr``: stopped at its 15-minute limit in frame 14.
+  - ``update`` was not run.
+
+  The age is not inductive on its own. A proof needs invariants that tie
+  every waiting slot and node entry to the work that will wake it, and that
+  bound the age by the work left. Those were not written.
+  ``a_walk_within_bound`` checks the bound in every simulation.
 * The re-encryption proof covers the start of a page and the
   initialization proof the start of a command, as their depths above
   describe. The end of a page and of a command are checked in simulation

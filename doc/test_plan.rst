@@ -599,10 +599,14 @@ traffic drains).
        walks while level-1 node 1 and level-2 node 0, dirtied by their update
        walks, are evicted and walks of the same pages wait for their
        write-backs. Three rounds fail two write-backs of each node first, and
-       two use random latency. The data is checked, the walker's bound
-       checkers must not fire, and each node must be read again within ten
-       cycles of one of its write responses, which shows a walk that waited
-       for the write-back.
+       two use random latency. A last phase makes six level-1 nodes of one
+       node cache set dirty, fails each of their write-backs four times and
+       evicts them together by eight fills of the set, with reads of their
+       pages behind. The data is checked, the walker's bound checkers must not
+       fire, every write-back must reach the DRAM with its retries, and
+       level-1 node 1 and level-2 node 0 must be read again within ten cycles
+       of one of their write responses, which shows a walk that waited for
+       the write-back.
      - none
      - passes
 

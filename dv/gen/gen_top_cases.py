@@ -4467,6 +4467,40 @@ def slow_write_round(s, round_index, pages, retries=0):
     s.sync()
 
 
+def slow_write_burst(s, retries):
+    """Six dirty level-1 nodes of one node cache set, each of whose write-backs fails retries
+    times, evicted together by eight fills of the set, so that walks wait for write-back places.
+    The set holds nodes 5 + 32k, which the rounds before never fetch, so every fill misses. It also
+    holds level-4 node 0 and level-2 node 6 of these walks, so six dirty nodes fill it."""
+    m = s.model
+    dirty = [40 + 256 * k for k in range(6)]
+    s.note("level-1 nodes 5 + 32k (k = 0 to 5) made dirty through evictions of counter blocks")
+    for page in dirty:
+        s.write_lines(page_line(page, 2), 1, user=1, ident=1)
+    s.sync()
+
+    # Skip the pages whose level-1 nodes fall in the same set, which would evict too early
+    for page in dirty:
+        for j in (1, 2, 3, 5, 6, 7, 9, 10):
+            s.read_lines(page_line(page + 64 * j), 1, user=1, ident=0)
+    s.sync()
+    watch(s, 0, m.node_addr(1, 37))
+    watch(s, 1, m.node_addr(1, 69))
+    s.note("their write-backs fail %d times each, and eight fills of the set evict them" % retries)
+    for page in dirty:
+        s.op("dram_error", 1, m.node_addr(1, page >> 3), SLVERR, retries)
+    for k in range(8, 16):
+        s.read_lines(page_line(40 + 256 * k), 1, user=1, ident=k % 4)
+    for page in dirty:
+        s.read_lines(page_line(page + 1, 3), 1, user=1, ident=4 + page % 4)
+    s.sync()
+    s.op("dram_quiet", 200)
+    reached(s, 0, 0, retries + 1, "level-1 node 37")
+    reached(s, 1, 0, retries + 1, "level-1 node 69")
+    s.op("dram_watch_refetch", 0, 0)
+    s.op("dram_watch_refetch", 1, 0)
+
+
 def scenario_walk_slow_writes():
     s = model_setup("walk_slow_writes", 1102, 4128)
     m = s.model
@@ -4480,13 +4514,14 @@ def scenario_walk_slow_writes():
     s.op("dram_random", 0x5EED_0002, 20, 120, 0, 0)
     for round_index in range(4, 6):
         slow_write_round(s, round_index, list(range(8, 16)), retries=2 * (round_index % 2))
-    s.op("dram_random", 0, 0, 0, 0, 0)
-    s.op("dram_write_slow", 0)
     reached(s, 0, 2, 1, "level-1 node 1")
     reached(s, 1, 2, 1, "level-2 node 0")
     s.note("walks that fetched a node right after its write-back")
     s.op("dram_watch_refetch", 0, 1)
     s.op("dram_watch_refetch", 1, 1)
+    slow_write_burst(s, DN_RETRIES)
+    s.op("dram_random", 0, 0, 0, 0, 0)
+    s.op("dram_write_slow", 0)
     s.expect_window(sample=0.0)
     model_end(s)
 

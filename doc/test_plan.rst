@@ -736,7 +736,8 @@ Q-channel, initialization and key reload
        the last eight cycles or the first after is not hit. A last command
        is started so that a read and a write are accepted in each of the
        four cycles before ``INIT_BUSY`` rises, which are served ahead of the
-       command, and in each of its first four cycles, which are refused.
+       command, and in each of its first four cycles, which are refused. Two
+       more starts put reads and writes on alternate cycles, both ways round.
      - fails at offsets -5 to -1 on the current design, known issue
 
 Measured targets

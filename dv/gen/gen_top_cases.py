@@ -4362,9 +4362,11 @@ def race_round(s, region, offsets, read_lines=1, partial=False, idents=(None, No
     s.clear_interrupts()
 
 
-def race_start_round(s, region, offsets):
+def race_start_round(s, region, offsets, read_parity=None):
     """A start timed so that a read and a write of the region are accepted at each offset from the
-    first cycle of INIT_BUSY, served ahead of the command before it and refused from it on."""
+    first cycle of INIT_BUSY, served ahead of the command before it and refused from it on. With a
+    parity, reads take the offsets of that parity and writes the others, so that a channel whose
+    ready drops after a request in the first cycle still has its next offset to take."""
     m = s.model
     s.sync()
     m.init_page, m.init_pages, m.init_key = region, 1, 5
@@ -4375,11 +4377,14 @@ def race_start_round(s, region, offsets):
     for n, offset in enumerate(sorted(offsets)):
         if offset >= 0:
             m.init_running = (region, region + 1)
-        s.op("race", offset + RACE_BIAS)
-        s.read_lines(page_line(region, n), 1, user=5)
-        s.op("race", offset + RACE_BIAS)
-        s.write_lines(page_line(region, 32 + n), 1, user=5)
-        touched += [page_line(region, n), page_line(region, 32 + n)]
+        if read_parity is None or offset % 2 == read_parity:
+            s.op("race", offset + RACE_BIAS)
+            s.read_lines(page_line(region, n), 1, user=5)
+            touched.append(page_line(region, n))
+        if read_parity is None or offset % 2 != read_parity:
+            s.op("race", offset + RACE_BIAS)
+            s.write_lines(page_line(region, 32 + n), 1, user=5)
+            touched.append(page_line(region, 32 + n))
     m.init_running = (region, region + 1)
     s.op("init_start_race", 5 << 8 | 1)
     s.sync()
@@ -4426,6 +4431,9 @@ def scenario_init_busy_edge():
     s.op("race_report")
     s.note("a read and a write in each of the four cycles before INIT_BUSY rises and the first four of it")
     race_start_round(s, region, range(-4, 4))
+    s.note("the same with reads and writes on alternate cycles, both ways round")
+    race_start_round(s, region, range(-4, 4), read_parity=0)
+    race_start_round(s, region, range(-4, 4), read_parity=1)
 
     s.note("pages around the region are served")
     for page in (12, 14):

@@ -4362,9 +4362,11 @@ def race_round(s, region, offsets, read_lines=1, partial=False, idents=(None, No
     s.clear_interrupts()
 
 
-def race_start_round(s, region, offsets):
+def race_start_round(s, region, offsets, read_parity=None):
     """A start timed so that a read and a write of the region are accepted at each offset from the
-    first cycle of INIT_BUSY, served ahead of the command before it and refused from it on."""
+    first cycle of INIT_BUSY, served ahead of the command before it and refused from it on. With a
+    parity, reads take the offsets of that parity and writes the others, so that a channel whose
+    ready drops after a request in the first cycle still has its next offset to take."""
     m = s.model
     s.sync()
     m.init_page, m.init_pages, m.init_key = region, 1, 5
@@ -4375,11 +4377,14 @@ def race_start_round(s, region, offsets):
     for n, offset in enumerate(sorted(offsets)):
         if offset >= 0:
             m.init_running = (region, region + 1)
-        s.op("race", offset + RACE_BIAS)
-        s.read_lines(page_line(region, n), 1, user=5)
-        s.op("race", offset + RACE_BIAS)
-        s.write_lines(page_line(region, 32 + n), 1, user=5)
-        touched += [page_line(region, n), page_line(region, 32 + n)]
+        if read_parity is None or offset % 2 == read_parity:
+            s.op("race", offset + RACE_BIAS)
+            s.read_lines(page_line(region, n), 1, user=5)
+            touched.append(page_line(region, n))
+        if read_parity is None or offset % 2 != read_parity:
+            s.op("race", offset + RACE_BIAS)
+            s.write_lines(page_line(region, 32 + n), 1, user=5)
+            touched.append(page_line(region, 32 + n))
     m.init_running = (region, region + 1)
     s.op("init_start_race", 5 << 8 | 1)
     s.sync()
@@ -4426,6 +4431,9 @@ def scenario_init_busy_edge():
     s.op("race_report")
     s.note("a read and a write in each of the four cycles before INIT_BUSY rises and the first four of it")
     race_start_round(s, region, range(-4, 4))
+    s.note("the same with reads and writes on alternate cycles, both ways round")
+    race_start_round(s, region, range(-4, 4), read_parity=0)
+    race_start_round(s, region, range(-4, 4), read_parity=1)
 
     s.note("pages around the region are served")
     for page in (12, 14):
@@ -4467,6 +4475,40 @@ def slow_write_round(s, round_index, pages, retries=0):
     s.sync()
 
 
+def slow_write_burst(s, retries):
+    """Six dirty level-1 nodes of one node cache set, each of whose write-backs fails retries
+    times, evicted together by eight fills of the set, so that walks wait for write-back places.
+    The set holds nodes 5 + 32k, which the rounds before never fetch, so every fill misses. It also
+    holds level-4 node 0 and level-2 node 6 of these walks, so six dirty nodes fill it."""
+    m = s.model
+    dirty = [40 + 256 * k for k in range(6)]
+    s.note("level-1 nodes 5 + 32k (k = 0 to 5) made dirty through evictions of counter blocks")
+    for page in dirty:
+        s.write_lines(page_line(page, 2), 1, user=1, ident=1)
+    s.sync()
+
+    # Skip the pages whose level-1 nodes fall in the same set, which would evict too early
+    for page in dirty:
+        for j in (1, 2, 3, 5, 6, 7, 9, 10):
+            s.read_lines(page_line(page + 64 * j), 1, user=1, ident=0)
+    s.sync()
+    watch(s, 0, m.node_addr(1, 37))
+    watch(s, 1, m.node_addr(1, 69))
+    s.note("their write-backs fail %d times each, and eight fills of the set evict them" % retries)
+    for page in dirty:
+        s.op("dram_error", 1, m.node_addr(1, page >> 3), SLVERR, retries)
+    for k in range(8, 16):
+        s.read_lines(page_line(40 + 256 * k), 1, user=1, ident=k % 4)
+    for page in dirty:
+        s.read_lines(page_line(page + 1, 3), 1, user=1, ident=4 + page % 4)
+    s.sync()
+    s.op("dram_quiet", 200)
+    reached(s, 0, 0, retries + 1, "level-1 node 37")
+    reached(s, 1, 0, retries + 1, "level-1 node 69")
+    s.op("dram_watch_refetch", 0, 0)
+    s.op("dram_watch_refetch", 1, 0)
+
+
 def scenario_walk_slow_writes():
     s = model_setup("walk_slow_writes", 1102, 4128)
     m = s.model
@@ -4480,13 +4522,14 @@ def scenario_walk_slow_writes():
     s.op("dram_random", 0x5EED_0002, 20, 120, 0, 0)
     for round_index in range(4, 6):
         slow_write_round(s, round_index, list(range(8, 16)), retries=2 * (round_index % 2))
-    s.op("dram_random", 0, 0, 0, 0, 0)
-    s.op("dram_write_slow", 0)
     reached(s, 0, 2, 1, "level-1 node 1")
     reached(s, 1, 2, 1, "level-2 node 0")
     s.note("walks that fetched a node right after its write-back")
     s.op("dram_watch_refetch", 0, 1)
     s.op("dram_watch_refetch", 1, 1)
+    slow_write_burst(s, DN_RETRIES)
+    s.op("dram_random", 0, 0, 0, 0, 0)
+    s.op("dram_write_slow", 0)
     s.expect_window(sample=0.0)
     model_end(s)
 

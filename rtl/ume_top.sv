@@ -299,6 +299,8 @@ module ume_top
   logic init_region_drained;
   logic init_region_closed;
   logic init_front_early;
+  logic [RD_ENTRIES-1:0] trk_rd_init_wait;
+  logic [WR_ENTRIES-1:0] trk_wr_init_wait;
   logic rd_alloc_early;
   logic wr_alloc_early;
   logic init_ctr_drop;
@@ -589,6 +591,11 @@ module ume_top
       .i_reenc_active  (reenc_trk_active),
       .i_reenc_page    (reenc_trk_page),
       .o_reenc_hold    (reenc_hold),
+      .i_init_active   (init_region_valid),
+      .i_init_page     (init_region_page),
+      .i_init_pages    (init_region_pages),
+      .o_rd_init_wait  (trk_rd_init_wait),
+      .o_wr_init_wait  (trk_wr_init_wait),
       .o_busy          (tracker_busy)
   );
 
@@ -957,10 +964,11 @@ module ume_top
       .i_rd_done       (rd_rsp_valid && rd_rsp_ready),
       .i_rd_done_idx   (rd_rsp_idx),
       .i_wr_alloc      (wr_alloc_valid && wr_alloc_ready),
-      .i_wr_alloc_early(wr_alloc_early),
       .i_wr_alloc_idx  (wr_alloc_idx),
       .i_wr_done       (wr_rsp_valid && wr_rsp_ready),
       .i_wr_done_idx   (wr_rsp_idx),
+      .i_rd_wait       (trk_rd_init_wait),
+      .i_wr_wait       (trk_wr_init_wait),
       .i_front_early   (init_front_early),
       .i_reenc_busy    (reenc_busy || reenc_valid),
       .o_drained       (init_region_drained),
@@ -1370,6 +1378,7 @@ module ume_top
       rd_refuse_reason,
       wr_refuse_reason,
       trk_refuse_reason,
+      wr_alloc_early,
       aes_clk_en,
       ghash_clk_en
   };

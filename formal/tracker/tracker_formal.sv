@@ -255,6 +255,11 @@ module tracker_formal
       .i_reenc_active  (1'b0),
       .i_reenc_page    ('0),
       .o_reenc_hold    (),
+      .i_init_active   (1'b0),
+      .i_init_page     ('0),
+      .i_init_pages    ('0),
+      .o_rd_init_wait  (),
+      .o_wr_init_wait  (),
       .o_busy          ()
   );
 

@@ -6,7 +6,6 @@ module ume_tracker
 #(
     parameter int unsigned READ_ENTRIES = RD_ENTRIES,
     parameter int unsigned WRITE_ENTRIES = WR_ENTRIES,
-    parameter int unsigned CTR_QUEUE_DEPTH = 8,
     parameter int unsigned RETRY_DELAY = 16,
     localparam int unsigned RD_IDX_W = $clog2(READ_ENTRIES),
     localparam int unsigned WR_IDX_W = $clog2(WRITE_ENTRIES)
@@ -91,7 +90,14 @@ module ume_tracker
     input  logic                     i_reenc_active,
     input  page_idx_t                i_reenc_page,
     output logic                     o_reenc_hold,
-    output logic                     o_busy
+
+    // Region under initialization, and the entries its drain waits for
+    input  logic                         i_init_active,
+    input  page_idx_t                    i_init_page,
+    input  logic      [   WIN_PAGES_W-1:0] i_init_pages,
+    output logic      [ READ_ENTRIES-1:0] o_rd_init_wait,
+    output logic      [WRITE_ENTRIES-1:0] o_wr_init_wait,
+    output logic                         o_busy
 );
 
   // Lowest free entry
@@ -124,7 +130,6 @@ module ume_tracker
   logic [WRITE_ENTRIES-1:0] rd_alloc_dep;
   logic [READ_ENTRIES-1:0] wr_alloc_dep_rd;
   logic [WRITE_ENTRIES-1:0] wr_alloc_dep_wr;
-  logic cq_space;
 
   logic [RD_IDX_W-1:0] rd_tail;
   logic [RD_IDX_W-1:0] rd_free_idx;
@@ -150,6 +155,7 @@ module ume_tracker
   logic [READ_ENTRIES-1:0] rd_settled;
   logic [READ_ENTRIES-1:0] rd_done;
   logic [READ_ENTRIES-1:0] rd_clear;
+  logic [READ_ENTRIES-1:0][WRITE_ENTRIES-1:0] rd_dep;
   logic gh_tag_fail;
 
   logic [WR_IDX_W-1:0] wr_tail;
@@ -187,12 +193,19 @@ module ume_tracker
   logic [WRITE_ENTRIES-1:0] wr_written;
   logic [WRITE_ENTRIES-1:0] wr_done;
   logic [WRITE_ENTRIES-1:0] wr_clear;
+  logic [WRITE_ENTRIES-1:0] wr_data_in;
+  logic [WRITE_ENTRIES-1:0][READ_ENTRIES-1:0] wr_dep_rd;
+  logic [WRITE_ENTRIES-1:0][WRITE_ENTRIES-1:0] wr_dep_wr;
+  logic [WRITE_ENTRIES-1:0] wr_in_region;
+  logic [READ_ENTRIES-1:0] rd_in_region;
   logic dn_wr_fatal;
   line_addr_t dn_wr_fatal_addr;
 
   logic ctr_load;
   logic ctr_load_retry;
   tag_t ctr_load_tag;
+  logic ctr_refuse;
+  logic [WR_IDX_W-1:0] ctr_refuse_idx;
 
   // Issue choices, declared ahead of the entries that see them
   logic [RD_IDX_W-1:0] rd_aes_idx;
@@ -281,7 +294,8 @@ module ume_tracker
       .o_prot(rd_prot),
       .o_settled(rd_settled),
       .o_done(rd_done),
-      .o_clear(rd_clear)
+      .o_clear(rd_clear),
+      .o_dep(rd_dep)
   );
 
   ume_tracker_writes #(
@@ -306,6 +320,8 @@ module ume_tracker
       .i_ctr_sent     (ctr_load && ctr_load_tag[TRK_TAG_W-1]),
       .i_ctr_retry    (ctr_load_retry),
       .i_ctr_idx      (WR_IDX_W'(ctr_load_tag)),
+      .i_ctr_refuse   (ctr_refuse),
+      .i_ctr_refuse_idx(ctr_refuse_idx),
       .i_aes_sent     (aes_take_wr),
       .i_aes_old      (aes_take_old),
       .i_aes_idx      (wr_aes_idx),
@@ -358,6 +374,9 @@ module ume_tracker
       .o_staged       (wr_staged),
       .o_resp         (wr_resp),
       .o_same_id      (wr_same_id),
+      .o_data_in      (wr_data_in),
+      .o_dep_rd       (wr_dep_rd),
+      .o_dep_wr       (wr_dep_wr),
       .o_aes_want     (wr_aes_want),
       .o_stage_want   (wr_stage_want),
       .o_mac_want     (wr_mac_want),
@@ -372,39 +391,48 @@ module ume_tracker
   );
 
   // -------------------------------------------------------------------------
-  // Counter requests in allocation order per page
+  // Counter requests, each sent from its own entry
   // -------------------------------------------------------------------------
 
   ume_tracker_ctr #(
       .READ_ENTRIES (READ_ENTRIES),
       .WRITE_ENTRIES(WRITE_ENTRIES),
-      .QUEUE_DEPTH  (CTR_QUEUE_DEPTH),
       .RETRY_DELAY  (RETRY_DELAY)
   ) u_ctr (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_push_wr     (wr_alloc_fire && (i_wr_alloc.cls == TRK_PROT)),
-      .i_push_wr_idx (wr_tail),
-      .i_push_wr_page(i_wr_alloc.page),
-      .i_push_rd     (rd_alloc_fire && (i_rd_alloc.cls == TRK_PROT)),
-      .i_push_rd_idx (rd_tail),
-      .i_push_rd_page(i_rd_alloc.page),
-      .o_space       (cq_space),
+      .i_rd_alloc    (rd_alloc_fire),
+      .i_rd_alloc_idx(rd_tail),
+      .i_wr_alloc    (wr_alloc_fire),
+      .i_wr_alloc_idx(wr_tail),
       .i_rd_valid    (rd_valid),
       .i_rd_page     (rd_page),
       .i_rd_line     (rd_line),
       .i_rd_key      (rd_key),
       .i_rd_cs       (rd_cs),
+      .i_rd_dep      (rd_dep),
+      .i_rd_older    (rd_older),
       .i_wr_valid    (wr_valid),
       .i_wr_page     (wr_page),
       .i_wr_line     (wr_line),
       .i_wr_key      (wr_key),
       .i_wr_cs       (wr_cs),
+      .i_wr_data_in  (wr_data_in),
+      .i_wr_dep_rd   (wr_dep_rd),
+      .i_wr_dep_wr   (wr_dep_wr),
+      .i_wr_older    (wr_older),
       .i_reenc_active(i_reenc_active),
       .i_reenc_page  (i_reenc_page),
+      .i_init_active (i_init_active),
+      .i_init_page   (i_init_page),
+      .i_init_pages  (i_init_pages),
+      .o_rd_in_region(rd_in_region),
+      .o_wr_in_region(wr_in_region),
       .o_sent        (ctr_load),
       .o_sent_retry  (ctr_load_retry),
       .o_sent_tag    (ctr_load_tag),
+      .o_refuse      (ctr_refuse),
+      .o_refuse_idx  (ctr_refuse_idx),
       .o_req_valid   (o_ctr_req_valid),
       .i_req_ready   (i_ctr_req_ready),
       .o_req         (o_ctr_req),
@@ -413,16 +441,18 @@ module ume_tracker
   );
 
   assign o_ctr_rsp_ready = 1'b1;
-  // Report key mismatches a cycle late, from a register, for the statistics
+  // Report refusals a cycle late, from registers, for the statistics. A
+  // write refused for initialization never shares a cycle with an answer.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_refuse_valid <= 1'b0;
+      o_refuse_valid  <= 1'b0;
+      o_refuse_reason <= REFUSE_NONE;
     end else begin
-      o_refuse_valid <= i_ctr_rsp_valid && (i_ctr_rsp.status == CTR_ST_KEY_MISMATCH);
+      o_refuse_valid  <= ctr_refuse ||
+          (i_ctr_rsp_valid && (i_ctr_rsp.status == CTR_ST_KEY_MISMATCH));
+      o_refuse_reason <= ctr_refuse ? REFUSE_INIT : REFUSE_KEY_MISMATCH;
     end
   end
-
-  assign o_refuse_reason = REFUSE_KEY_MISMATCH;
 
   // -------------------------------------------------------------------------
   // Allocation and same-line hazards
@@ -433,8 +463,8 @@ module ume_tracker
   assign wr_tail = wr_free(wr_valid);
   assign o_rd_alloc_idx = rd_tail;
   assign o_wr_alloc_idx = wr_tail;
-  assign o_rd_alloc_ready = !(&rd_valid) && cq_space;
-  assign o_wr_alloc_ready = !(&wr_valid) && cq_space;
+  assign o_rd_alloc_ready = !(&rd_valid);
+  assign o_wr_alloc_ready = !(&wr_valid);
 
   ume_tracker_age #(
       .ENTRIES(READ_ENTRIES)
@@ -770,7 +800,12 @@ module ume_tracker
       .o_err           (o_err)
   );
 
-  // Slots in use and old counter copies on the page under re-encryption
+  // Slots in use and old counter copies on the page under re-encryption.
+  // Every entry with a copy of the page counts, whatever its age. An entry
+  // whose request is still out is left out, because the counter cache
+  // answers requests to one block in order, so an answer taken before the
+  // overflow reaches its entry before the engine looks at the hold, and one
+  // taken after it is busy.
   always_comb begin
     o_slot_busy  = '0;
     o_reenc_hold = 1'b0;
@@ -778,8 +813,7 @@ module ume_tracker
       if (rd_prot[e]) begin
         o_slot_busy[rd_key[e]] = 1'b1;
       end
-      if (rd_prot[e] && !rd_settled[e] && (rd_page[e] == i_reenc_page) &&
-          ((rd_cs[e] == TRK_CS_OK) || (rd_cs[e] == TRK_CS_SENT) || (rd_cs[e] == TRK_CS_RESENT))) begin
+      if (rd_prot[e] && !rd_settled[e] && (rd_page[e] == i_reenc_page) && (rd_cs[e] == TRK_CS_OK)) begin
         o_reenc_hold = 1'b1;
       end
     end
@@ -788,9 +822,22 @@ module ume_tracker
         o_slot_busy[wr_key[e]] = 1'b1;
       end
       if (wr_prot[e] && !wr_written[e] && !wr_ovf[e] && (wr_page[e] == i_reenc_page) &&
-          ((wr_cs[e] == TRK_CS_OK) || (wr_cs[e] == TRK_CS_SENT) || (wr_cs[e] == TRK_CS_RESENT))) begin
+          (wr_cs[e] == TRK_CS_OK)) begin
         o_reenc_hold = 1'b1;
       end
+    end
+  end
+
+  // Wait for the reads of the region, and for the writes of the region that
+  // have sent their increment. A write that has not is refused instead.
+  always_comb begin
+    for (int e = 0; e < READ_ENTRIES; e++) begin
+      o_rd_init_wait[e] = rd_prot[e] && rd_in_region[e];
+    end
+    for (int e = 0; e < WRITE_ENTRIES; e++) begin
+      o_wr_init_wait[e] = wr_prot[e] && wr_in_region[e] &&
+          ((wr_cs[e] == TRK_CS_SENT) || (wr_cs[e] == TRK_CS_RETRY) ||
+           (wr_cs[e] == TRK_CS_RESENT) || (wr_cs[e] == TRK_CS_OK));
     end
   end
 

@@ -71,7 +71,8 @@ module ume_tracker_reads
     output logic [READ_ENTRIES-1:0] o_prot,
     output logic [READ_ENTRIES-1:0] o_settled,
     output logic [READ_ENTRIES-1:0] o_done,
-    output logic [READ_ENTRIES-1:0] o_clear
+    output logic [READ_ENTRIES-1:0] o_clear,
+    output logic [READ_ENTRIES-1:0][WRITE_ENTRIES-1:0] o_dep
 );
 
   localparam logic [AES_BITS-1:0] AES_ALL = '1;
@@ -306,6 +307,7 @@ module ume_tracker_reads
   assign o_cs = cs_r;
   assign o_major = major_r;
   assign o_minor = minor_r;
+  assign o_dep = dep_r;
 
   // Reads keep the minor they are given
   logic unused_inputs;

@@ -34,6 +34,8 @@ module ume_tracker_writes
     input logic             i_ctr_sent,
     input logic             i_ctr_retry,
     input logic [IDX_W-1:0] i_ctr_idx,
+    input logic             i_ctr_refuse,
+    input logic [IDX_W-1:0] i_ctr_refuse_idx,
     input logic             i_aes_sent,
     input logic             i_aes_old,
     input logic [IDX_W-1:0] i_aes_idx,
@@ -89,6 +91,9 @@ module ume_tracker_writes
     output logic           [WRITE_ENTRIES-1:0]                     o_staged,
     output axi_resp_e      [WRITE_ENTRIES-1:0]                     o_resp,
     output logic           [WRITE_ENTRIES-1:0][ WRITE_ENTRIES-1:0] o_same_id,
+    output logic           [WRITE_ENTRIES-1:0]                     o_data_in,
+    output logic           [WRITE_ENTRIES-1:0][  READ_ENTRIES-1:0] o_dep_rd,
+    output logic           [WRITE_ENTRIES-1:0][ WRITE_ENTRIES-1:0] o_dep_wr,
 
     // Work each entry waits for, and its milestones
     output logic [WRITE_ENTRIES-1:0] o_aes_want,
@@ -197,7 +202,8 @@ module ume_tracker_writes
           (!gh_sent_r[e] || gh_got_r[e]) && !resend_r[e] &&
           (!old_aes_sent_r[e] || (old_aes_got_r[e] == AES_ALL)) && !old_dn_sent_r[e] &&
           !old_mac_sent_r[e] && (!old_gh_sent_r[e] || old_gh_got_r[e]);
-      o_clear[e] = !valid_r[e] || o_written[e];
+      o_clear[e] = !valid_r[e] || o_written[e] || (cls_r[e] == TRK_REFUSED) ||
+          (cs_r[e] == TRK_CS_FAIL);
 
       o_aes_want[e] = have_ctr[e] && !aes_sent_r[e];
       o_stage_want[e] = valid_r[e] && data_in_r[e] && (dep_rd_r[e] == '0) && (dep_wr_r[e] == '0) &&
@@ -360,6 +366,8 @@ module ume_tracker_writes
           cs_r[e] <= i_ctr_retry ? TRK_CS_RESENT : TRK_CS_SENT;
         end else if (ctr_rsp) begin
           cs_r[e] <= ctr_answer(i_ctr_rsp.status);
+        end else if (i_ctr_refuse && (i_ctr_refuse_idx == IDX_W'(e))) begin
+          cs_r[e] <= TRK_CS_FAIL;
         end
         if (i_aes_sent && (i_aes_idx == IDX_W'(e))) begin
           if (i_aes_old) begin
@@ -538,6 +546,9 @@ module ume_tracker_writes
   assign o_partial = part_r;
   assign o_old_major = old_major_r;
   assign o_old_minor = old_minor_r;
+  assign o_data_in = data_in_r;
+  assign o_dep_rd = dep_rd_r;
+  assign o_dep_wr = dep_wr_r;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_dn_rsp.data, i_mac_rsp.src};

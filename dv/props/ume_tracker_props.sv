@@ -308,6 +308,41 @@ module ume_tracker_props
       ctr_req_fire |-> !ctr_open_r[o_ctr_req.tag] || (i_ctr_rsp_valid && i_ctr_rsp.tag == o_ctr_req.tag))
   else $error("tracker props: counter tag sent again before its answer");
 
+  // A write sends its increment only with its data in, and no counter request
+  // is out for the same line that the chain should have waited for
+  line_addr_t ctr_req_line;
+  logic ctr_line_wr_open;
+  logic ctr_line_rd_open;
+
+  always_comb begin
+    ctr_req_line = o_ctr_req.tag[WRITE_BIT] ? wr_line_r[WR_IDX_W'(o_ctr_req.tag)] :
+        rd_line_r[RD_IDX_W'(o_ctr_req.tag)];
+    ctr_line_wr_open = 1'b0;
+    ctr_line_rd_open = 1'b0;
+    for (int unsigned w = 0; w < WRITE_ENTRIES; w++) begin
+      if (ctr_open_r[{1'b1, (TRK_TAG_W - 1)'(w)}] && (wr_line_r[w] == ctr_req_line) &&
+          (o_ctr_req.tag != {1'b1, (TRK_TAG_W - 1)'(w)})) begin
+        ctr_line_wr_open = 1'b1;
+      end
+    end
+    for (int unsigned r = 0; r < READ_ENTRIES; r++) begin
+      if (ctr_open_r[{1'b0, (TRK_TAG_W - 1)'(r)}] && (rd_line_r[r] == ctr_req_line) &&
+          (o_ctr_req.tag != {1'b0, (TRK_TAG_W - 1)'(r)})) begin
+        ctr_line_rd_open = 1'b1;
+      end
+    end
+  end
+
+  a_inc_after_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctr_req_fire && o_ctr_req.tag[WRITE_BIT] |-> wr_data_in_r[WR_IDX_W'(o_ctr_req.tag)])
+  else $error("tracker props: increment sent before its write data");
+
+  a_ctr_line_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctr_req_fire |-> !ctr_line_wr_open && (!o_ctr_req.tag[WRITE_BIT] || !ctr_line_rd_open))
+  else $error("tracker props: counter request sent while one of its line is out");
+
   // Nothing is duplicated
   a_rd_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

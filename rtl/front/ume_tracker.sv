@@ -196,8 +196,6 @@ module ume_tracker
   logic [WRITE_ENTRIES-1:0] wr_data_in;
   logic [WRITE_ENTRIES-1:0][READ_ENTRIES-1:0] wr_dep_rd;
   logic [WRITE_ENTRIES-1:0][WRITE_ENTRIES-1:0] wr_dep_wr;
-  logic [WRITE_ENTRIES-1:0] wr_in_region;
-  logic [READ_ENTRIES-1:0] rd_in_region;
   logic dn_wr_fatal;
   line_addr_t dn_wr_fatal_addr;
 
@@ -426,8 +424,8 @@ module ume_tracker
       .i_init_active (i_init_active),
       .i_init_page   (i_init_page),
       .i_init_pages  (i_init_pages),
-      .o_rd_in_region(rd_in_region),
-      .o_wr_in_region(wr_in_region),
+      .o_rd_init_wait(o_rd_init_wait),
+      .o_wr_init_wait(o_wr_init_wait),
       .o_sent        (ctr_load),
       .o_sent_retry  (ctr_load_retry),
       .o_sent_tag    (ctr_load_tag),
@@ -825,19 +823,6 @@ module ume_tracker
           (wr_cs[e] == TRK_CS_OK)) begin
         o_reenc_hold = 1'b1;
       end
-    end
-  end
-
-  // Wait for the reads of the region, and for the writes of the region that
-  // have sent their increment. A write that has not is refused instead.
-  always_comb begin
-    for (int e = 0; e < READ_ENTRIES; e++) begin
-      o_rd_init_wait[e] = rd_prot[e] && rd_in_region[e];
-    end
-    for (int e = 0; e < WRITE_ENTRIES; e++) begin
-      o_wr_init_wait[e] = wr_prot[e] && wr_in_region[e] &&
-          ((wr_cs[e] == TRK_CS_SENT) || (wr_cs[e] == TRK_CS_RETRY) ||
-           (wr_cs[e] == TRK_CS_RESENT) || (wr_cs[e] == TRK_CS_OK));
     end
   end
 

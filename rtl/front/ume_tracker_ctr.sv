@@ -46,8 +46,8 @@ module ume_tracker_ctr
     input  logic                          i_init_active,
     input  page_idx_t                     i_init_page,
     input  logic      [  WIN_PAGES_W-1:0] i_init_pages,
-    output logic      [ READ_ENTRIES-1:0] o_rd_in_region,
-    output logic      [WRITE_ENTRIES-1:0] o_wr_in_region,
+    output logic      [ READ_ENTRIES-1:0] o_rd_init_wait,
+    output logic      [WRITE_ENTRIES-1:0] o_wr_init_wait,
 
     // Request sent, or write refused, this cycle
     output logic                 o_sent,
@@ -75,10 +75,8 @@ module ume_tracker_ctr
   endfunction
 
   function automatic logic in_region(input page_idx_t page, input page_idx_t first,
-                                     input logic [WIN_PAGES_W-1:0] pages);
-    logic [WIN_PAGES_W:0] offset;
-    offset = (WIN_PAGES_W + 1)'(page) - (WIN_PAGES_W + 1)'(first);
-    return (page >= first) && (offset < (WIN_PAGES_W + 1)'(pages));
+                                     input logic [WIN_PAGES_W:0] last);
+    return (page >= first) && ((WIN_PAGES_W + 1)'(page) < last);
   endfunction
 
   function automatic tag_t tag_of(input logic [IDX_W-1:0] index);
@@ -146,6 +144,10 @@ module ume_tracker_ctr
   logic [ENTRIES-1:0] retry_ready_r;
   logic [READ_ENTRIES-1:0] rd_in_region_r;
   logic [WRITE_ENTRIES-1:0] in_region_r;
+  logic [WRITE_ENTRIES-1:0] pass_r;
+  logic region_seen_r;
+  page_idx_t region_first_r;
+  logic [WIN_PAGES_W:0] region_end_r;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -159,25 +161,75 @@ module ume_tracker_ctr
     if (!i_rst_n) begin
       fresh_ready_r <= '0;
       retry_ready_r <= '0;
-      rd_in_region_r <= '0;
-      in_region_r <= '0;
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
         fresh_ready_r[e] <= valid[e] && (cs[e] == TRK_CS_QUEUED) && has_data[e] &&
             chain_clear[e] && !on_reenc[e];
         retry_ready_r[e] <= valid[e] && (cs[e] == TRK_CS_RETRY) && !on_reenc[e];
       end
+    end
+  end
+
+  // Register the bounds of the region, which are set a cycle before the
+  // command becomes active and hold while it runs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      region_first_r <= '0;
+      region_end_r   <= '0;
+    end else begin
+      region_first_r <= i_init_page;
+      region_end_r   <= (WIN_PAGES_W + 1)'(i_init_page) + (WIN_PAGES_W + 1)'(i_init_pages);
+    end
+  end
+
+  // Place the entries in the region under initialization. An entry taken in
+  // this cycle still shows its old page, so it waits a cycle for its place.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_in_region_r <= '0;
+      in_region_r <= '0;
+    end else begin
       for (int r = 0; r < READ_ENTRIES; r++) begin
-        rd_in_region_r[r] <= i_init_active && in_region(i_rd_page[r], i_init_page, i_init_pages);
+        rd_in_region_r[r] <= i_init_active && in_region(i_rd_page[r], region_first_r, region_end_r)
+            && !(i_rd_alloc && (i_rd_alloc_idx == RD_IDX_W'(r)));
       end
       for (int w = 0; w < WRITE_ENTRIES; w++) begin
-        in_region_r[w] <= i_init_active && in_region(i_wr_page[w], i_init_page, i_init_pages);
+        in_region_r[w] <= i_init_active && in_region(i_wr_page[w], region_first_r, region_end_r) &&
+            !(i_wr_alloc && (i_wr_alloc_idx == WR_IDX_W'(w)));
       end
     end
   end
 
-  assign o_rd_in_region = rd_in_region_r;
-  assign o_wr_in_region = in_region_r;
+  // Let the writes whose data is in by the first cycle of the command send
+  // their increments, and refuse the others of the region
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      region_seen_r <= 1'b0;
+      pass_r <= '0;
+    end else begin
+      region_seen_r <= i_init_active;
+      for (int w = 0; w < WRITE_ENTRIES; w++) begin
+        if (!i_init_active || (i_wr_alloc && (i_wr_alloc_idx == WR_IDX_W'(w)))) begin
+          pass_r[w] <= 1'b0;
+        end else if (!region_seen_r) begin
+          pass_r[w] <= i_wr_valid[w] && i_wr_data_in[w];
+        end
+      end
+    end
+  end
+
+  // Entries of the region that the command waits for
+  always_comb begin
+    for (int r = 0; r < READ_ENTRIES; r++) begin
+      o_rd_init_wait[r] = rd_in_region_r[r] && i_rd_valid[r] && (i_rd_cs[r] != TRK_CS_NONE);
+    end
+    for (int w = 0; w < WRITE_ENTRIES; w++) begin
+      o_wr_init_wait[w] = in_region_r[w] && i_wr_valid[w] &&
+          ((i_wr_cs[w] == TRK_CS_SENT) || (i_wr_cs[w] == TRK_CS_RETRY) ||
+           (i_wr_cs[w] == TRK_CS_RESENT) || (i_wr_cs[w] == TRK_CS_OK) ||
+           ((i_wr_cs[w] == TRK_CS_QUEUED) && pass_r[w]));
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Ages: allocation order, and the order of busy answers for retries
@@ -213,12 +265,17 @@ module ume_tracker_ctr
     end
   end
 
-  // Busy answers rank the retries in the order the counter cache owes them
+  // Busy answers rank the retries in the order the counter cache owes them.
+  // Rank a busy answer one cycle late, from registers, because the answer
+  // arrives late in the cycle. Its entry cannot retry before its rank row is
+  // written, since its ready bit is registered too.
   logic [ENTRIES-1:0] retrying;
-  logic rank_push;
-  logic [IDX_W-1:0] rank_idx;
+  logic retry_out_r;
+  tag_t retry_tag_r;
+  logic rsp_retry;
+  logic rank_push_r;
+  logic [IDX_W-1:0] rank_idx_r;
   logic [ENTRIES-1:0][ENTRIES-1:0] rank_older;
-  trk_ctr_state_e rsp_state;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -226,17 +283,26 @@ module ume_tracker_ctr
     end
   end
 
-  assign rank_idx  = index_of(i_rsp.tag);
-  assign rsp_state = cs[rank_idx];
-  assign rank_push = i_rsp_valid && (i_rsp.status == CTR_ST_BUSY) && (rsp_state == TRK_CS_SENT);
+  // The only answer to a retry is the one to the retry that is out
+  assign rsp_retry = i_rsp_valid && retry_out_r && (i_rsp.tag == retry_tag_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rank_push_r <= 1'b0;
+      rank_idx_r  <= '0;
+    end else begin
+      rank_push_r <= i_rsp_valid && (i_rsp.status == CTR_ST_BUSY) && !rsp_retry;
+      rank_idx_r  <= index_of(i_rsp.tag);
+    end
+  end
 
   ume_tracker_age #(
       .ENTRIES(ENTRIES)
   ) u_rank (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_alloc    (rank_push),
-      .i_alloc_idx(rank_idx),
+      .i_alloc    (rank_push_r),
+      .i_alloc_idx(rank_idx_r),
       .i_valid    (retrying),
       .o_older    (rank_older)
   );
@@ -252,7 +318,6 @@ module ume_tracker_ctr
   logic retry_any;
   logic [IDX_W-1:0] fresh_idx;
   logic [IDX_W-1:0] retry_idx;
-  logic retry_out_r;
   logic [RETRY_W-1:0] retry_wait_r;
   logic retry_go;
   logic req_valid_r;
@@ -263,7 +328,7 @@ module ume_tracker_ctr
   always_comb begin
     region = '0;
     for (int w = 0; w < WRITE_ENTRIES; w++) begin
-      region[WR_BASE+w] = in_region_r[w];
+      region[WR_BASE+w] = in_region_r[w] && !pass_r[w];
     end
     for (int e = 0; e < ENTRIES; e++) begin
       fresh_want[e] = fresh_ready_r[e] && valid[e] && (cs[e] == TRK_CS_QUEUED) && !region[e];
@@ -362,8 +427,16 @@ module ume_tracker_ctr
       retry_out_r <= 1'b0;
     end else if (o_sent_retry) begin
       retry_out_r <= 1'b1;
-    end else if (i_rsp_valid && (rsp_state == TRK_CS_RESENT)) begin
+    end else if (rsp_retry) begin
       retry_out_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_tag_r <= '0;
+    end else if (o_sent_retry) begin
+      retry_tag_r <= o_sent_tag;
     end
   end
 
@@ -389,7 +462,8 @@ module ume_tracker_ctr
 
   always_comb begin
     for (int w = 0; w < WRITE_ENTRIES; w++) begin
-      refuse_want[w] = in_region_r[w] && i_wr_valid[w] && (i_wr_cs[w] == TRK_CS_QUEUED);
+      refuse_want[w] = in_region_r[w] && !pass_r[w] && i_wr_valid[w] &&
+          (i_wr_cs[w] == TRK_CS_QUEUED);
     end
   end
 
@@ -409,6 +483,10 @@ module ume_tracker_ctr
                         i_rsp.overflow};
 
 `ifndef SYNTHESIS
+  a_region_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init_active |-> (region_first_r == i_init_page) &&
+      (region_end_r == (WIN_PAGES_W + 1)'(i_init_page) + (WIN_PAGES_W + 1)'(i_init_pages)));
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid && !i_req_ready |=> o_req_valid && $stable(
@@ -436,6 +514,11 @@ module ume_tracker_ctr
       o_sent && !o_sent_retry |-> !region[index_of(
       o_sent_tag
   )]);
+  a_retry_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_valid |-> rsp_retry == (cs[index_of(
+      i_rsp.tag
+  )] == TRK_CS_RESENT));
   a_one_retry_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sent_retry |-> !retry_out_r);
   a_refuse_queued :

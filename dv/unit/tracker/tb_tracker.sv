@@ -87,6 +87,9 @@ module tb_tracker;
   logic reenc_active = 1'b0;
   page_idx_t reenc_page = '0;
   logic reenc_hold;
+  logic init_active = 1'b0;
+  page_idx_t init_page = '0;
+  logic [WIN_PAGES_W-1:0] init_pages = '0;
   logic busy;
 
   ume_tracker #(
@@ -157,9 +160,9 @@ module tb_tracker;
       .i_reenc_active  (reenc_active),
       .i_reenc_page    (reenc_page),
       .o_reenc_hold    (reenc_hold),
-      .i_init_active   (1'b0),
-      .i_init_page     ('0),
-      .i_init_pages    ('0),
+      .i_init_active   (init_active),
+      .i_init_page     (init_page),
+      .i_init_pages    (init_pages),
       .o_rd_init_wait  (),
       .o_wr_init_wait  (),
       .o_busy          (busy)
@@ -332,10 +335,11 @@ module tb_tracker;
   wr_data_t wr_data_todo[$];
   int data_lat_min = 0;
   int data_lat_max = 4;
+  bit hold_wdata = 1'b0;
 
   always @(posedge clk) begin
     wr_data_valid <= 1'b0;
-    if (rst_n && wr_data_todo.size() > 0 && wr_data_todo[0].due <= cycle) begin
+    if (rst_n && !hold_wdata && wr_data_todo.size() > 0 && wr_data_todo[0].due <= cycle) begin
       automatic wr_data_t item = wr_data_todo.pop_front();
       wr_data_valid <= 1'b1;
       wr_data_idx <= item.idx;
@@ -1222,6 +1226,69 @@ module tb_tracker;
     audit("after late requests");
   endtask
 
+  // Reads of other lines and pages pass a write whose data is held, and a
+  // read of its line waits for it
+  task automatic phase_held_data();
+    int unsigned page = FRESH_PAGE + 9;
+    line_addr_t held = line_of(page, 6);
+    int unsigned reads_before;
+    int unsigned start;
+    queue_write(held, random_line());
+    for (int i = 0; i < 4; i++) queue_write(line_of(page, 7 + i), random_line());
+    drain("held-data setup");
+    hold_wdata = 1'b1;
+    queue_write(held, random_line());
+    queue_read(held, RESP_OKAY, 1'b1, TRK_PROT, 1'b0, -1, 20);
+    reads_before = rd_done_count;
+    for (int i = 0; i < 4; i++) begin
+      queue_read(line_of(page, 7 + i), RESP_OKAY, 1'b1, TRK_PROT, 1'b0, -1, 21 + i);
+      queue_read(image[40+i].line_addr, RESP_OKAY, 1'b1, TRK_PROT, 1'b0, -1, 25 + i);
+    end
+    start = cycle;
+    while (rd_done_count < reads_before + 8 && cycle - start < 5000) @(posedge clk);
+    repeat (500) @(posedge clk);
+    if (rd_done_count != reads_before + 8) begin
+      errors++;
+      $error("held data: %0d reads answered while the write data was held, expected 8",
+             rd_done_count - reads_before);
+    end else begin
+      $display("[%0d] eight reads passed a write whose data is held", cycle);
+    end
+    hold_wdata = 1'b0;
+    drain("held data released");
+    audit("after held write data");
+  endtask
+
+  // A write of a region under initialization whose data is held is refused,
+  // and a read of its line behind it is served with the old data
+  task automatic phase_init_refusal();
+    int unsigned page = FRESH_PAGE + 11;
+    line_addr_t line_addr = line_of(page, 2);
+    int refuse_before;
+    queue_write(line_addr, random_line());
+    queue_write(line_of(page + 1, 2), random_line());
+    drain("init refusal setup");
+    refuse_before = refuse_count;
+    hold_wdata = 1'b1;
+    queue_write(line_addr, random_line(), '1, RESP_SLVERR);
+    queue_read(line_addr);
+    queue_read(line_of(page + 1, 2), RESP_OKAY, 1'b1, TRK_PROT, 1'b0, -1, 30);
+    repeat (50) @(posedge clk);
+    init_page = page_idx_t'(page);
+    init_pages = 1;
+    @(posedge clk);
+    init_active = 1'b1;
+    repeat (200) @(posedge clk);
+    hold_wdata = 1'b0;
+    drain("write refused under initialization");
+    init_active = 1'b0;
+    if (refuse_count != refuse_before + 1) begin
+      errors++;
+      $error("init refusal: %0d refusals reported, expected 1", refuse_count - refuse_before);
+    end
+    audit("after the init refusal");
+  endtask
+
   // Protected writes that have not left when the lock is set are dropped
   task automatic phase_lock();
     int unsigned writes_before = dn_writes;
@@ -1385,6 +1452,8 @@ module tb_tracker;
     $display("[%0d] %0d busy answers so far", cycle, busy_answers);
     phase_held_responses();
     phase_late_requests();
+    phase_held_data();
+    phase_init_refusal();
     phase_lock();
     phase_reset();
     phase_latency();

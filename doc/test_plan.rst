@@ -776,7 +776,14 @@ The time column gives the wall-clock time of each proof in an earlier
 ``make formal``, model build included, run by ``.ci/run`` on four jobs while
 two synthesis runs shared the machine. The last ``make formal``, run by
 ``.ci/run`` from a clean clone of the current RTL while layouts shared the
-machine, passed all 15 proofs in 34 to 253 s each.
+machine, passed all 15 proofs in 34 to 253 s each. The tracker proofs were
+run again after writes began to take their increments once their data is in.
+The times of ``tracker/live``, ``tracker/chain``, ``tracker/chain_reach``,
+``tracker/merge`` and ``tracker/merge_reach`` come from those runs of ``make
+formal PROOF_FILTER=...`` on one or two jobs, on a machine that tests and
+synthesis runs of other work kept fully loaded, and they are longer than an
+unloaded run would take. In those runs ``tracker/data`` took 745 s,
+``tracker/order`` 362 s and ``tracker/reach`` 230 s.
 
 .. list-table::
    :header-rows: 1
@@ -802,10 +809,10 @@ machine, passed all 15 proofs in 34 to 253 s each.
      - 70 s
      - passes
    * - ``tracker/live``
-     - abc bmc3, 32
+     - abc bmc3, 36
      - With stand-ins that always answer, a read and a write each leave
-       within 28 cycles of allocation.
-     - 48 s
+       within 32 cycles of allocation.
+     - 571 s
      - passes
    * - ``tracker/reach``
      - cover, 16
@@ -814,18 +821,18 @@ machine, passed all 15 proofs in 34 to 253 s each.
      - 73 s
      - passes
    * - ``tracker/chain``
-     - abc bmc3, 16
+     - abc bmc3, 17
      - With counter answers that fail and stored MACs that differ freely, a
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 42 s
+     - 270 s
      - passes
    * - ``tracker/chain_reach``
-     - cover, 16
+     - cover, 17
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 42 s
+     - 294 s
      - passes
    * - ``ctr_cache/counter``
      - abc bmc3, 26
@@ -853,18 +860,18 @@ machine, passed all 15 proofs in 34 to 253 s each.
      - 34 s
      - passes
    * - ``tracker/merge``
-     - smtbmc yices, 18
+     - smtbmc yices, 20
      - With MAC answers that differ freely, a partial protected write is
        stored only after its old line passed its check, as the strobed new
        bytes over the old line, and a write whose old line failed answers
        SLVERR.
-     - 99 s
+     - 359 s
      - passes
    * - ``tracker/merge_reach``
-     - cover, 18
-     - A partial write is stored over free old data (step 17), and one over
-       a failed line answers SLVERR (step 14).
-     - 38 s
+     - cover, 20
+     - A partial write is stored over free old data (step 19), and one over
+       a failed line answers SLVERR (step 16).
+     - 117 s
      - passes
    * - ``reenc/check``
      - abc bmc3, 18
@@ -911,13 +918,14 @@ depths were chosen as follows.
   writes and reads that completes by step 15, and none that takes longer.
   ``tracker/order`` runs one cycle further.
 * ``tracker/live`` keeps one read and one write with one ID, so that it can
-  reach its depth in CI. With the stand-ins a write and a read to its line,
-  both allocated in the first cycle after reset, take 17 cycles for the
-  write and more than 20 for the read (a limit of 20 fails), and less than
-  28 (this proof). An entry allocated at step n that is still open at its
-  limit is reported at step n + 29, so depth 32 (steps 0 to 31) lets an
+  reach its depth in CI. A write sends its increment only once its data is
+  in, and a read of its line sends its counter request only after the
+  write's answer, so the read leaves later than when requests left in
+  allocation order. A limit of 28 cycles fails at step 30, and the limit is
+  32 (this proof). An entry allocated at step n that is still open at its
+  limit is reported at step n + 33, so depth 36 (steps 0 to 35) lets an
   allocation at step 1 or 2 run into the limit.
-* ``tracker/chain`` runs to 16 cycles (steps 0 to 15). Step 15 is the
+* ``tracker/chain`` runs to 17 cycles (steps 0 to 16). Step 16 is the
   first at which a protected read completes with either answer
   (``tracker/chain_reach``).
 * ``ctr_cache/counter`` runs to 26 cycles. A request that misses is first
@@ -929,10 +937,10 @@ depths were chosen as follows.
   forward path removed, so that two close increments read the same stale
   block, fails this proof at step 25.
 * ``hwm/rise`` is an unbounded proof by induction.
-* ``tracker/merge`` runs to 18 cycles (steps 0 to 17). The protected line
+* ``tracker/merge`` runs to 20 cycles (steps 0 to 19). The protected line
   starts with free data and its matching tag, so the old bytes differ from
-  the new ones. A partial write is first stored at step 17 and a failed one
-  first answers SLVERR at step 14 (``tracker/merge_reach``). The proof
+  the new ones. A partial write is first stored at step 19 and a failed one
+  first answers SLVERR at step 16 (``tracker/merge_reach``). The proof
   covers one merge and its failure, not a merge over a line that an earlier
   write in the same run changed.
 * ``reenc/check`` runs to 18 cycles (steps 0 to 17). With the stand-ins the

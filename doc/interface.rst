@@ -719,9 +719,10 @@ ciphertext downstream and its tag into the MAC cache, and answers once the
 downstream write has been acknowledged.
 
 Each line of an accepted AW takes its tracker entry as the AW is split into
-lines, before its W beats arrive, and a protected line sends its increment
-then. The pads are therefore usually ready when the line's last W beat
-arrives. A line's response never comes before its last W beat.
+lines, before its W beats arrive. A protected line sends its increment once
+its last W beat has arrived and the next older entry on its line has been
+answered (see `Waits for write data`_), so its pads are computed after the
+data is in. A line's response never comes before its last W beat.
 
 A partial write is a read-modify-write of the whole line. It takes a tracker
 entry like a full write, and its increment returns both the old and the new
@@ -1302,7 +1303,10 @@ changes nothing else. An accepted start sets ``STATUS.INIT_BUSY`` from the
 next cycle and clears ``STATUS.CLEAN``. The command then:
 
 #. waits for every request to the region accepted before ``INIT_BUSY`` rose,
-   and for re-encryption, running or waiting to start, to end,
+   apart from the write lines and requests named under
+   `Initialization with traffic`_, until no tracker entry in the region holds
+   a counter copy or has a counter request in flight, and for re-encryption,
+   running or waiting to start, to end,
 #. takes the major M of the region as the high-water mark plus one, and raises
    the mark to M,
 #. drops the cached metadata of the region without writing it back,
@@ -1441,6 +1445,16 @@ command runs. The command waits for every request accepted before
 ``STATUS.INIT_BUSY`` rose, inside the region or not, and never for later
 traffic, so traffic elsewhere cannot hold it off.
 
+The command does not wait for a write line whose W beats have not all
+arrived, nor for a request behind such a write on its line. Outside the region these are served as usual. Inside the region they
+are served if they take their counters during the command's wait, which then
+also waits for them, and are refused (``REFUSE_INIT``) if they ask once the
+wait has ended. Either outcome is allowed, and the testbench must accept
+both. A refused write line's beats are accepted and dropped, and its counter
+is not changed. The refusal is needed because an increment after the wait
+would fetch the region's old counter block after the command has dropped it,
+and its write-back would later overwrite the new block.
+
 A request held for a key reload (see `Key reload and drain`_) is the one
 exception. The command does not wait for such a request, nor for the requests
 queued behind it, because the reload may itself wait for the command. A line
@@ -1451,93 +1465,103 @@ wait is refused (``REFUSE_INIT``), even though it was accepted before
 Waits for write data
 ~~~~~~~~~~~~~~~~~~~~
 
-A write line holds its tracker entry and its counter copy from its allocation
-until its W beats have arrived and its data write has been acknowledged. The
-re-encryption of its page waits for that entry, and so do an initialization
-command and a key reload that cover it. All three can therefore wait for the
-master's W beats.
+AXI lets a master hold the W beats of an accepted AW while it waits for other
+responses. The engine lets only a few parties wait for those beats, and
+everything else passes the write.
 
-Counter requests leave the tracker in allocation order per 4 KiB page. A
-request whose page is under re-encryption, has a request waiting to retry, or
-already has requests set aside, is set aside in a hold lane of its page, and
-requests to other pages behind it go on. The tracker has two hold lanes. While
-both hold other pages, the next request that must be set aside waits at the
-head of the counter request queue, and every request behind it waits too.
+A write line takes its tracker entry when its AW is split into lines, but it
+sends its increment, and so takes its counter copy and its pads, only once all
+of its W beats have arrived. Until then it holds no counter copy. The entries
+of one line form a chain in allocation order. An entry sends its counter
+request only after the next older entry on its line has been answered, with a
+counter copy or a refusal, and until then it waits in its own entry. An entry
+that is answered busy also waits in its own entry and asks again once the
+page's re-encryption has ended. Counter requests to other lines and pages pass
+a waiting entry, and no request ever waits at the head of a queue for another
+line's data.
 
-No cycle of waits can form if the master keeps the rule below, as long as no
-overflow of another page overlaps the re-encryption of P (see the end of this
-section):
-
-* A master must not hold the W beats of an accepted AW to page P until a
-  response to a request to P accepted after that AW, or until a response that
-  AXI orders behind such a response on its ID.
-
-AXI already requires W beats to follow the order of their AWs. The table below
-lists every party that can wait, directly or through others, for the W beats
-of a write line E to page P.
+The table below lists every party that can wait, directly or through others,
+for the W beats of a write line E.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 34 40
+   :widths: 34 10 56
 
    * - Party
-     - Holds
-     - Waits for
-   * - Write line E to page P, accepted, no W beats yet
-     - its tracker entry and old counter copy
-     - the master's W beats for E
-   * - Request accepted after E to the line of E
-     - its tracker entry
-     - the data write of E (see `Same-line order`_)
-   * - Re-encryption of P, started by the overflowing write O
-     - the re-encryption engine and P's busy state
-     - entries on P that hold old counter copies, all older than O (E among
-       them when E is older than O)
-   * - Request to P accepted after O
-     - its tracker entry or its place in the front end, and a place in a hold
-       lane
-     - the end of P's re-encryption
-   * - Response behind a waiting response of the same ID
-     - its tracker entry
-     - the response ahead of it (see `Responses`_)
-   * - Overflow of a second page Q while P is re-encrypted
-     - the engine's one waiting place and Q's busy state
-     - the end of P's re-encryption, and every request to Q with it
-   * - Overflow of a third page that finds the engine and its waiting place
-       taken
-     - its increment, and every younger counter request of any page
-     - the end of P's re-encryption
-   * - Request that must be set aside while both hold lanes hold other pages
-     - the head of the counter request queue, and every younger counter
-       request of any page
-     - a free hold lane
-   * - Request with the key ID of E accepted after a reload of that slot
-       started
-     - its place in the front end, and every later request on its channel
-     - the reload, which waits for E
-   * - Initialization command that covers E
-     - the initialization engine
-     - E. Later requests to its region are refused, not held.
+     - Waits
+     - Reason
+   * - A request to the line of E accepted after E, and every later request on
+       that line
+     - yes
+     - It sends its counter request only after E has been answered, and a read
+       fetches only after E's data write has been acknowledged (see
+       `Same-line order`_).
+   * - A response that AXI orders on its ID behind the B of E or behind the
+       response of such a request
+     - yes
+     - R and B order per ID (see `Responses`_).
+   * - A later AW
+     - yes
+     - Its W beats follow those of E. It also waits for a write entry while
+       every write entry is taken.
+   * - A later AR, while every read entry is taken by reads that wait for W
+       beats, or while an earlier AR that overlaps an unallocated line of a
+       held write waits in the front end
+     - yes
+     - The read entries are full, or the AR channel is in order behind an AR
+       that the front end holds (see `Internal ordering rules`_, rule 1).
+   * - A reload of the slot of E's key ID, the requests with that key ID held
+       for it and every later request on their address channel
+     - yes
+     - The reload waits until no tracker entry uses the slot (see
+       `Key reload and drain`_).
+   * - A quiesce, and every AR and AW not yet accepted when it was requested
+     - yes
+     - A quiesce waits until every accepted transaction has been answered (see
+       `Q-channel`_).
+   * - A request to another line of E's page, or to another page
+     - no
+     - Its counter request passes E.
+   * - The re-encryption of E's page, the overflow that waits for the
+       re-encryption engine, and requests that are answered busy
+     - no
+     - Re-encryption waits only for entries whose counter copies carry the
+       page's old major, and E holds no copy.
+   * - An initialization command whose region covers E
+     - no
+     - The command does not wait for E or for requests behind E on its line.
+       They are refused if they ask for their counters after the command's
+       wait (see `Initialization with traffic`_).
+   * - The counter cache and the path of counter requests to it
+     - no
+     - E waits in its own entry.
 
-A request to a page other than P therefore waits for E only through its ID
-order, through a key reload of E's slot, or through an overflow of another
-page that overlaps the re-encryption of P. Such an overflow overlaps when the
-other page overflows before P's re-encryption ends, or still owes retries
-when it starts. Requests to that page then wait for P as well. A third page
-that overflows in that time, or must be set aside while the two lanes hold P
-and the second page, stops every counter request until P's re-encryption
-ends. A master that must never deadlock, even then, must not hold the W beats
-of an accepted AW until a response to any later request.
+A master must not hold the W beats of an accepted AW until any of the
+following:
+
+* a response to a later request to a line that the AW writes, or a response
+  that AXI orders on its ID behind such a response or behind the AW's own B,
+* the acceptance of a later AW, or of an AR while 32 reads of lines whose W
+  beats the master holds are outstanding, or while an AR to a line of a write
+  that is not yet allocated waits to be accepted,
+* while a reload of the slot of the AW's key ID is pending, the acceptance of
+  or a response to a request with that key ID, or a request behind it on its
+  address channel,
+* the grant of a quiesce.
+
+A master may hold W beats until any other response, including responses to
+other lines of the same page and to pages under re-encryption or
+initialization. With this rule no cycle of waits can form, however many pages
+overflow while the beats are held.
 
 The engine keeps the table true in these ways:
 
-* Entries are allocated in acceptance order, and the entries of one page
-  take their counter copies in that order. A request accepted after O is answered busy and never holds
-  an old copy of P, and every write line accepted before O already has its
-  entry when O increments.
-* ``o_s_wready`` is high whenever the oldest write line that waits for W
-  beats has its entry. No other condition holds W beats back.
-* Re-encryption and line writes wait only for older entries, never for an
+* Entries are allocated in acceptance order, and each line's entries take
+  their counter copies in that order.
+* ``o_s_wready`` is high whenever the oldest write line that waits for W beats
+  has its entry. No other condition holds W beats back.
+* Re-encryption, initialization and line writes wait only for entries that
+  hold counter copies or have counter requests in flight, and never for an
   upstream response (see `Internal ordering rules`_).
 
 Internal ordering rules
@@ -1548,36 +1572,39 @@ a design that breaks one of them reports tampering that never happened,
 accepts a replayed line, or hangs, and the tests look for exactly those
 outcomes.
 
-#. Counter requests of one page reach the counter cache in allocation order,
-   and allocation order equals acceptance order. Requests of different pages
-   may pass each other (see `Waits for write data`_). The front end holds an
-   AR or AW
-   that overlaps the not yet allocated lines of an accepted burst on the other
-   channel, including a burst still in a skid buffer, until those lines have
-   entries.
-#. Each tracker entry receives its counter copy at allocation and keeps it for
-   its whole life, even while an older write to its line is still in flight.
-   The counter cache compares the key ID before it increments, so a refused
-   write never changes a counter.
+#. Counter requests of one line reach the counter cache in allocation order,
+   and allocation order equals acceptance order. An entry sends its counter
+   request only after the next older entry on its line has been answered
+   with a counter copy or a refusal, and waits in its own entry until then.
+   A write line sends its increment only once all of its W beats have
+   arrived. Requests to other lines and pages pass a waiting entry (see
+   `Waits for write data`_). The front end holds an AR or AW that overlaps
+   the not yet allocated lines of an accepted burst on the other channel,
+   including a burst still in a skid buffer, until those lines have entries.
+#. Each tracker entry keeps the counter copy it receives for its whole life,
+   even while an older write to its line is still in flight. A read asks for
+   its copy at allocation unless an older entry on its line is still
+   unanswered. The counter cache compares the key ID before it increments, so
+   a refused write never changes a counter.
 #. A line write waits until every older entry on the same line has fetched and
    verified its data (a read) or had its data write acknowledged (a write).
-   Re-encryption of a page waits in the same way for every older entry on the
-   page that holds an old counter copy. Neither waits for any upstream
-   response, because R and B order per ID could otherwise close a cycle of
-   waits across pages.
+   Re-encryption of a page waits in the same way for every entry on the page
+   whose counter copy carries the page's old major, whatever its age, because
+   a read accepted after the overflowing write can take its copy before that
+   write's W beats arrive. Neither waits for any upstream response, because R
+   and B order per ID could otherwise close a cycle of waits across pages.
 #. While a page is being re-encrypted, the counter cache answers busy to every
    request for it and records the tags it answered busy, in order. An entry
-   that gets busy drops what it fetched and asks again. Once re-encryption
-   ends, the counter cache serves only the oldest owed retry of the page and
-   answers every other request to the page busy, so retries are served in the
-   order of their first busy answer and before any younger request to the
-   page. The tracker also holds back requests to the page under
-   re-encryption, and younger requests to a page while an older one waits to
-   retry, but that alone is not enough, because a younger request may already
-   be on its way to the counter cache.
+   that gets busy drops what it fetched, waits in its own entry and asks again
+   once re-encryption has ended. The counter cache then serves only the oldest
+   owed retry of the page and answers every other request to the page busy,
+   so retries are served in the order of their first busy answer and before
+   any younger request to the page.
 #. The re-encryption engine works on one page at a time, and the counter
    cache holds one further overflowed page for it. An overflow that finds both
-   taken waits at the increment.
+   taken waits at the increment. The wait is bounded, because re-encryption
+   waits only for entries that hold counter copies, and such entries never
+   wait for W beats.
 #. When a page's re-encryption ends, every entry on the page that holds no
    counter copy yet discards the data and tag it fetched or has in flight and
    fetches them again. The tracker applies this before it accepts the next
@@ -1700,8 +1727,9 @@ A refused line answers SLVERR, counts in ``STAT_REFUSED`` and sets
 ``INT_STATUS.REFUSED``. It is neither logged nor a cause of the lock. The W
 beats of a refused write line are accepted and dropped.
 Refusals are decided in the front end before any counter request and make no
-downstream access. The exception is a key mismatch, which the counter cache
-finds.
+downstream access. There are two exceptions. The counter cache finds a key
+mismatch, and a line that asks for its counter after an initialization
+command's wait is refused there (see `Initialization with traffic`_).
 
 .. list-table::
    :header-rows: 1
@@ -1720,7 +1748,11 @@ finds.
      - A protected line whose key ID differs from the page's. The counter is
        not changed, but a read may already have fetched the data line.
    * - Initialization (``REFUSE_INIT``)
-     - A protected line in the region of a running initialization command.
+     - A protected line in the region of a running initialization command,
+       accepted while ``STATUS.INIT_BUSY`` is set, or accepted before and
+       asking for its counter once the command's wait has ended. The latter
+       is a write line whose W beats came late, or a request behind such a
+       write on its line.
    * - Metadata region (``REFUSE_META``)
      - Every line in the metadata region.
    * - Unsupported (``REFUSE_UNSUPPORTED``)
@@ -2233,8 +2265,6 @@ Every part of the block is built. The following limitations remain:
   microsecond this takes more than a thousand years.
 * Data written under one key cannot be read after the slot is reloaded with
   another key, and such a read locks the engine.
-* A master that holds the W beats of an accepted AW to a page until a
-  response to a later request to the same page can deadlock the engine while
-  the page is re-encrypted. If a second page overflows before that
-  re-encryption ends, holding W beats until a response to another page can
-  deadlock it too (see `Waits for write data`_).
+* A master that holds the W beats of an accepted AW until a response to a
+  later request to the same line, or until anything else that the rule under
+  `Waits for write data`_ names, deadlocks the engine.

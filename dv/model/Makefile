@@ -23,6 +23,11 @@ CHAIN := TREE=false PAGES=3 LINES=1 LEVELS=1 CTR_LINES=3 ENTRIES=5 OPS=5 \
 ERRORS := TREE=false PAGES=1 LINES=2 LEVELS=1 CTR_LINES=1 ENTRIES=3 OPS=3 \
   MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=2 OVERFLOW_RACES=true DN_ERRORS=2 PARTIAL=true
 ERRORS_LONG := $(ERRORS) OPS=4
+HELD := TREE=false PAGES=2 LINES=2 LEVELS=1 CTR_LINES=2 ENTRIES=3 OPS=3 \
+  MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=2 FRESH_LINE0=true HOLD_W=true \
+  OVERFLOW_RACES=true COPY_RACES=true
+INIT := TREE=false PAGES=1 LINES=2 LEVELS=1 CTR_LINES=1 ENTRIES=3 OPS=3 \
+  MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=3 HOLD_W=true INIT=true
 
 .PHONY: all rules variants long
 
@@ -37,7 +42,10 @@ rules:
 	@$(RUN) order $(PROTOCOL) pass $(ORDER)
 	@$(RUN) overflow_chain $(PROTOCOL) pass $(CHAIN)
 	@$(RUN) line_errors $(PROTOCOL) pass $(ERRORS)
+	@$(RUN) held_write $(PROTOCOL) pass $(HELD)
+	@$(RUN) init_held_write $(PROTOCOL) pass $(INIT)
 	@$(RUN) pipeline $(PIPELINE) pass
+	@$(RUN) pipeline_init $(PIPELINE) pass INIT=true REQUESTS=5
 
 # Earlier rules, each of which must still fail where its case says
 variants:
@@ -70,9 +78,26 @@ variants:
 	  $(ERRORS) RETRY_LINE_READS=false
 	@$(RUN) partial_errors_skip $(PROTOCOL) "false mismatch on a data tag" \
 	  $(ERRORS) RETRY_LINE_READS=false ENGINE_ERRORS=false
+	@$(RUN) held_write_at_alloc $(PROTOCOL) deadlock \
+	  $(HELD) INC_AFTER_W=false
+	@$(RUN) held_write_gives_up $(PROTOCOL) "false mismatch in re-encryption" \
+	  $(HELD) INC_AFTER_W=false KEEP_COPY=0
+	@$(RUN) held_write_gives_up_restored $(PROTOCOL) deadlock \
+	  $(HELD) INC_AFTER_W=false KEEP_COPY=1
+	@$(RUN) held_write_queue_head $(PROTOCOL) deadlock \
+	  $(HELD) CHAIN_RULE=0 MASTER_LINE=false
+	@$(RUN) held_write_no_chain $(PROTOCOL) "false mismatch on a data tag" \
+	  $(ORDER) CHAIN_RULE=1
+	@$(RUN) held_write_reenc_older $(PROTOCOL) "false mismatch in re-encryption" \
+	  $(HELD) REENC_WAITS_ALL=false
+	@$(RUN) init_held_write_served $(PROTOCOL) \
+	  'invariant "cached counter blocks are current" failed' \
+	  $(INIT) INIT_REFUSE=false
 	@$(RUN) pipeline_no_forward $(PIPELINE) "miss joins a free MSHR" FORWARD=false
 	@$(RUN) pipeline_snoop_settled $(PIPELINE) "false mismatch on a counter block" \
 	  SNOOP_IN_FLIGHT=false
+	@$(RUN) pipeline_init_served $(PIPELINE) "dropped block installed again" \
+	  INIT=true REQUESTS=5 INIT_REFUSE=false
 
 # Larger runs of about two minutes each on an idle machine
 long:

@@ -26,7 +26,7 @@ done
 
 # Build the verifier, single-threaded for an expected failure so that the
 # search is breadth first and always reports the same shortest trace
-threads=0
+threads=${THREADS:-4}
 if [ "$expect" != pass ]; then
   threads=1
 fi

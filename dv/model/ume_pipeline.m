@@ -4,10 +4,12 @@ const
   PAGES : 2;
   WAITERS : 6;
   REQUESTS : 6;
+  INIT : false;
 
   -- Rule switches. True selects the rule the specification keeps.
   FORWARD : true;
   SNOOP_IN_FLIGHT : true;
+  INIT_REFUSE : true;
 
 type
   Page : 0..PAGES-1;
@@ -28,6 +30,7 @@ type
     cnt : Cnt;
     dirty : boolean;
     join : boolean;
+    refused : boolean;
   end;
 
   Waiter : record
@@ -62,6 +65,7 @@ type
   end;
 
   Input : enum { IN_NONE, IN_READ, IN_INC };
+  InitState : enum { I_IDLE, I_DROPPED, I_DONE };
 
 var
   chan : record
@@ -80,6 +84,7 @@ var
   parent : array[Page] of Cnt;
   sent : Seq;
   tick : boolean;
+  init : InitState;
 
   -- Ghost state
   arrived : array[Page] of Seq;
@@ -95,6 +100,7 @@ end;
 function at_rest() : boolean;
 begin
   if sent != REQUESTS | chan.valid | s1.valid | s2.valid | s3.valid then return false; end;
+  if init = I_DROPPED then return false; end;
   if wb.valid | upd.valid then return false; end;
   for p : Page do
     if mshr[p].st != M_IDLE then return false; end;
@@ -105,6 +111,18 @@ end;
 function drain_in_pipe(p : Page) : boolean;
 begin
   return (s1.valid & s1.kind = K_DRAIN & s1.page = p) | (s2.valid & s2.kind = K_DRAIN & s2.page = p);
+end;
+
+-- Check that the command over page 0 may drop its block: nothing of the
+-- page in the pipeline, the MSHRs, the write-back entry or the walker
+function init_may_drop() : boolean;
+begin
+  if chan.valid & chan.page = 0 then return false; end;
+  if (s1.valid & s1.page = 0) | (s2.valid & s2.page = 0) | (s3.valid & s3.page = 0) then
+    return false;
+  end;
+  if (wb.valid & wb.page = 0) | (upd.valid & upd.page = 0) then return false; end;
+  return mshr[0].st = M_IDLE;
 end;
 
 -- Keep a fill from evicting a block whose waiters are still being answered
@@ -121,7 +139,11 @@ procedure retire(s : Stage);
 var p : Page;
 begin
   p := s.page;
-  if s.kind = K_FILL then
+  if s.refused then
+    if s.seq != answered[p] then error "counter answers out of arrival order"; end;
+    answered[p] := answered[p] + 1;
+  elsif s.kind = K_FILL then
+    if init = I_DROPPED & p = 0 then error "dropped block installed again"; end;
     if ram.valid & ram.dirty & ram.page != p then
       assert !wb.valid & !upd.valid "eviction without a free write-back entry";
       wb.valid := true;
@@ -188,7 +210,11 @@ begin
     end;
   end;
   s.join := false;
-  if s.kind = K_FILL then
+  s.refused := false;
+  if s.kind = K_REQ & INIT_REFUSE & init = I_DROPPED & p = 0 then
+    s.hit := false;
+    s.refused := true;
+  elsif s.kind = K_FILL then
     s.hit := false;
   elsif s.kind = K_DRAIN then
     if !s.hit then error "drained waiter misses"; end;
@@ -229,12 +255,15 @@ begin
   upd.valid := false;
   sent := 0;
   tick := false;
+  init := I_IDLE;
 end;
 
-ruleset input : Input; page : Page; dn : 0..PAGES; wback : boolean; update : boolean do
+ruleset input : Input; page : Page; dn : 0..PAGES; wback : boolean; update : boolean;
+        command : boolean do
   rule "cycle"
     (input = IN_NONE | (sent < REQUESTS & !chan.valid))
     & (input != IN_NONE | page = 0)
+    & (!command | (INIT & (init = I_DROPPED | (init = I_IDLE & init_may_drop()))))
   ==>
   var stall : boolean;
       moved : boolean;
@@ -242,6 +271,21 @@ ruleset input : Input; page : Page; dn : 0..PAGES; wback : boolean; update : boo
       listed : array[Page] of boolean;
       next1 : Stage;
   begin
+    -- Drop page 0 without a write-back, or write its new block
+    if command then
+      if init = I_IDLE then
+        if ram.valid & ram.page = 0 then
+          undefine ram;
+          ram.valid := false;
+        end;
+        init := I_DROPPED;
+      else
+        dram[0] := count[0];
+        parent[0] := count[0];
+        init := I_DONE;
+      end;
+    end;
+
     -- Advance the walker, DRAM and write-back
     if update & upd.valid then
       parent[upd.page] := upd.cnt;

@@ -27,6 +27,10 @@ const
   SCENARIO : 0;
   OVERFLOW_RACES : false;
   COPY_RACES : false;
+  W_LATE : true;
+  HOLD_W : false;
+  FRESH_LINE0 : false;
+  INIT : false;
 
   -- Rule switches. True, or the highest value, selects the rule the
   -- specification keeps.
@@ -41,6 +45,12 @@ const
   DISCARD_AT_DONE : true;
   RETRY_LINE_READS : true;
   HOLD_PER_PAGE : true;
+  INC_AFTER_W : true;
+  CHAIN_RULE : 2;
+  REENC_WAITS_ALL : true;
+  KEEP_COPY : 2;
+  INIT_REFUSE : true;
+  MASTER_LINE : true;
 
 type
   Page : 0..PAGES-1;
@@ -51,7 +61,7 @@ type
   Major : 0..MAJOR_MAX;
   Minor : 0..MINOR_MAX;
   Value : 0..OPS;
-  Ver : 0..OPS;
+  Ver : 0..OPS+1;
   Ent : 0..ENTRIES-1;
   Count : 0..ENTRIES;
   Slot : 0..SLOTS-1;
@@ -107,6 +117,10 @@ type
     verified : boolean;
     wst : WriteState;
     gv : boolean;
+    wdata : boolean;
+    held : boolean;
+    held_for : Ent;
+    init_refuse : boolean;
   end;
 
   Queue : record
@@ -175,7 +189,8 @@ type
 
   Reach : enum { REACH_SNOOP, REACH_EVICT_RACE, REACH_EARLY_CHECK, REACH_MAC_WINDOW,
                  REACH_BUSY, REACH_PARK, REACH_DROP, REACH_KEY, REACH_RETRY, REACH_COPY,
-                 REACH_CHANNEL_HELD, REACH_OWED };
+                 REACH_CHANNEL_HELD, REACH_OWED, REACH_PASS, REACH_YOUNG_COPY,
+                 REACH_HOLD, REACH_INIT_LATE };
 
   ReencState : enum { R_IDLE, R_WAIT, R_NEXT, R_PEND, R_WRITE, R_WACK };
 
@@ -191,6 +206,14 @@ type
     tries : Tries;
     data : Cipher;
     tag : Cipher;
+  end;
+
+  InitState : enum { I_IDLE, I_WAIT, I_DROPPED, I_DONE };
+
+  InitCmd : record
+    st : InitState;
+    page : Page;
+    maj : Major;
   end;
 
 var
@@ -214,6 +237,8 @@ var
   locked : boolean;
   ops : OpCount;
   errs : ErrCount;
+  init : InitCmd;
+  mark : Major;
 
   -- Ghost state
   gmeta : array[Item] of Meta;
@@ -310,6 +335,113 @@ end;
 function busy_page(p : Page) : boolean;
 begin
   return re.st != R_IDLE & re.page = p;
+end;
+
+-- Check that every older entry on the line has been answered
+function chain_ready(e : Ent) : boolean;
+begin
+  for o : Ent do
+    if o != e & ent[o].live then
+      if same_line(o, e) & older(o, e) & ent[o].cst != C_HAVE & ent[o].cst != C_REFUSED then
+        return false;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+-- Find an older entry of any page that still waits to send
+function older_held(e : Ent) : boolean;
+begin
+  for o : Ent do
+    if o != e & ent[o].live then
+      if ent[o].cst = C_HOLD & older(o, e) then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+-- Find an older write of the page, on another line, still without its data
+function passes_held_write(e : Ent) : boolean;
+begin
+  for o : Ent do
+    if o != e & ent[o].live then
+      if ent[o].write & !ent[o].wdata & ent[o].page = ent[e].page & older(o, e) then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- Tell whether a request may leave its entry for the counter cache
+function may_send(e : Ent) : boolean;
+begin
+  if INC_AFTER_W then
+    if ent[e].write & !ent[e].wdata then return false; end;
+    if !COPY_AT_ALLOC & !ent[e].write & older_write_live(e) then return false; end;
+    if CHAIN_RULE = 0 then return chain_ready(e) & !older_held(e); end;
+    if CHAIN_RULE = 1 then return true; end;
+    return chain_ready(e);
+  end;
+  return !(BUSY_RULE = 0 & busy_page(ent[e].page))
+         & !(BUSY_RULE = 2 & retry_waiting(e))
+         & !(BUSY_RULE = 4 & (busy_page(ent[e].page) | retry_waiting(e)))
+         & !(!COPY_AT_ALLOC & !ent[e].write & older_write_live(e))
+         & !held_ahead(e);
+end;
+
+-- Tell whether the master may hold the oldest unsent W beats until the
+-- response to a new read of (p, l) with ID i. The master keeps the rule of
+-- the specification, by line or, for the earlier rule, by page.
+function master_may_hold(p : Page; l : Line; i : Id) : boolean;
+begin
+  for o : Ent do
+    if ent[o].live then
+      if ent[o].write & !ent[o].wdata then
+        if ent[o].page = p & (ent[o].line = l | !MASTER_LINE) then return false; end;
+        for r : Ent do
+          if ent[r].live then
+            if !ent[r].write & ent[r].id = i & older(o, r) & ent[r].page = ent[o].page
+               & (ent[r].line = ent[o].line | !MASTER_LINE) then
+              return false;
+            end;
+          end;
+        end;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+function hold_target_exists() : boolean;
+begin
+  for o : Ent do
+    if ent[o].live then
+      if ent[o].write & !ent[o].wdata & !ent[o].held then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+-- Tell whether a command need not wait for an entry: a write without its
+-- data, or an entry behind one on its line
+function init_excepted(e : Ent) : boolean;
+begin
+  if ent[e].cst != C_HOLD then return false; end;
+  for o : Ent do
+    if ent[o].live then
+      if ent[o].write & !ent[o].wdata & same_line(o, e) & (o = e | older(o, e)) then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function init_blocks(p : Page) : boolean;
+begin
+  return init.st != I_IDLE & init.st != I_DONE & init.page = p;
 end;
 
 function resident(p : Page) : boolean;
@@ -456,6 +588,7 @@ function can_take(e : Ent) : boolean;
 var p : Page;
 begin
   p := ent[e].page;
+  if INIT_REFUSE & ent[e].init_refuse then return true; end;
   if BUSY_RULE != 0 & busy_page(p) then return true; end;
   if BUSY_RULE = 4 & OWED_ORDER & owed[p].n > 0 then
     if owed[p].q[0] != e then return true; end;
@@ -491,6 +624,7 @@ end;
 function at_rest() : boolean;
 begin
   if ops != OPS | chan.n != 0 | uq_n != 0 | re.st != R_IDLE then return false; end;
+  if init.st = I_WAIT | init.st = I_DROPPED then return false; end;
   for e : Ent do
     if ent[e].live then return false; end;
   end;
@@ -557,6 +691,10 @@ begin
     case REACH_COPY: cover "a read takes its copy behind an unfinished older write" hit;
     case REACH_CHANNEL_HELD: cover "re-encryption ends with an overflow holding the channel" hit;
     case REACH_OWED: cover "a request passes an owed retry and is answered busy" hit;
+    case REACH_PASS: cover "a request passes a write of its page without data" hit;
+    case REACH_YOUNG_COPY: cover "re-encryption waits for a younger old copy" hit;
+    case REACH_HOLD: cover "the master holds W beats until another response" hit;
+    case REACH_INIT_LATE: cover "a late line is refused by initialization" hit;
   end;
 end;
 
@@ -652,6 +790,12 @@ begin
     if ent[o].live & ent[o].age > ent[e].age then
       ent[o].age := ent[o].age - 1;
     end;
+    if ent[o].live & ent[o].held then
+      if ent[o].held_for = e then
+        ent[o].held := false;
+        undefine ent[o].held_for;
+      end;
+    end;
   end;
   undefine ent[e];
   ent[e].live := false;
@@ -665,6 +809,7 @@ begin
 end;
 
 procedure start_reenc(e : Ent; i : CtrIdx);
+var gave : array[Ent] of boolean;
 begin
   re.st := R_WAIT;
   re.page := ent[e].page;
@@ -677,9 +822,27 @@ begin
   re.nmaj := cc[i].blk.maj + 1;
   re.tries := 0;
   for o : Ent do
+    gave[o] := false;
     if ent[o].live & o != e then
       if ent[o].page = ent[e].page & ent[o].cst = C_HAVE then
-        ent[o].old_copy := true;
+        if KEEP_COPY < 2 & ent[o].write & !ent[o].wdata then
+          -- Give up the copy and ask again after re-encryption
+          gave[o] := true;
+          ent[o].cst := C_BUSY;
+          drop_line(o);
+        elsif REENC_WAITS_ALL | older(o, e) then
+          reached(REACH_YOUNG_COPY, older(e, o));
+          ent[o].old_copy := true;
+        end;
+      end;
+    end;
+  end;
+
+  -- Put back the minor of each given-up line, from its oldest given-up write
+  if KEEP_COPY = 1 then
+    for o : Ent do
+      if gave[o] & !(exists g : Ent do gave[g] & same_line(g, o) & older(g, o) endexists) then
+        re.omin[ent[o].line] := ent[o].omin;
       end;
     end;
   end;
@@ -720,6 +883,7 @@ begin
       if cc[i].blk.maj = MAJOR_MAX then error "major bound of the model reached"; end;
       start_reenc(e, i);
       cc[i].blk.maj := cc[i].blk.maj + 1;
+      if INIT & cc[i].blk.maj > mark then mark := cc[i].blk.maj; end;
       for m : Line do
         cc[i].blk.min[m] := 0;
       end;
@@ -868,6 +1032,9 @@ begin
   end;
   undefine re;
   re.st := R_IDLE;
+  undefine init;
+  init.st := I_IDLE;
+  mark := 0;
   locked := false;
   ops := 0;
   errs := 0;
@@ -880,6 +1047,7 @@ begin
       dmeta[it].maj := 0;
       for l : Line do
         dmeta[it].min[l] := INIT_MINOR;
+        if FRESH_LINE0 & l = 0 then dmeta[it].min[l] := 0; end;
       end;
     elsif it = PAGES then
       for p : Page do
@@ -895,7 +1063,7 @@ begin
     for l : Line do
       ddata[p][l].val := 0;
       ddata[p][l].maj := 0;
-      ddata[p][l].min := INIT_MINOR;
+      ddata[p][l].min := dmeta[p].min[l];
       tags[p][l] := ddata[p][l];
       latest[p][l] := 0;
       for j : Major do
@@ -903,7 +1071,7 @@ begin
           used[p][l][j][m] := false;
         end;
       end;
-      used[p][l][0][INIT_MINOR] := true;
+      used[p][l][0][dmeta[p].min[l]] := true;
     end;
   end;
 
@@ -926,6 +1094,10 @@ begin
   if DN_ERRORS = 0 then reached(REACH_RETRY, true); end;
   if !COPY_RACES then reached(REACH_COPY, true); end;
   if SCENARIO != 1 then reached(REACH_CHANNEL_HELD, true); end;
+  if !W_LATE | !INC_AFTER_W | LINES = 1 then reached(REACH_PASS, true); end;
+  if !OVERFLOW_RACES | !W_LATE | !INC_AFTER_W then reached(REACH_YOUNG_COPY, true); end;
+  if !HOLD_W then reached(REACH_HOLD, true); end;
+  if !INIT then reached(REACH_INIT_LATE, true); end;
 
   -- Keep every counter block cached when the tree is left out
   for i : CtrIdx do
@@ -949,14 +1121,16 @@ end;
 
 -- Upstream requests
 
-ruleset w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean do
+ruleset w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean; h : boolean do
   rule "tracker allocates"
     !locked & ops < OPS & live_count() < ENTRIES
     & (WRONG_KEY | !bad) & (PARTIAL | !part) & (w | (!bad & !part)) & !(bad & part)
     & scenario_op(w, p, l, i, bad, part)
+    & (!h | (HOLD_W & !w & hold_target_exists() & master_may_hold(p, l, i)))
   ==>
   var e : Ent;
       found : boolean;
+      held : boolean;
   begin
     found := false;
     for f : Ent do
@@ -980,13 +1154,43 @@ ruleset w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean d
     ent[e].tries := 0;
     ent[e].verified := false;
     ent[e].wst := W_NONE;
+    ent[e].wdata := !w | !W_LATE;
+    ent[e].held := false;
+    ent[e].init_refuse := false;
     if w then
       ent[e].val := ops;
-      if !bad then latest[p][l] := ops; end;
+      if !bad & !(INIT & init_blocks(p)) then latest[p][l] := ops; end;
     else
       ent[e].val := latest[p][l];
     end;
-    if BUSY_RULE = 0 & busy_page(p) then
+
+    -- Let the master hold the oldest unsent W beats until this read returns
+    if h then
+      held := false;
+      for a0 : Ent do
+        for o : Ent do
+          if !held & ent[o].live & o != e then
+            if ent[o].age = a0 & ent[o].write & !ent[o].wdata & !ent[o].held then
+              ent[o].held := true;
+              ent[o].held_for := e;
+              held := true;
+            end;
+          end;
+        end;
+      end;
+      reached(REACH_HOLD, true);
+    end;
+
+    if INIT & init_blocks(p) then
+      ent[e].cst := C_REFUSED;
+    elsif INC_AFTER_W then
+      if may_send(e) then
+        push_chan(e);
+        reached(REACH_PASS, passes_held_write(e));
+      else
+        ent[e].cst := C_HOLD;
+      end;
+    elsif BUSY_RULE = 0 & busy_page(p) then
       ent[e].cst := C_HOLD;
     elsif BUSY_RULE = 2 & retry_waiting(e) then
       ent[e].cst := C_HOLD;
@@ -1004,15 +1208,20 @@ end;
 ruleset e : Ent do
   -- Send held requests in allocation order, per page where held per page
   rule "tracker sends a held request"
-    ent[e].live & ent[e].cst = C_HOLD & !locked
-    & !(BUSY_RULE = 0 & busy_page(ent[e].page))
-    & !(BUSY_RULE = 2 & retry_waiting(e))
-    & !(BUSY_RULE = 4 & (busy_page(ent[e].page) | retry_waiting(e)))
-    & !(!COPY_AT_ALLOC & !ent[e].write & older_write_live(e))
-    & !held_ahead(e)
+    ent[e].live & ent[e].cst = C_HOLD & !locked & may_send(e)
   ==>
   begin
     push_chan(e);
+    reached(REACH_PASS, passes_held_write(e));
+  end;
+
+  -- Send W beats in AW order, unless the master holds them for a response
+  rule "master sends the W beats"
+    ent[e].live & !locked & ent[e].write & !ent[e].wdata & !ent[e].held
+    & !(exists o : Ent do ent[o].live & ent[o].write & !ent[o].wdata & older(o, e) endexists)
+  ==>
+  begin
+    ent[e].wdata := true;
   end;
 
   -- Ask again once the page is no longer busy, in any order among the retries
@@ -1101,6 +1310,7 @@ ruleset e : Ent do
 
   rule "tracker encrypts the write"
     ent[e].live & !locked & ent[e].write & ent[e].cst = C_HAVE & ent[e].wst = W_NONE
+    & ent[e].wdata
     & (!ent[e].partial | ent[e].verified) & write_may_land(e)
   ==>
   begin
@@ -1121,8 +1331,8 @@ ruleset e : Ent do
     retire(e);
   end;
 
-  rule "tracker refuses the write"
-    ent[e].live & !locked & ent[e].cst = C_REFUSED
+  rule "tracker refuses the line"
+    ent[e].live & !locked & ent[e].cst = C_REFUSED & ent[e].wdata
   ==>
   begin
     retire(e);
@@ -1143,10 +1353,14 @@ begin
   reached(REACH_BUSY, busy_page(p));
   pop_chan();
 
-  -- Rule 3 parks a request for a busy page behind the block's waiters. Rule 4
+  -- Refuse a line that the initialization command did not wait for. Rule 3
+  -- parks a request for a busy page behind the block's waiters. Rule 4
   -- answers it busy and records it, and after re-encryption serves only the
   -- oldest owed retry of the page, so a younger request in the channel waits.
-  if (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(p) then
+  if INIT_REFUSE & ent[e].init_refuse then
+    reached(REACH_INIT_LATE, true);
+    ent[e].cst := C_REFUSED;
+  elsif (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(p) then
     busy_answer(e);
   elsif BUSY_RULE = 3 & busy_page(p) then
     push_waiter(p, e);
@@ -1559,6 +1773,87 @@ begin
   undefine re.tag;
   re.done[re.line] := true;
   re.st := R_NEXT;
+end;
+
+-- Initialization command over one page
+
+ruleset p : Page do
+  rule "register block starts an initialization"
+    INIT & !locked & init.st = I_IDLE
+  ==>
+  begin
+    init.st := I_WAIT;
+    init.page := p;
+  end;
+end;
+
+rule "initialization ends its wait"
+  INIT & !locked & init.st = I_WAIT & re.st = R_IDLE & owed[init.page].n = 0
+  & mshr[init.page] = M_IDLE
+  & !(exists e : Ent do ent[e].live & ent[e].page = init.page & ent[e].cst != C_REFUSED
+      & !init_excepted(e) endexists)
+==>
+var p : Page;
+begin
+  p := init.page;
+  if mark = MAJOR_MAX then error "major bound of the model reached"; end;
+  mark := mark + 1;
+  init.maj := mark;
+  for e : Ent do
+    if ent[e].live then
+      if ent[e].page = p & ent[e].cst != C_REFUSED then ent[e].init_refuse := true; end;
+    end;
+  end;
+
+  -- Drop the page's counter block without writing it back
+  for i : CtrIdx do
+    if cc[i].valid then
+      if cc[i].page = p then
+        undefine cc[i];
+        cc[i].valid := false;
+      end;
+    end;
+  end;
+  init.st := I_DROPPED;
+end;
+
+rule "initialization writes the page"
+  INIT & !locked & init.st = I_DROPPED
+==>
+var p : Page;
+begin
+  p := init.page;
+  for l : Line do
+    encrypt(p, l, init.maj, 0);
+    ddata[p][l].val := 0;
+    ddata[p][l].maj := init.maj;
+    ddata[p][l].min := 0;
+    tags[p][l] := ddata[p][l];
+    latest[p][l] := 0;
+    dmeta[p].min[l] := 0;
+  end;
+  dmeta[p].ver := gmeta[p].ver + 1;
+  dmeta[p].maj := init.maj;
+  gmeta[p] := dmeta[p];
+  undefine init;
+  init.st := I_DONE;
+end;
+
+-- Fetch a block without a tree, as initialization configurations do
+ruleset p : Page; v : CtrIdx do
+  rule "counter cache fetches a block outside the tree"
+    !TREE & !locked & mshr[p] = M_WAIT & !cc[v].valid
+    & !(exists u : CtrIdx do u < v & !cc[u].valid endexists)
+  ==>
+  begin
+    if dmeta[p].ver != gmeta[p].ver then error "stale counter block accepted"; end;
+    cc[v].valid := true;
+    cc[v].page := p;
+    cc[v].blk := dmeta[p];
+    cc[v].dirty := false;
+    cc[v].gv := true;
+    mshr[p] := M_DRAIN;
+  end;
 end;
 
 -- Rest

@@ -720,7 +720,7 @@ downstream write has been acknowledged.
 
 Each line of an accepted AW takes its tracker entry as the AW is split into
 lines, before its W beats arrive. A protected line sends its increment once
-its last W beat has arrived and the next older entry on its line has been
+its last W beat has arrived and every older entry on its line has been
 answered (see `Waits for write data`_), so its pads are computed after the
 data is in. A line's response never comes before its last W beat.
 
@@ -1302,11 +1302,9 @@ refused start then sets ``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE`` and
 changes nothing else. An accepted start sets ``STATUS.INIT_BUSY`` from the
 next cycle and clears ``STATUS.CLEAN``. The command then:
 
-#. waits for every request to the region accepted before ``INIT_BUSY`` rose,
-   apart from the write lines and requests named under
-   `Initialization with traffic`_, until no tracker entry in the region holds
-   a counter copy or has a counter request in flight, and for re-encryption,
-   running or waiting to start, to end,
+#. refuses the write lines named under `Initialization with traffic`_, and
+   waits for every other request to the region accepted before ``INIT_BUSY``
+   rose, and for re-encryption, running or waiting to start, to end,
 #. takes the major M of the region as the high-water mark plus one, and raises
    the mark to M,
 #. drops the cached metadata of the region without writing it back,
@@ -1441,19 +1439,29 @@ ahead of the command. This includes requests that still wait inside the front
 end when the command starts, for example because every tracker entry is
 taken. Requests to the region accepted while it is set are refused
 (``REFUSE_INIT``). Requests outside the region are served as usual while the
-command runs. The command waits for every request accepted before
-``STATUS.INIT_BUSY`` rose, inside the region or not, and never for later
-traffic, so traffic elsewhere cannot hold it off.
+command runs. The command waits only for requests to the region accepted
+before ``STATUS.INIT_BUSY`` rose, and never for later traffic or for traffic
+elsewhere.
 
-The command does not wait for a write line whose W beats have not all
-arrived, nor for a request behind such a write on its line. Outside the region these are served as usual. Inside the region they
-are served if they take their counters during the command's wait, which then
-also waits for them, and are refused (``REFUSE_INIT``) if they ask once the
-wait has ended. Either outcome is allowed, and the testbench must accept
-both. A refused write line's beats are accepted and dropped, and its counter
-is not changed. The refusal is needed because an increment after the wait
-would fetch the region's old counter block after the command has dropped it,
-and its write-back would later overwrite the new block.
+Write lines to the region are the exception. In the second cycle of
+``STATUS.INIT_BUSY`` the engine refuses (``REFUSE_INIT``) every write line to
+the region that has not yet sent its increment, and the command does not wait
+for them. As seen at the ports:
+
+* A write line to the region whose last W beat arrives after
+  ``STATUS.INIT_BUSY`` rises is refused, even when the beat arrives after the
+  command has ended.
+* A write line to the region whose W beats were all in before is served ahead
+  of the command or refused. It is refused when it still waited behind an
+  older entry of its line, and the testbench must accept both outcomes.
+* A read to the region accepted before ``STATUS.INIT_BUSY`` rose is always
+  served ahead of the command. A read accepted after a refused write of its
+  line returns the data that the line held before that write.
+
+A refused write line's beats are accepted and dropped, and its counter is not
+changed. The refusal is needed because an increment made after the command's
+wait would fetch the region's old counter block after the command has dropped
+it, and its write-back would later overwrite the new block.
 
 A request held for a key reload (see `Key reload and drain`_) is the one
 exception. The command does not wait for such a request, nor for the requests
@@ -1472,13 +1480,15 @@ everything else passes the write.
 A write line takes its tracker entry when its AW is split into lines, but it
 sends its increment, and so takes its counter copy and its pads, only once all
 of its W beats have arrived. Until then it holds no counter copy. The entries
-of one line form a chain in allocation order. An entry sends its counter
-request only after the next older entry on its line has been answered, with a
-counter copy or a refusal, and until then it waits in its own entry. An entry
-that is answered busy also waits in its own entry and asks again once the
-page's re-encryption has ended. Counter requests to other lines and pages pass
-a waiting entry, and no request ever waits at the head of a queue for another
-line's data.
+of one line form a chain in allocation order. A write sends its counter
+request only after every older entry on its line has been answered, and a
+read only after every older write on its line has been answered, so reads
+after reads still run in parallel. An answer is a counter copy, a refusal or
+an error, and a busy answer is none. Until its turn an entry waits in its own
+entry. An entry that is answered busy also waits in its own entry and asks
+again once the page's re-encryption has ended. Counter requests to other lines
+and pages pass a waiting entry, and no request ever waits at the head of a
+queue for another line's data.
 
 The table below lists every party that can wait, directly or through others,
 for the W beats of a write line E.
@@ -1529,9 +1539,8 @@ for the W beats of a write line E.
        page's old major, and E holds no copy.
    * - An initialization command whose region covers E
      - no
-     - The command does not wait for E or for requests behind E on its line.
-       They are refused if they ask for their counters after the command's
-       wait (see `Initialization with traffic`_).
+     - The command refuses E and does not wait for it (see
+       `Initialization with traffic`_).
    * - The counter cache and the path of counter requests to it
      - no
      - E waits in its own entry.
@@ -1560,9 +1569,10 @@ The engine keeps the table true in these ways:
   their counter copies in that order.
 * ``o_s_wready`` is high whenever the oldest write line that waits for W beats
   has its entry. No other condition holds W beats back.
-* Re-encryption, initialization and line writes wait only for entries that
-  hold counter copies or have counter requests in flight, and never for an
-  upstream response (see `Internal ordering rules`_).
+* Re-encryption and line writes wait only for entries that hold counter
+  copies, initialization also for entries whose counter requests are in
+  flight, and none of them for an upstream response (see
+  `Internal ordering rules`_).
 
 Internal ordering rules
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1572,18 +1582,18 @@ a design that breaks one of them reports tampering that never happened,
 accepts a replayed line, or hangs, and the tests look for exactly those
 outcomes.
 
-#. Counter requests of one line reach the counter cache in allocation order,
-   and allocation order equals acceptance order. An entry sends its counter
-   request only after the next older entry on its line has been answered
-   with a counter copy or a refusal, and waits in its own entry until then.
-   A write line sends its increment only once all of its W beats have
-   arrived. Requests to other lines and pages pass a waiting entry (see
+#. A write's increment reaches the counter cache only after every older
+   entry on its line has been answered, and a read's request only after every
+   older write on its line has been answered. Allocation order equals
+   acceptance order. An entry waits in its own entry until its turn, and a
+   write line sends its increment only once all of its W beats have arrived.
+   Requests to other lines and pages pass a waiting entry (see
    `Waits for write data`_). The front end holds an AR or AW that overlaps
    the not yet allocated lines of an accepted burst on the other channel,
    including a burst still in a skid buffer, until those lines have entries.
 #. Each tracker entry keeps the counter copy it receives for its whole life,
    even while an older write to its line is still in flight. A read asks for
-   its copy at allocation unless an older entry on its line is still
+   its copy at allocation unless an older write on its line is still
    unanswered. The counter cache compares the key ID before it increments, so
    a refused write never changes a counter.
 #. A line write waits until every older entry on the same line has fetched and
@@ -1728,8 +1738,9 @@ A refused line answers SLVERR, counts in ``STAT_REFUSED`` and sets
 beats of a refused write line are accepted and dropped.
 Refusals are decided in the front end before any counter request and make no
 downstream access. There are two exceptions. The counter cache finds a key
-mismatch, and a line that asks for its counter after an initialization
-command's wait is refused there (see `Initialization with traffic`_).
+mismatch, and the tracker refuses a write line to a region under
+initialization that was accepted before the command started (see
+`Initialization with traffic`_).
 
 .. list-table::
    :header-rows: 1
@@ -1749,10 +1760,9 @@ command's wait is refused there (see `Initialization with traffic`_).
        not changed, but a read may already have fetched the data line.
    * - Initialization (``REFUSE_INIT``)
      - A protected line in the region of a running initialization command,
-       accepted while ``STATUS.INIT_BUSY`` is set, or accepted before and
-       asking for its counter once the command's wait has ended. The latter
-       is a write line whose W beats came late, or a request behind such a
-       write on its line.
+       accepted while ``STATUS.INIT_BUSY`` is set, and a write line to the
+       region accepted before that had not sent its increment when the
+       command started (see `Initialization with traffic`_).
    * - Metadata region (``REFUSE_META``)
      - Every line in the metadata region.
    * - Unsupported (``REFUSE_UNSUPPORTED``)

@@ -120,7 +120,7 @@ type
     wdata : boolean;
     held : boolean;
     held_for : Ent;
-    init_refuse : boolean;
+    prev : Value;
   end;
 
   Queue : record
@@ -337,12 +337,14 @@ begin
   return re.st != R_IDLE & re.page = p;
 end;
 
--- Check that every older entry on the line has been answered
+-- Check that the older entries of the line that e must follow have been
+-- answered. A read follows older writes, and a write follows every entry.
 function chain_ready(e : Ent) : boolean;
 begin
   for o : Ent do
     if o != e & ent[o].live then
-      if same_line(o, e) & older(o, e) & ent[o].cst != C_HAVE & ent[o].cst != C_REFUSED then
+      if same_line(o, e) & older(o, e) & (ent[e].write | ent[o].write)
+         & ent[o].cst != C_HAVE & ent[o].cst != C_REFUSED then
         return false;
       end;
     end;
@@ -424,8 +426,8 @@ begin
   return false;
 end;
 
--- Tell whether a command need not wait for an entry: a write without its
--- data, or an entry behind one on its line
+-- Tell whether a command that refuses no write need not wait for an entry:
+-- a write without its data, or an entry behind one on its line
 function init_excepted(e : Ent) : boolean;
 begin
   if ent[e].cst != C_HOLD then return false; end;
@@ -588,7 +590,6 @@ function can_take(e : Ent) : boolean;
 var p : Page;
 begin
   p := ent[e].page;
-  if INIT_REFUSE & ent[e].init_refuse then return true; end;
   if BUSY_RULE != 0 & busy_page(p) then return true; end;
   if BUSY_RULE = 4 & OWED_ORDER & owed[p].n > 0 then
     if owed[p].q[0] != e then return true; end;
@@ -694,7 +695,7 @@ begin
     case REACH_PASS: cover "a request passes a write of its page without data" hit;
     case REACH_YOUNG_COPY: cover "re-encryption waits for a younger old copy" hit;
     case REACH_HOLD: cover "the master holds W beats until another response" hit;
-    case REACH_INIT_LATE: cover "a late line is refused by initialization" hit;
+    case REACH_INIT_LATE: cover "a write without data is refused by initialization" hit;
   end;
 end;
 
@@ -799,6 +800,24 @@ begin
   end;
   undefine ent[e];
   ent[e].live := false;
+end;
+
+-- Refuse a write of a region under initialization, which then changes
+-- nothing that later requests of its line expect
+procedure init_refuse(e : Ent);
+begin
+  for o : Ent do
+    if ent[o].live & o != e then
+      if same_line(o, e) & older(e, o) then
+        if !ent[o].write & ent[o].val = ent[e].val then ent[o].val := ent[e].prev; end;
+        if ent[o].write & ent[o].prev = ent[e].val then ent[o].prev := ent[e].prev; end;
+      end;
+    end;
+  end;
+  if latest[ent[e].page][ent[e].line] = ent[e].val then
+    latest[ent[e].page][ent[e].line] := ent[e].prev;
+  end;
+  ent[e].cst := C_REFUSED;
 end;
 
 procedure busy_answer(e : Ent);
@@ -1156,9 +1175,9 @@ ruleset w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean; 
     ent[e].wst := W_NONE;
     ent[e].wdata := !w | !W_LATE;
     ent[e].held := false;
-    ent[e].init_refuse := false;
     if w then
       ent[e].val := ops;
+      if INIT then ent[e].prev := latest[p][l]; end;
       if !bad & !(INIT & init_blocks(p)) then latest[p][l] := ops; end;
     else
       ent[e].val := latest[p][l];
@@ -1353,14 +1372,10 @@ begin
   reached(REACH_BUSY, busy_page(p));
   pop_chan();
 
-  -- Refuse a line that the initialization command did not wait for. Rule 3
-  -- parks a request for a busy page behind the block's waiters. Rule 4
+  -- Rule 3 parks a request for a busy page behind the block's waiters. Rule 4
   -- answers it busy and records it, and after re-encryption serves only the
   -- oldest owed retry of the page, so a younger request in the channel waits.
-  if INIT_REFUSE & ent[e].init_refuse then
-    reached(REACH_INIT_LATE, true);
-    ent[e].cst := C_REFUSED;
-  elsif (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(p) then
+  if (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(p) then
     busy_answer(e);
   elsif BUSY_RULE = 3 & busy_page(p) then
     push_waiter(p, e);
@@ -1784,6 +1799,18 @@ ruleset p : Page do
   begin
     init.st := I_WAIT;
     init.page := p;
+
+    -- Refuse every write of the page that has not sent its increment
+    if INIT_REFUSE then
+      for e : Ent do
+        if ent[e].live then
+          if ent[e].page = p & ent[e].write & ent[e].cst = C_HOLD then
+            reached(REACH_INIT_LATE, !ent[e].wdata);
+            init_refuse(e);
+          end;
+        end;
+      end;
+    end;
   end;
 end;
 
@@ -1791,7 +1818,7 @@ rule "initialization ends its wait"
   INIT & !locked & init.st = I_WAIT & re.st = R_IDLE & owed[init.page].n = 0
   & mshr[init.page] = M_IDLE
   & !(exists e : Ent do ent[e].live & ent[e].page = init.page & ent[e].cst != C_REFUSED
-      & !init_excepted(e) endexists)
+      & (INIT_REFUSE | !init_excepted(e)) endexists)
 ==>
 var p : Page;
 begin
@@ -1799,11 +1826,6 @@ begin
   if mark = MAJOR_MAX then error "major bound of the model reached"; end;
   mark := mark + 1;
   init.maj := mark;
-  for e : Ent do
-    if ent[e].live then
-      if ent[e].page = p & ent[e].cst != C_REFUSED then ent[e].init_refuse := true; end;
-    end;
-  end;
 
   -- Drop the page's counter block without writing it back
   for i : CtrIdx do

@@ -1548,8 +1548,10 @@ for the W beats of a write line E.
 A master must not hold the W beats of an accepted AW until any of the
 following:
 
-* a response to a later request to a line that the AW writes, or a response
-  that AXI orders on its ID behind such a response or behind the AW's own B,
+* a response to a later request to a line that the AW writes, or that a
+  later AW writes whose beats therefore wait too, or a response that AXI
+  orders on its ID behind such a response or behind the B of one of those
+  AWs,
 * the acceptance of a later AW, or of an AR while 32 reads of lines whose W
   beats the master holds are outstanding, or while an AR to a line of a write
   that is not yet allocated waits to be accepted,

@@ -12,7 +12,11 @@ stated. Rows DR-26 and DR-27 come from working cases through the
 initialization of part of the window, which changed the architecture. Row
 DR-28 comes from a top-level test of write data held by the master during
 re-encryption, which changed the order of counter requests and the rules that
-the specification sets for masters.
+the specification sets for masters. Rows DR-29 to DR-33 come from a review of
+the change that followed, in which a write takes its counter only once its W
+beats are in, so that a master may hold them while it waits for other
+responses. Rows DR-29 and DR-30 show why the other way reviewed, in which a
+write gives up its counter copy when its page is re-encrypted, was not taken.
 
 The last column names the tests and runs that cover each row and their result
 on the committed design. Test results are those of the last ``make test``, in
@@ -387,6 +391,83 @@ every test, with the results of the last ``make formal``.
          ``dv/known_issues.txt``). Reads of other pages are answered while
          one held page overflows, and wait for the held data once further
          pages overflow before its re-encryption ends.
+   * - DR-29
+     - A write gives up its counter copy when re-encryption of its page
+       starts. Line 0 is at minor 10. An AW to line 0 increments it to 11 and
+       its W beats are held. An AW to line 5 overflows the page, the first
+       write gives up its copy, and re-encryption checks line 0, still stored
+       under minor 10, against minor 11. The engine locks with no attack.
+     - critical
+     - Not taken. A write takes its increment only once its W beats are in,
+       so every increment is followed by the write of its own line.
+     - * ``top_dr29_overflow_behind_held``.
+       * Model run ``held_write`` passes, and ``held_write_gives_up`` fails as
+         expected.
+   * - DR-30
+     - With the same way, an AR to line 0 accepted after the held write takes
+       the write's new copy and waits for its data. The overflow makes the
+       write give up its copy. Re-encryption waits for the read, the read for
+       the write, and the write for the end of re-encryption.
+     - critical
+     - Not taken.
+     - * ``top_dr30_read_behind_held``.
+       * Model run ``held_write_gives_up_restored`` deadlocks as expected. It
+         gives the engine the line's old minor back, so that the hang is not
+         hidden behind the mismatch of DR-29.
+   * - DR-31
+     - Once a write takes its increment after its data, a later request to
+       its line must wait for the write's answer. Waiting at the head of the
+       counter request queue or in a hold lane stops an AR to another page,
+       and the master holds the W beats until that AR returns. If the
+       requests of a line leave in no order instead, a read accepted after a
+       write to its line takes its copy before the write increments, and
+       fails its tag check once the write has landed.
+     - critical
+     - The entries of one line form a chain. A write sends its increment
+       after every older entry of its line has been answered, a read after
+       every older write of its line, and each waits in its own entry, so
+       requests to other lines and pages pass it. The hold lanes of DR-28 are
+       removed. The specification narrows the rule for masters to the lines
+       of the held writes.
+     - * ``top_dr31_line_chain`` on seeds 1 and 2.
+       * ``top_other_page_overtakes``, ``top_wdata_held_other_page`` and
+         ``top_wdata_held_four_pages``.
+       * ``top_random_held_w`` on seeds 1, 2 and 3.
+       * Model run ``held_write`` passes, ``held_write_queue_head`` deadlocks
+         as expected and ``held_write_no_chain`` fails as expected.
+       * Model run ``held_write_at_alloc`` deadlocks as expected. It takes the
+         increment at allocation, as the design before this change did.
+   * - DR-32
+     - An AR to line 3 accepted after an AW that will overflow line 5 passes
+       it while the write waits for its data, and takes the copy (M, x). The
+       write then overflows the page. Re-encryption waits only for entries
+       older than the write, rewrites line 3 under M + 1, and the read fails
+       its check.
+     - critical
+     - Re-encryption waits for every entry on the page whose counter copy
+       carries the old major, whatever its age. A request still on its way to
+       the counter cache is not counted, because it is answered busy.
+     - * ``top_dr32_younger_read_copy`` on seeds 1 and 2.
+       * Model run ``held_write`` passes, and ``held_write_reenc_older`` fails
+         as expected. Its shortest trace uses a younger write of line 0
+         instead of a read, which re-encryption checks under the minor the
+         write has already taken.
+   * - DR-33
+     - An AW to a page of a region is accepted before ``INIT_BUSY`` rises,
+       with its W beats held. The command does not wait for it, and the
+       write's later increment fetches the region's old counter block after
+       the command has dropped it. The block's write-back overwrites the new
+       one, and every other line of the page fails its check.
+     - critical
+     - In the second cycle of ``INIT_BUSY`` every write line to the region
+       that has not sent its increment is refused with ``REFUSE_INIT``, and
+       its beats are dropped when they arrive. The command waits only for the
+       other requests to the region.
+     - * ``top_dr33_init_refuse``.
+       * Model run ``init_held_write`` passes, and ``init_held_write_served``
+         fails as expected.
+       * Model run ``pipeline_init`` passes, and ``pipeline_init_served`` fails
+         as expected.
    * - FV-01
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.

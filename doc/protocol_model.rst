@@ -185,7 +185,15 @@ configuration.
 - Tracker entries. A read keeps its expected value, its counter copy, its
   fetched line and tag, and its ID. A write keeps its value, its old and new
   counters and its key ID, and can be partial. Entries are ranked by
-  allocation age.
+  allocation age. An entry sends its counter request from its own entry when
+  its turn in its line's chain has come, and a write also needs its W beats.
+- The master's W beats. The beats of a write arrive in a step of their own,
+  in AW order, at any time after allocation. When a read is allocated, the
+  master may hold the oldest unsent beats until that read returns, if the
+  specification's rule for masters allows it. The read must not be to a line
+  of a write whose beats are still to come, nor behind such a read on its ID.
+  With ``MASTER_LINE`` false only reads of another page may be waited for,
+  which was the rule before the chain.
 - The counter channel, one FIFO in the order that the tracker sends.
 - The counter cache. Lines hold the counter block, a dirty bit and its
   version. One MSHR per page keeps its waiters in arrival order. The busy page
@@ -199,6 +207,12 @@ configuration.
 - The write-back buffer for counter blocks and nodes, and the queue of update
   walks that wait for a slot.
 - The re-encryption engine, one line at a time.
+- An initialization command over one page, in configurations without the
+  tree. It refuses the page's writes that have not sent their increments,
+  waits for the other entries of the page and for re-encryption, drops the
+  cached counter block without writing it back, raises the high-water mark,
+  and writes every line and the block under the new major. Without the tree
+  a block that is not cached is fetched straight from DRAM.
 - DRAM, which answers every request in any order and can fail a read.
 
 Values are abstracted as follows.
@@ -274,6 +288,12 @@ returns the latest count, that answers leave in arrival order per block, that
 no block has two MSHRs, that no check fails, and that it never stalls for
 good.
 
+With ``INIT`` set, an initialization command drops the block of page 0 once
+nothing of that page is in the channel, the pipeline, the MSHRs, the
+write-back entry or the walker, and later writes the page's new block to
+DRAM. In between, the compare stage refuses every request to the page, and
+the model checks that no fill installs the dropped block again.
+
 Rules confirmed
 ---------------
 
@@ -285,9 +305,13 @@ come from counterexamples of the pipeline model while it was built, a
 request that overtook the waiters of its block and a fill that evicted a
 block whose waiters were still draining.
 
-#. Counter requests of one page leave the tracker in allocation order, and
-   each entry keeps its copy for its whole life. A read takes its copy even
-   while an older write to its line is still in flight (DR-06).
+#. A write sends its increment from its own entry once its W beats are in
+   and every older entry of its line has been answered. A read sends its
+   request once every older write of its line has been answered. A busy
+   answer is no answer. Requests of other lines and pages pass a waiting
+   entry, and each entry keeps its copy for its whole life. A read takes its
+   copy even while an older write to its line is still in flight (DR-06,
+   DR-31).
 #. The counter cache compares the key ID before it increments, so a refused
    write changes nothing (DR-05).
 #. The counter cache owns the busy state of a page under re-encryption. It
@@ -302,10 +326,13 @@ block whose waiters were still draining.
    counter copy drops its fetched or in-flight line and tag and fetches them
    again. The tracker must apply this before it accepts the next counter
    response for that page (case 5).
-#. The re-encryption engine, and a younger write to the same line, wait for
-   an older entry with an old copy only until that entry has verified its
-   line (a read) or had its line write acknowledged (a write), never until
-   its response has been returned (case 4).
+#. The re-encryption engine waits for every entry of the page that holds a
+   copy with the old major, whatever its age, and a younger write waits for
+   older entries of its line. Either waits only until that entry has verified
+   its line (a read) or had its line write acknowledged (a write), never
+   until its response has been returned (case 4, DR-32). A request still on
+   its way to the counter cache is not waited for, because it is answered
+   busy.
 #. A read error on a line whose counter has already moved (a re-encryption
    read, or the old-line read or MAC fill of a partial write) is retried up
    to the retry count. After that the engine logs a downstream-fatal error
@@ -331,7 +358,13 @@ block whose waiters were still draining.
    the operation in the write stage, and of the operation that left it one
    cycle before, when their block matches.
 #. An overflow waits at the increment while the engine works on another
-   page. With rules 3 and 5 this cannot deadlock.
+   page. With rules 1, 3 and 5 this cannot deadlock, even while the master
+   holds W beats.
+#. When an initialization command starts, every write of its region that has
+   not sent its increment is refused, whether or not its beats are in, and
+   the command waits only for the other entries of the region. An increment
+   after the command's drop would install the region's old counter block
+   again (DR-33).
 
 Decisions
 ---------
@@ -346,16 +379,25 @@ The plan left the following open, and the models settle them as stated.
   block's waiter list (``BUSY_RULE`` 3), so that the tracker never saw the
   busy status. The built counter cache keeps the busy answer instead and
   records the owed retries of each page, and the model now checks that rule
-  (``BUSY_RULE`` 4, the default). The tracker holds every request allocated
-  while its page is under re-encryption, or while an older request to the
-  page waits to retry, and every younger request to the same page behind a
-  held one, so counter requests of one page still leave in allocation order.
-  Requests to other pages pass a held request (``HOLD_PER_PAGE``), so a page
-  whose re-encryption waits for write data holds back no other page. With
-  ``HOLD_PER_PAGE`` false, every younger request waits behind a held one,
-  which was the order before DR-28. The tracker sends the retries of a page
-  in any order once re-encryption has ended, and the counter cache alone
-  puts them in order (``reenc_owed_any`` fails without that).
+  (``BUSY_RULE`` 4, the default). An entry that is answered busy waits in
+  its own entry, and the tracker sends the retries of a page in any order
+  once re-encryption has ended, so the counter cache alone puts them in order.
+  Before the chain, counter requests of a page left in allocation order and
+  the tracker held requests of a page under re-encryption in hold lanes
+  (``INC_AFTER_W`` false, with ``HOLD_PER_PAGE``). The earlier rules of the
+  busy answer (``reenc_busy_retry``, ``reenc_busy_hold``, ``reenc_owed_any``)
+  are shown in that order, because the chain alone already keeps a younger
+  request of a line behind an older one.
+- The model sends requests from their entries as soon as the chain allows,
+  including to a page under re-encryption, where they are answered busy. The
+  built tracker may keep them back until re-encryption ends, which the model
+  covers as a delay.
+- The master holds W beats for one later read at a time, chosen when that
+  read is allocated, and only the oldest unsent beats, since AXI sends beats
+  in AW order.
+- The command refuses the writes of its region in the step in which it
+  starts. The tracker takes this step in the second cycle of ``INIT_BUSY``
+  and takes the snapshot of the entries it waits for in the same cycle.
 - The specification gives two rules for a request that meets a page under
   re-encryption while the block's MSHR is still draining: the busy answer
   and the MSHR join. The model joins the MSHR, as the drain has priority over
@@ -379,9 +421,17 @@ What the models leave out
 The following are outside the models, and the tests must cover them.
 
 - The front end, burst splitting, write IDs and AXI response order. Read IDs
-  are kept only to order read responses.
-- MAC cache misses and evictions, key loads and reloads, initialization, the
-  Q-channel flush and both resets.
+  are kept only to order read responses. Requests are allocated in
+  acceptance order whenever an entry is free, and requests that wait in the
+  front end for an entry are not modelled, so the model cannot show the
+  command waiting for an AW that waits there.
+- MAC cache misses and evictions, key loads and reloads, the Q-channel flush
+  and both resets. A key reload and a quiesce may wait for held W beats, and
+  the specification allows that, but neither is modelled.
+- Initialization with the tree, over more than one page, or more than once
+  in a run. ``init_held_write`` with two pages ran past five minutes, so it
+  runs with one page of two lines. The master then waits only for reads of
+  the other line.
 - Attacks. The chain property stands in for replay and splicing, and the
   directed test for case 2 mounts the replay.
 - Downstream errors on ordinary reads, fills and writes, and write retries.
@@ -395,8 +445,8 @@ The following are outside the models, and the tests must cover them.
 - AES and GHASH resources and arbitration. A MAC computation is one step.
 - The counter cache's spare record. The model has an owed list for every
   page, and its configurations have at most three pages.
-- The tracker's two hold lanes. The model holds requests of any number of
-  pages apart.
+- The re-encryption engine's waiting place. An overflow waits at the
+  increment whenever the engine is busy, and stops the counter channel.
 - Four lines in flight in the re-encryption engine (the model has one).
 - Livelock. A cycle of states that never reaches rest is not reported.
 - An increment with a wrong key ID at minor 127 in the variant that
@@ -752,3 +802,53 @@ same block reads it as its expected MAC (pipeline snoop).
    page 8. Sweep D from 0 to 40 in steps of 1.
 
 Expected: the read returns A.
+
+Held write data
+~~~~~~~~~~~~~~~
+
+The counterexamples of the held write data runs become the tests below. Each
+holds the W beats of one write in the testbench master, and the cases are
+given as the model found them. Page 8 is used, and every write of another ID
+is sent with its data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Case
+     - Expected
+   * - ``top_dr29_overflow_behind_held``
+     - Line 0 is at minor 10 and line 5 at minor 127. An AW to line 0 is
+       accepted with its W beats held, an AW to line 5 overflows the page,
+       and a read of line 0 follows. Reads of the other lines of the page and
+       of another page are sent while the beats are held.
+     - Every read other than that of line 0 completes while the beats are
+       held. After they are sent, line 0 reads back the held write's data,
+       and no error is logged.
+   * - ``top_dr30_read_behind_held``
+     - As above, with the read of line 0 accepted between the two AWs.
+     - As above. The read of line 0 returns the held write's data.
+   * - ``top_dr31_line_chain``
+     - A read of a line is accepted after a write of that line whose beats
+       are held, and reads of other pages and of other lines of the page
+       follow. Then a write, a read, a write and a read of one line, with the
+       first write's beats held, also on a line at minor 126 so that the
+       second write overflows the page.
+     - The reads of other lines and pages complete while the beats are held.
+       Each read of the held line returns the data of the last write accepted
+       before it.
+   * - ``top_dr32_younger_read_copy``
+     - An AW overflows line 5 with its W beats held. Later reads of other
+       lines of the page take their counters and are slowed in DRAM, and then
+       the beats are sent.
+     - Every read returns the data it was accepted after, and no error is
+       logged. Re-encryption starts only after those reads have checked their
+       lines.
+   * - ``top_dr33_init_refuse``
+     - An AW to a one-page region, with its W beats held, and a read of its
+       line are accepted before an initialization command of the region
+       starts. The beats are sent while the command writes the region.
+     - The write returns SLVERR and is counted as refused. The read returns
+       the line's data from before the write, and every line of the page
+       reads as zeros after the command.

@@ -460,8 +460,8 @@ every test, with the results of the last ``make formal``.
        one, and every other line of the page fails its check.
      - critical
      - In the second cycle of ``INIT_BUSY`` every write line to the region
-       that has not sent its increment is refused with ``REFUSE_INIT``, and
-       its beats are dropped when they arrive. The command waits only for the
+       whose W beats are not all in is refused with ``REFUSE_INIT``, and its
+       beats are dropped when they arrive. The command waits only for the
        other requests to the region.
      - * ``top_dr33_init_refuse``.
        * Model run ``init_held_write`` passes, and ``init_held_write_served``

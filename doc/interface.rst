@@ -1443,17 +1443,19 @@ command runs. The command waits only for requests to the region accepted
 before ``STATUS.INIT_BUSY`` rose, and never for later traffic or for traffic
 elsewhere.
 
-Write lines to the region are the exception. In the second cycle of
-``STATUS.INIT_BUSY`` the engine refuses (``REFUSE_INIT``) every write line to
-the region that has not yet sent its increment, and the command does not wait
-for them. As seen at the ports:
+Write lines to the region that still wait for W beats are the exception. In
+the second cycle of ``STATUS.INIT_BUSY`` the engine refuses (``REFUSE_INIT``)
+every write line to the region whose W beats were not all in by the first
+cycle and that has not sent its increment, and the command does not wait for
+them. As seen at the ports:
 
 * A write line to the region whose last W beat arrives after
   ``STATUS.INIT_BUSY`` rises is refused, even when the beat arrives after the
   command has ended.
 * A write line to the region whose W beats were all in before is served ahead
-  of the command or refused. It is refused when it still waited behind an
-  older entry of its line, and the testbench must accept both outcomes.
+  of the command, and the command waits for it. A write line whose last beat
+  arrives in the cycle in which ``STATUS.INIT_BUSY`` rises, or just before,
+  may be served or refused, and the testbench must accept both.
 * A read to the region accepted before ``STATUS.INIT_BUSY`` rose is always
   served ahead of the command. A read accepted after a refused write of its
   line returns the data that the line held before that write.
@@ -1763,8 +1765,8 @@ initialization that was accepted before the command started (see
    * - Initialization (``REFUSE_INIT``)
      - A protected line in the region of a running initialization command,
        accepted while ``STATUS.INIT_BUSY`` is set, and a write line to the
-       region accepted before that had not sent its increment when the
-       command started (see `Initialization with traffic`_).
+       region accepted before whose W beats were not all in when the command
+       started (see `Initialization with traffic`_).
    * - Metadata region (``REFUSE_META``)
      - Every line in the metadata region.
    * - Unsupported (``REFUSE_UNSUPPORTED``)

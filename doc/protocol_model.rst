@@ -208,7 +208,7 @@ configuration.
   walks that wait for a slot.
 - The re-encryption engine, one line at a time.
 - An initialization command over one page, in configurations without the
-  tree. It refuses the page's writes that have not sent their increments,
+  tree. It refuses the page's writes whose W beats are not all in,
   waits for the other entries of the page and for re-encryption, drops the
   cached counter block without writing it back, raises the high-water mark,
   and writes every line and the block under the new major. Without the tree
@@ -360,11 +360,10 @@ block whose waiters were still draining.
 #. An overflow waits at the increment while the engine works on another
    page. With rules 1, 3 and 5 this cannot deadlock, even while the master
    holds W beats.
-#. When an initialization command starts, every write of its region that has
-   not sent its increment is refused, whether or not its beats are in, and
-   the command waits only for the other entries of the region. An increment
-   after the command's drop would install the region's old counter block
-   again (DR-33).
+#. When an initialization command starts, every write of its region whose W
+   beats are not all in is refused, and the command waits only for the other
+   entries of the region. An increment after the command's drop would
+   install the region's old counter block again (DR-33).
 
 Decisions
 ---------

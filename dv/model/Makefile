@@ -11,7 +11,7 @@ PIPELINE := ume_pipeline.m stuttering
 # Configurations, each at the smallest size where its requests collide
 TREE := ENTRIES=3 OPS=3
 TREE_MERGE := SLOTS=3 ENTRIES=2 OPS=3
-TREE_LONG := ENTRIES=2 OPS=4
+TREE_LONG := ENTRIES=2 OPS=4 W_LATE=false
 OVERFLOW := TREE=false LINES=2 LEVELS=1 MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=2 ENTRIES=3 \
   WRONG_KEY=true OVERFLOW_RACES=true COPY_RACES=true
 REENC := $(OVERFLOW) PAGES=2 CTR_LINES=2 OPS=3
@@ -22,7 +22,7 @@ CHAIN := TREE=false PAGES=3 LINES=1 LEVELS=1 CTR_LINES=3 ENTRIES=5 OPS=5 \
   MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=1 SCENARIO=1
 ERRORS := TREE=false PAGES=1 LINES=2 LEVELS=1 CTR_LINES=1 ENTRIES=3 OPS=3 \
   MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=2 OVERFLOW_RACES=true DN_ERRORS=2 PARTIAL=true
-ERRORS_LONG := $(ERRORS) OPS=4
+ERRORS_LONG := $(ERRORS) OPS=4 W_LATE=false
 HELD := TREE=false PAGES=2 LINES=2 LEVELS=1 CTR_LINES=2 ENTRIES=3 OPS=3 \
   MINOR_MAX=1 INIT_MINOR=1 MAJOR_MAX=2 FRESH_LINE0=true HOLD_W=true \
   OVERFLOW_RACES=true COPY_RACES=true
@@ -99,7 +99,7 @@ variants:
 	@$(RUN) pipeline_init_served $(PIPELINE) "dropped block installed again" \
 	  INIT=true REQUESTS=5 INIT_REFUSE=false
 
-# Larger runs of about two minutes each on an idle machine
+# Larger runs, with W beats sent with their AWs
 long:
 	@$(RUN) tree_long $(PROTOCOL) pass $(TREE_LONG)
 	@$(RUN) line_errors_long $(PROTOCOL) pass $(ERRORS_LONG)

@@ -1800,12 +1800,12 @@ ruleset p : Page do
     init.st := I_WAIT;
     init.page := p;
 
-    -- Refuse every write of the page that has not sent its increment
+    -- Refuse every write of the page that waits for its W beats
     if INIT_REFUSE then
       for e : Ent do
         if ent[e].live then
-          if ent[e].page = p & ent[e].write & ent[e].cst = C_HOLD then
-            reached(REACH_INIT_LATE, !ent[e].wdata);
+          if ent[e].page = p & ent[e].write & ent[e].cst = C_HOLD & !ent[e].wdata then
+            reached(REACH_INIT_LATE, true);
             init_refuse(e);
           end;
         end;

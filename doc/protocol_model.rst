@@ -24,26 +24,18 @@ Running the models
 with ``cc -O2 -mcx16``, runs it and stops at the first configuration that
 fails. A configuration fails on any error, counterexample, unreached cover
 point or run past five minutes. ``make -C dv/model long`` runs two larger
-configurations of two to four minutes each. The generated files and logs go to
-``$(BUILD)/model`` (``build/model`` by default). Rumur comes from the Debian
-package ``rumur``, and ``make model`` is not part of CI.
+configurations. The generated files and logs go to ``$(BUILD)/model``
+(``build/model`` by default). Rumur comes from the Debian package ``rumur``,
+and ``make model`` is not part of CI.
 
-The configurations in the first table must pass. Times were measured on an
-idle machine with eight threads and grow several-fold when the machine is
-loaded. The rows marked loaded were measured on a busy machine after the
-owed-retry rule replaced the parking rule, which changed only the
-configurations with overflows. ``tree_long`` and ``line_errors_long`` were
-run again with that rule through ``make -C dv/model long``, and both passed
-within the five-minute limit. ``tree_long`` has no overflow and kept its state
-count. Holding requests per page (``HOLD_PER_PAGE``) changed the state counts
-of ``reenc`` and ``overflow_chain``, which were run again with it, as were
-``tree`` and ``tree_merge`` (unchanged counts) and the three ``reenc``
-variants that keep the owed-retry rule, which still fail as listed. The configurations in the second table select an
-earlier rule and must fail with the stated message. They run single-threaded, so that the
-search is breadth first and reports the same shortest trace every time. Each
-finds its trace in about a minute or less, and the log of each run in
-``$(BUILD)/model`` holds it. A whole ``make model`` takes about 15 minutes,
-most of it spent compiling the verifiers.
+The configurations in the first table must pass. They run with four threads
+(``THREADS`` sets another count). The figures were measured with the write
+path of the specification, in which W beats arrive in steps of their own, on
+a machine whose load average stayed between 70 and 80 on eight cores, so the
+times are several times those of an idle machine. Late W beats raised the
+state counts of the overflow configurations about twofold and that of
+``tree`` by a quarter. The two long configurations send W beats with their
+AWs (``W_LATE`` false), because with late beats they run past five minutes.
 
 .. list-table:: Configurations that must pass
    :header-rows: 1
@@ -55,47 +47,71 @@ most of it spent compiling the verifiers.
    * - ``tree``
      - 2 pages under one level-1 node, 2 node levels in DRAM, 1-line counter
        and node caches, 2 walk slots, 3 entries, 3 requests
-     - 2,978,741
-     - 25 s
+     - 3,807,189
+     - 211 s
    * - ``tree_merge``
      - as ``tree`` with 3 walk slots, 2 entries and 3 requests, so that two
        verify walks merge on one node
-     - 1,425,313
-     - 42 s
+     - 1,807,509
+     - 99 s
    * - ``reenc``
      - 2 pages of 2 lines, counters that overflow on the first write,
        wrong key IDs, 3 entries, 3 requests
-     - 813,816
-     - 20 s (loaded)
+     - 1,555,432
+     - 114 s
    * - ``reenc_long``
      - as ``reenc`` with 1 page and 4 requests
-     - 1,010,951
-     - 44 s (loaded)
+     - 2,976,995
+     - 129 s
    * - ``order``
      - 1 line, 3 entries, 3 requests
-     - 1,997
-     - under 1 s
+     - 2,860
+     - 1 s
    * - ``overflow_chain``
      - 3 pages of 1 line, counters that overflow on the first write, one read
        ID, a fixed order of 5 requests
-     - 15,290
-     - under 1 s (loaded)
+     - 62,707
+     - 5 s
    * - ``line_errors``
      - 1 page of 2 lines, partial writes, 2 read errors, 1 retry, 3 requests
-     - 577,264
-     - 22 s (loaded)
+     - 916,586
+     - 43 s
+   * - ``held_write``
+     - 2 pages of 2 lines, line 0 at minor 0 and line 1 at the last minor,
+       3 entries, 3 requests, the master holding W beats for later reads
+     - 602,352
+     - 38 s
+   * - ``init_held_write``
+     - 1 page of 2 lines that overflow on the first write, one
+       initialization command, 3 entries, 3 requests, W beats held as in
+       ``held_write``
+     - INIT_STATES
+     - INIT_TIME
    * - ``pipeline``
      - 2 pages, 1-line cache, 3 stages, 6 requests
      - 523,383
-     - 21 s
+     - 67 s
+   * - ``pipeline_init``
+     - as ``pipeline`` with 5 requests and an initialization command over
+       page 0
+     - 458,796
+     - 57 s
    * - ``tree_long`` (``long``)
-     - as ``tree`` with 2 entries and 4 requests
-     - 10,916,813
-     - 206 s (loaded)
+     - as ``tree`` with 2 entries and 4 requests, W beats with their AWs
+     - TREE_LONG_STATES
+     - TREE_LONG_TIME
    * - ``line_errors_long`` (``long``)
-     - as ``line_errors`` with 4 requests
-     - 5,667,407
-     - 172 s (loaded)
+     - as ``line_errors`` with 4 requests, W beats with their AWs
+     - ERRORS_LONG_STATES
+     - ERRORS_LONG_TIME
+
+The configurations in the second table select an earlier rule and must fail
+with the stated message. They run single-threaded, so that the search is
+breadth first and reports the same shortest trace every time, and the log of
+each run in ``$(BUILD)/model`` holds it. Rules of the busy answer and of the
+counter copy that the per-line chain already covers are shown with the
+increment taken at allocation (``INC_AFTER_W`` false), the design in which
+they were found.
 
 .. list-table:: Earlier rules that must fail
    :header-rows: 1
@@ -125,18 +141,19 @@ most of it spent compiling the verifiers.
      - false mismatch on a data tag
      - ``overflow_read_behind_increment``
    * - ``reenc_busy_retry``
-     - busy answer and retry when re-encryption ends (case 3)
+     - busy answer and retry when re-encryption ends (case 3), increment at
+       allocation
      - false mismatch on a data tag
      - ``overflow_retry_behind_younger_write``
    * - ``reenc_busy_hold``
      - busy answer, younger requests to the page held in the tracker while
-       an older one waits to retry, retries first
+       an older one waits to retry, retries first, increment at allocation
      - false mismatch on a data tag
      - ``overflow_retry_behind_younger_write``
    * - ``reenc_owed_any``
      - busy answer and owed retries recorded as built, but after
        re-encryption any request to the page is served, not only the oldest
-       owed retry
+       owed retry, increment at allocation
      - false mismatch on a data tag
      - ``overflow_retry_behind_younger_write``
    * - ``reenc_no_discard``
@@ -148,7 +165,8 @@ most of it spent compiling the verifiers.
      - invariant "every line decrypts to its latest value at rest" failed
      - ``wrong_key_write_keeps_counter``
    * - ``order_late_copy``
-     - a read asks for its counter when it may fetch (DR-06)
+     - a read asks for its counter when it may fetch (DR-06), increment at
+       allocation
      - false mismatch on a data tag
      - ``read_copy_behind_writes``
    * - ``overflow_chain_plan``
@@ -163,6 +181,39 @@ most of it spent compiling the verifiers.
      - a partial write gives up when its old-line read fails (case 6)
      - false mismatch on a data tag
      - ``partial_write_read_error_retried``
+   * - ``held_write_at_alloc``
+     - a write takes its increment at allocation, and re-encryption waits
+       for its data
+     - deadlock
+     - ``top_other_page_overtakes``
+   * - ``held_write_gives_up``
+     - a write without data gives up its copy when its page overflows
+       (DR-29)
+     - false mismatch in re-encryption
+     - ``top_dr29_overflow_behind_held``
+   * - ``held_write_gives_up_restored``
+     - as above, with the line's old minor given back to the engine (DR-30)
+     - deadlock
+     - ``top_dr30_read_behind_held``
+   * - ``held_write_queue_head``
+     - counter requests leave in allocation order, and a request waits at
+       the head of the queue, with the master holding beats for a read of
+       another page (DR-31)
+     - deadlock
+     - ``top_dr31_line_chain``
+   * - ``held_write_no_chain``
+     - the requests of a line leave in any order (DR-31)
+     - false mismatch on a data tag
+     - ``top_dr31_line_chain``
+   * - ``held_write_reenc_older``
+     - re-encryption waits only for entries older than the overflowing write
+       (DR-32)
+     - false mismatch in re-encryption
+     - ``top_dr32_younger_read_copy``
+   * - ``init_held_write_served``
+     - the command neither waits for nor refuses a write without data (DR-33)
+     - invariant "cached counter blocks are current" failed
+     - ``top_dr33_init_refuse``
    * - ``pipeline_no_forward``
      - no forwarding into the compare stage
      - miss joins a free MSHR
@@ -171,6 +222,11 @@ most of it spent compiling the verifiers.
      - the snoop misses an expected MAC still in flight
      - false mismatch on a counter block
      - ``ctr_update_meets_expected_in_flight``
+   * - ``pipeline_init_served``
+     - the counter cache serves a request to a page that an initialization
+       command has dropped (DR-33)
+     - dropped block installed again
+     - ``top_dr33_init_refuse``
 
 The requirements' case of a dirty counter eviction racing a walk to its
 parent has no earlier rule to fail. The ``tree`` runs reach it (a cover
@@ -253,7 +309,9 @@ Values are abstracted as follows.
        write-back is pending.
    * - No deadlock
      - A state with no enabled rule is an error unless the model is at rest
-       or locked.
+       or locked. Beats that the master holds for a read are sent only once
+       that read has returned, so a cycle of waits through them is a
+       deadlock.
    * - Races reached
      - Cover points mark each race of the review and the requirements' case
        of a dirty counter eviction racing a walk to its parent. A cover point

@@ -60,18 +60,18 @@ variants:
 	@$(RUN) reenc_busy_at_alloc $(PROTOCOL) "false mismatch on a data tag" \
 	  $(REENC) BUSY_RULE=0
 	@$(RUN) reenc_busy_retry $(PROTOCOL) "false mismatch on a data tag" \
-	  $(REENC) BUSY_RULE=1
+	  $(REENC) BUSY_RULE=1 INC_AFTER_W=false
 	@$(RUN) reenc_busy_hold $(PROTOCOL) "false mismatch on a data tag" \
-	  $(REENC) BUSY_RULE=2
+	  $(REENC) BUSY_RULE=2 INC_AFTER_W=false
 	@$(RUN) reenc_owed_any $(PROTOCOL) "false mismatch on a data tag" \
-	  $(REENC) OWED_ORDER=false
+	  $(REENC) OWED_ORDER=false INC_AFTER_W=false
 	@$(RUN) reenc_no_discard $(PROTOCOL) "false mismatch on a data tag" \
 	  $(REENC) DISCARD_AT_DONE=false
 	@$(RUN) reenc_inc_before_key $(PROTOCOL) \
 	  'invariant "every line decrypts to its latest value at rest" failed' \
 	  $(REENC) KEY_BEFORE_INC=false
 	@$(RUN) order_late_copy $(PROTOCOL) "false mismatch on a data tag" \
-	  $(ORDER) COPY_AT_ALLOC=false
+	  $(ORDER) COPY_AT_ALLOC=false INC_AFTER_W=false
 	@$(RUN) overflow_chain_plan $(PROTOCOL) deadlock \
 	  $(CHAIN) BUSY_RULE=1 WAIT_VERIFIED=false
 	@$(RUN) line_errors_skip $(PROTOCOL) "false mismatch on a data tag" \

@@ -17,6 +17,8 @@ the change that followed, in which a write takes its counter only once its W
 beats are in, so that a master may hold them while it waits for other
 responses. Rows DR-29 and DR-30 show why the other way reviewed, in which a
 write gives up its counter copy when its page is re-encrypted, was not taken.
+The top-level tests of rows DR-29 to DR-33 come with the tracker change, and
+their results are those of the ``make test`` that lands it.
 
 The last column names the tests and runs that cover each row and their result
 on the committed design. Test results are those of the last ``make test``, in
@@ -400,7 +402,7 @@ every test, with the results of the last ``make formal``.
      - critical
      - Not taken. A write takes its increment only once its W beats are in,
        so every increment is followed by the write of its own line.
-     - * ``top_dr29_overflow_behind_held``.
+     - * ``top_held_w_reenc_minor10``.
        * Model run ``held_write`` passes, and ``held_write_gives_up`` fails as
          expected.
    * - DR-30
@@ -410,7 +412,7 @@ every test, with the results of the last ``make formal``.
        the write, and the write for the end of re-encryption.
      - critical
      - Not taken.
-     - * ``top_dr30_read_behind_held``.
+     - * ``top_held_w_read_then_reenc``.
        * Model run ``held_write_gives_up_restored`` deadlocks as expected. It
          gives the engine the line's old minor back, so that the hang is not
          hidden behind the mismatch of DR-29.
@@ -429,10 +431,12 @@ every test, with the results of the last ``make formal``.
        requests to other lines and pages pass it. The hold lanes of DR-28 are
        removed. The specification narrows the rule for masters to the lines
        of the held writes.
-     - * ``top_dr31_line_chain`` on seeds 1 and 2.
+     - * ``top_held_w_line_chain`` on seeds 1 and 2.
        * ``top_other_page_overtakes``, ``top_wdata_held_other_page`` and
-         ``top_wdata_held_four_pages``.
+         ``top_held_w_long_hold``.
        * ``top_random_held_w`` on seeds 1, 2 and 3.
+       * ``top_overflow_chain_write``, in which five pages overflow in a row
+         and writes to those pages follow.
        * Model run ``held_write`` passes, ``held_write_queue_head`` deadlocks
          as expected and ``held_write_no_chain`` fails as expected.
        * Model run ``held_write_at_alloc`` deadlocks as expected. It takes the
@@ -447,7 +451,7 @@ every test, with the results of the last ``make formal``.
      - Re-encryption waits for every entry on the page whose counter copy
        carries the old major, whatever its age. A request still on its way to
        the counter cache is not counted, because it is answered busy.
-     - * ``top_dr32_younger_read_copy`` on seeds 1 and 2.
+     - * ``top_held_w_young_read_copy`` on seeds 1 and 2.
        * Model run ``held_write`` passes, and ``held_write_reenc_older`` fails
          as expected. Its shortest trace uses a younger write of line 0
          instead of a read, which re-encryption checks under the minor the
@@ -463,7 +467,8 @@ every test, with the results of the last ``make formal``.
        whose W beats are not all in is refused with ``REFUSE_INIT``, and its
        beats are dropped when they arrive. The command waits only for the
        other requests to the region.
-     - * ``top_dr33_init_refuse``.
+     - * ``top_held_w_init_refuse``, ``top_init_held_request`` and
+         ``top_init_refused_held``.
        * Model run ``init_held_write`` passes, and ``init_held_write_served``
          fails as expected.
        * Model run ``pipeline_init`` passes, and ``pipeline_init_served`` fails

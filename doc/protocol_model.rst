@@ -190,30 +190,30 @@ they were found.
      - a write without data gives up its copy when its page overflows
        (DR-29)
      - false mismatch in re-encryption
-     - ``top_dr29_overflow_behind_held``
+     - ``top_held_w_reenc_minor10``
    * - ``held_write_gives_up_restored``
      - as above, with the line's old minor given back to the engine (DR-30)
      - deadlock
-     - ``top_dr30_read_behind_held``
+     - ``top_held_w_read_then_reenc``
    * - ``held_write_queue_head``
      - counter requests leave in allocation order, and a request waits at
        the head of the queue, with the master holding beats for a read of
        another page (DR-31)
      - deadlock
-     - ``top_dr31_line_chain``
+     - ``top_held_w_line_chain``
    * - ``held_write_no_chain``
      - the requests of a line leave in any order (DR-31)
      - false mismatch on a data tag
-     - ``top_dr31_line_chain``
+     - ``top_held_w_line_chain``
    * - ``held_write_reenc_older``
      - re-encryption waits only for entries older than the overflowing write
        (DR-32)
      - false mismatch in re-encryption
-     - ``top_dr32_younger_read_copy``
+     - ``top_held_w_young_read_copy``
    * - ``init_held_write_served``
      - the command neither waits for nor refuses a write without data (DR-33)
      - invariant "cached counter blocks are current" failed
-     - ``top_dr33_init_refuse``
+     - ``top_held_w_init_refuse``
    * - ``pipeline_no_forward``
      - no forwarding into the compare stage
      - miss joins a free MSHR
@@ -226,7 +226,7 @@ they were found.
      - the counter cache serves a request to a page that an initialization
        command has dropped (DR-33)
      - dropped block installed again
-     - ``top_dr33_init_refuse``
+     - ``top_held_w_init_refuse``
 
 The requirements' case of a dirty counter eviction racing a walk to its
 parent has no earlier rule to fail. The ``tree`` runs reach it (a cover
@@ -870,12 +870,12 @@ is sent with its data.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 44 28
+   :widths: 30 42 28
 
    * - Test
      - Case
      - Expected
-   * - ``top_dr29_overflow_behind_held``
+   * - ``top_held_w_reenc_minor10``
      - Line 0 is at minor 10 and line 5 at minor 127. An AW to line 0 is
        accepted with its W beats held, an AW to line 5 overflows the page,
        and a read of line 0 follows. Reads of the other lines of the page and
@@ -883,10 +883,10 @@ is sent with its data.
      - Every read other than that of line 0 completes while the beats are
        held. After they are sent, line 0 reads back the held write's data,
        and no error is logged.
-   * - ``top_dr30_read_behind_held``
+   * - ``top_held_w_read_then_reenc``
      - As above, with the read of line 0 accepted between the two AWs.
      - As above. The read of line 0 returns the held write's data.
-   * - ``top_dr31_line_chain``
+   * - ``top_held_w_line_chain``
      - A read of a line is accepted after a write of that line whose beats
        are held, and reads of other pages and of other lines of the page
        follow. Then a write, a read, a write and a read of one line, with the
@@ -895,14 +895,14 @@ is sent with its data.
      - The reads of other lines and pages complete while the beats are held.
        Each read of the held line returns the data of the last write accepted
        before it.
-   * - ``top_dr32_younger_read_copy``
+   * - ``top_held_w_young_read_copy``
      - An AW overflows line 5 with its W beats held. Later reads of other
        lines of the page take their counters and are slowed in DRAM, and then
        the beats are sent.
      - Every read returns the data it was accepted after, and no error is
        logged. Re-encryption starts only after those reads have checked their
        lines.
-   * - ``top_dr33_init_refuse``
+   * - ``top_held_w_init_refuse``
      - An AW to a one-page region, with its W beats held, and a read of its
        line are accepted before an initialization command of the region
        starts. The beats are sent while the command writes the region.

@@ -387,8 +387,9 @@ every test, with the results of the last ``make formal``.
        * ``top_overflow_w_held`` and ``top_wdata_held_overflow`` pass. A
          held W burst delays re-encryption of its page, which ends after the
          data arrives.
-       * Model runs ``reenc`` and ``overflow_chain`` pass with requests held
-         per page.
+       * Model runs ``reenc`` and ``overflow_chain`` pass with the per-line
+         chain of DR-31, which replaced the hold lanes, and
+         ``held_write_at_alloc`` deadlocks as expected.
        * ``top_other_page_overtakes`` fails (listed in
          ``dv/known_issues.txt``). Reads of other pages are answered while
          one held page overflows, and wait for the held data once further

@@ -85,8 +85,8 @@ AWs (``W_LATE`` false), because with late beats they run past five minutes.
      - 1 page of 2 lines that overflow on the first write, one
        initialization command, 3 entries, 3 requests, W beats held as in
        ``held_write``
-     - INIT_STATES
-     - INIT_TIME
+     - 421,091
+     - 9 s
    * - ``pipeline``
      - 2 pages, 1-line cache, 3 stages, 6 requests
      - 523,383
@@ -162,7 +162,7 @@ they were found.
      - ``overflow_end_under_fetched_line``
    * - ``reenc_inc_before_key``
      - increment before the key ID compare (DR-05)
-     - invariant "every line decrypts to its latest value at rest" failed
+     - false mismatch on a data tag
      - ``wrong_key_write_keeps_counter``
    * - ``order_late_copy``
      - a read asks for its counter when it may fetch (DR-06), increment at
@@ -452,9 +452,11 @@ The plan left the following open, and the models settle them as stated.
 - The master holds W beats for one later read at a time, chosen when that
   read is allocated, and only the oldest unsent beats, since AXI sends beats
   in AW order.
-- The command refuses the writes of its region in the step in which it
-  starts. The tracker takes this step in the second cycle of ``INIT_BUSY``
-  and takes the snapshot of the entries it waits for in the same cycle.
+- The command refuses the writes of its region that wait for W beats in the
+  step in which it starts. The tracker takes this step in the second cycle
+  of ``INIT_BUSY`` and takes the snapshot of the entries it waits for in the
+  same cycle. The model of the command with neither the refusal nor the wait
+  (``INIT_REFUSE`` false) shows why both are needed.
 - The specification gives two rules for a request that meets a page under
   re-encryption while the block's MSHR is still draining: the busy answer
   and the MSHR join. The model joins the MSHR, as the drain has priority over

@@ -67,8 +67,7 @@ variants:
 	  $(REENC) OWED_ORDER=false INC_AFTER_W=false
 	@$(RUN) reenc_no_discard $(PROTOCOL) "false mismatch on a data tag" \
 	  $(REENC) DISCARD_AT_DONE=false
-	@$(RUN) reenc_inc_before_key $(PROTOCOL) \
-	  'invariant "every line decrypts to its latest value at rest" failed' \
+	@$(RUN) reenc_inc_before_key $(PROTOCOL) "false mismatch on a data tag" \
 	  $(REENC) KEY_BEFORE_INC=false
 	@$(RUN) order_late_copy $(PROTOCOL) "false mismatch on a data tag" \
 	  $(ORDER) COPY_AT_ALLOC=false INC_AFTER_W=false

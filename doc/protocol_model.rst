@@ -35,7 +35,14 @@ a machine whose load average stayed between 70 and 80 on eight cores, so the
 times are several times those of an idle machine. Late W beats raised the
 state counts of the overflow configurations about twofold and that of
 ``tree`` by a quarter. The two long configurations send W beats with their
-AWs (``W_LATE`` false), because with late beats they run past five minutes.
+AWs (``W_LATE`` false), because with late beats they would run far past five
+minutes. Even so, the per-line chain raised ``tree_long`` from 10.9 to 14.9
+million states, and on this machine it timed out twice at five minutes, with
+four and with eight threads. It passed in 439 s when run with ``LIMIT=900``
+and four threads at a load average of about 50, so ``make -C dv/model long``
+fails on a loaded machine. Its time on an idle machine was not measured. If
+it runs past five minutes there too, it must be cut down to one entry fewer
+or three requests.
 
 .. list-table:: Configurations that must pass
    :header-rows: 1
@@ -98,12 +105,12 @@ AWs (``W_LATE`` false), because with late beats they run past five minutes.
      - 57 s
    * - ``tree_long`` (``long``)
      - as ``tree`` with 2 entries and 4 requests, W beats with their AWs
-     - TREE_LONG_STATES
-     - TREE_LONG_TIME
+     - 14,887,741
+     - 439 s, past the limit
    * - ``line_errors_long`` (``long``)
      - as ``line_errors`` with 4 requests, W beats with their AWs
-     - ERRORS_LONG_STATES
-     - ERRORS_LONG_TIME
+     - 7,794,259
+     - 255 s
 
 The configurations in the second table select an earlier rule and must fail
 with the stated message. They run single-threaded, so that the search is

@@ -23,9 +23,9 @@ their results are those of the ``make test`` that lands it.
 The last column names the tests and runs that cover each row and their result
 on the committed design. Test results are those of the last ``make test``, in
 which every test passed apart from those listed in ``dv/known_issues.txt``.
-Model results are those of the last ``make model``, run with the held write
-data change, in which every configuration that must pass passed and every
-earlier rule failed with its expected message. A model run named with "fails
+Model results are those of the runs of every ``make model`` configuration
+with the held write data change, in which every configuration that must pass
+passed and every earlier rule failed with its expected message. A model run named with "fails
 as expected" selects the rule before the fix and shows the failing case. Rows FV-01 to FV-09 state the properties that
 ``make formal`` proves and that the bind checkers in ``dv/props`` assert in
 every test, with the results of the last ``make formal``.

@@ -41,8 +41,7 @@ million states, and on this machine it timed out twice at five minutes, with
 four and with eight threads. It passed in 439 s when run with ``LIMIT=900``
 and four threads at a load average of about 50, so ``make -C dv/model long``
 fails on a loaded machine. Its time on an idle machine was not measured. If
-it runs past five minutes there too, it must be cut down to one entry fewer
-or three requests.
+it runs past five minutes there too, it must be cut down.
 
 .. list-table:: Configurations that must pass
    :header-rows: 1

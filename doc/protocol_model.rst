@@ -117,7 +117,9 @@ breadth first and reports the same shortest trace every time, and the log of
 each run in ``$(BUILD)/model`` holds it. Rules of the busy answer and of the
 counter copy that the per-line chain already covers are shown with the
 increment taken at allocation (``INC_AFTER_W`` false), the design in which
-they were found.
+they were found. On the loaded machine a whole ``make model`` took about an
+hour, most of it spent compiling the verifiers and in the single-threaded
+searches.
 
 .. list-table:: Earlier rules that must fail
    :header-rows: 1

@@ -117,8 +117,13 @@ breadth first and reports the same shortest trace every time, and the log of
 each run in ``$(BUILD)/model`` holds it. Rules of the busy answer and of the
 counter copy that the per-line chain already covers are shown with the
 increment taken at allocation (``INC_AFTER_W`` false), the design in which
-they were found. On the loaded machine a whole ``make model`` took about an
-hour, most of it spent compiling the verifiers and in the single-threaded
+they were found. ``held_write_at_alloc`` shows the hang of the design before
+the chain with a read of another line of the held write's page. The same hang
+across pages needs a third overflowing page, because the second overflow's
+own beats wait behind the held ones, and is left to
+``top_other_page_overtakes``. With two pages and four requests that variant
+found no deadlock in 3.6 million states before it was stopped. On the loaded
+machine a whole ``make model`` took about an hour, most of it spent compiling the verifiers and in the single-threaded
 searches.
 
 .. list-table:: Earlier rules that must fail

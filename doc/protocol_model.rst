@@ -24,26 +24,24 @@ Running the models
 with ``cc -O2 -mcx16``, runs it and stops at the first configuration that
 fails. A configuration fails on any error, counterexample, unreached cover
 point or run past five minutes. ``make -C dv/model long`` runs two larger
-configurations of two to four minutes each. The generated files and logs go to
-``$(BUILD)/model`` (``build/model`` by default). Rumur comes from the Debian
-package ``rumur``, and ``make model`` is not part of CI.
+configurations. The generated files and logs go to ``$(BUILD)/model``
+(``build/model`` by default). Rumur comes from the Debian package ``rumur``,
+and ``make model`` is not part of CI.
 
-The configurations in the first table must pass. Times were measured on an
-idle machine with eight threads and grow several-fold when the machine is
-loaded. The rows marked loaded were measured on a busy machine after the
-owed-retry rule replaced the parking rule, which changed only the
-configurations with overflows. ``tree_long`` and ``line_errors_long`` were
-run again with that rule through ``make -C dv/model long``, and both passed
-within the five-minute limit. ``tree_long`` has no overflow and kept its state
-count. Holding requests per page (``HOLD_PER_PAGE``) changed the state counts
-of ``reenc`` and ``overflow_chain``, which were run again with it, as were
-``tree`` and ``tree_merge`` (unchanged counts) and the three ``reenc``
-variants that keep the owed-retry rule, which still fail as listed. The configurations in the second table select an
-earlier rule and must fail with the stated message. They run single-threaded, so that the
-search is breadth first and reports the same shortest trace every time. Each
-finds its trace in about a minute or less, and the log of each run in
-``$(BUILD)/model`` holds it. A whole ``make model`` takes about 15 minutes,
-most of it spent compiling the verifiers.
+The configurations in the first table must pass. They run with four threads
+(``THREADS`` sets another count). The figures were measured with the write
+path of the specification, in which W beats arrive in steps of their own, on
+a machine whose load average stayed between 70 and 80 on eight cores, so the
+times are several times those of an idle machine. Late W beats raised the
+state counts of the overflow configurations about twofold and that of
+``tree`` by a quarter. The two long configurations send W beats with their
+AWs (``W_LATE`` false), because with late beats they would run far past five
+minutes. Even so, the per-line chain raised ``tree_long`` from 10.9 to 14.9
+million states, and on this machine it timed out twice at five minutes, with
+four and with eight threads. It passed in 439 s when run with ``LIMIT=900``
+and four threads at a load average of about 50, so ``make -C dv/model long``
+fails on a loaded machine. Its time on an idle machine was not measured. If
+it runs past five minutes there too, it must be cut down.
 
 .. list-table:: Configurations that must pass
    :header-rows: 1
@@ -55,47 +53,78 @@ most of it spent compiling the verifiers.
    * - ``tree``
      - 2 pages under one level-1 node, 2 node levels in DRAM, 1-line counter
        and node caches, 2 walk slots, 3 entries, 3 requests
-     - 2,978,741
-     - 25 s
+     - 3,807,189
+     - 211 s
    * - ``tree_merge``
      - as ``tree`` with 3 walk slots, 2 entries and 3 requests, so that two
        verify walks merge on one node
-     - 1,425,313
-     - 42 s
+     - 1,807,509
+     - 99 s
    * - ``reenc``
      - 2 pages of 2 lines, counters that overflow on the first write,
        wrong key IDs, 3 entries, 3 requests
-     - 813,816
-     - 20 s (loaded)
+     - 1,555,432
+     - 114 s
    * - ``reenc_long``
      - as ``reenc`` with 1 page and 4 requests
-     - 1,010,951
-     - 44 s (loaded)
+     - 2,976,995
+     - 129 s
    * - ``order``
      - 1 line, 3 entries, 3 requests
-     - 1,997
-     - under 1 s
+     - 2,860
+     - 1 s
    * - ``overflow_chain``
      - 3 pages of 1 line, counters that overflow on the first write, one read
        ID, a fixed order of 5 requests
-     - 15,290
-     - under 1 s (loaded)
+     - 62,707
+     - 5 s
    * - ``line_errors``
      - 1 page of 2 lines, partial writes, 2 read errors, 1 retry, 3 requests
-     - 577,264
-     - 22 s (loaded)
+     - 916,586
+     - 43 s
+   * - ``held_write``
+     - 2 pages of 2 lines, line 0 at minor 0 and line 1 at the last minor,
+       3 entries, 3 requests, the master holding W beats for later reads
+     - 602,352
+     - 38 s
+   * - ``init_held_write``
+     - 1 page of 2 lines that overflow on the first write, one
+       initialization command, 3 entries, 3 requests, W beats held as in
+       ``held_write``
+     - 421,091
+     - 9 s
    * - ``pipeline``
      - 2 pages, 1-line cache, 3 stages, 6 requests
      - 523,383
-     - 21 s
+     - 67 s
+   * - ``pipeline_init``
+     - as ``pipeline`` with 5 requests and an initialization command over
+       page 0
+     - 458,796
+     - 57 s
    * - ``tree_long`` (``long``)
-     - as ``tree`` with 2 entries and 4 requests
-     - 10,916,813
-     - 206 s (loaded)
+     - as ``tree`` with 2 entries and 4 requests, W beats with their AWs
+     - 14,887,741
+     - 439 s, past the limit
    * - ``line_errors_long`` (``long``)
-     - as ``line_errors`` with 4 requests
-     - 5,667,407
-     - 172 s (loaded)
+     - as ``line_errors`` with 4 requests, W beats with their AWs
+     - 7,794,259
+     - 255 s
+
+The configurations in the second table select an earlier rule and must fail
+with the stated message. They run single-threaded, so that the search is
+breadth first and reports the same shortest trace every time, and the log of
+each run in ``$(BUILD)/model`` holds it. Rules of the busy answer and of the
+counter copy that the per-line chain already covers are shown with the
+increment taken at allocation (``INC_AFTER_W`` false), the design in which
+they were found. ``held_write_at_alloc`` shows the hang of the design before
+the chain with a read of another line of the held write's page. The same hang
+across pages needs a third overflowing page, because the second overflow's
+own beats wait behind the held ones, and is left to
+``top_other_page_overtakes``. With two pages and four requests that variant
+found no deadlock in 3.6 million states before it was stopped. On the loaded
+machine a whole ``make model`` took about an hour, most of it spent compiling the verifiers and in the single-threaded
+searches.
 
 .. list-table:: Earlier rules that must fail
    :header-rows: 1
@@ -125,18 +154,19 @@ most of it spent compiling the verifiers.
      - false mismatch on a data tag
      - ``overflow_read_behind_increment``
    * - ``reenc_busy_retry``
-     - busy answer and retry when re-encryption ends (case 3)
+     - busy answer and retry when re-encryption ends (case 3), increment at
+       allocation
      - false mismatch on a data tag
      - ``overflow_retry_behind_younger_write``
    * - ``reenc_busy_hold``
      - busy answer, younger requests to the page held in the tracker while
-       an older one waits to retry, retries first
+       an older one waits to retry, retries first, increment at allocation
      - false mismatch on a data tag
      - ``overflow_retry_behind_younger_write``
    * - ``reenc_owed_any``
      - busy answer and owed retries recorded as built, but after
        re-encryption any request to the page is served, not only the oldest
-       owed retry
+       owed retry, increment at allocation
      - false mismatch on a data tag
      - ``overflow_retry_behind_younger_write``
    * - ``reenc_no_discard``
@@ -145,10 +175,11 @@ most of it spent compiling the verifiers.
      - ``overflow_end_under_fetched_line``
    * - ``reenc_inc_before_key``
      - increment before the key ID compare (DR-05)
-     - invariant "every line decrypts to its latest value at rest" failed
+     - false mismatch on a data tag
      - ``wrong_key_write_keeps_counter``
    * - ``order_late_copy``
-     - a read asks for its counter when it may fetch (DR-06)
+     - a read asks for its counter when it may fetch (DR-06), increment at
+       allocation
      - false mismatch on a data tag
      - ``read_copy_behind_writes``
    * - ``overflow_chain_plan``
@@ -163,6 +194,39 @@ most of it spent compiling the verifiers.
      - a partial write gives up when its old-line read fails (case 6)
      - false mismatch on a data tag
      - ``partial_write_read_error_retried``
+   * - ``held_write_at_alloc``
+     - a write takes its increment at allocation, and re-encryption waits
+       for its data
+     - deadlock
+     - ``top_other_page_overtakes``
+   * - ``held_write_gives_up``
+     - a write without data gives up its copy when its page overflows
+       (DR-29)
+     - false mismatch in re-encryption
+     - ``top_held_w_reenc_minor10``
+   * - ``held_write_gives_up_restored``
+     - as above, with the line's old minor given back to the engine (DR-30)
+     - deadlock
+     - ``top_held_w_read_then_reenc``
+   * - ``held_write_queue_head``
+     - counter requests leave in allocation order, and a request waits at
+       the head of the queue, with the master holding beats for a read of
+       another page (DR-31)
+     - deadlock
+     - ``top_held_w_line_chain``
+   * - ``held_write_no_chain``
+     - the requests of a line leave in any order (DR-31)
+     - false mismatch on a data tag
+     - ``top_held_w_line_chain``
+   * - ``held_write_reenc_older``
+     - re-encryption waits only for entries older than the overflowing write
+       (DR-32)
+     - false mismatch in re-encryption
+     - ``top_held_w_young_read_copy``
+   * - ``init_held_write_served``
+     - the command neither waits for nor refuses a write without data (DR-33)
+     - invariant "cached counter blocks are current" failed
+     - ``top_held_w_init_refuse``
    * - ``pipeline_no_forward``
      - no forwarding into the compare stage
      - miss joins a free MSHR
@@ -171,6 +235,11 @@ most of it spent compiling the verifiers.
      - the snoop misses an expected MAC still in flight
      - false mismatch on a counter block
      - ``ctr_update_meets_expected_in_flight``
+   * - ``pipeline_init_served``
+     - the counter cache serves a request to a page that an initialization
+       command has dropped (DR-33)
+     - dropped block installed again
+     - ``top_held_w_init_refuse``
 
 The requirements' case of a dirty counter eviction racing a walk to its
 parent has no earlier rule to fail. The ``tree`` runs reach it (a cover
@@ -185,7 +254,15 @@ configuration.
 - Tracker entries. A read keeps its expected value, its counter copy, its
   fetched line and tag, and its ID. A write keeps its value, its old and new
   counters and its key ID, and can be partial. Entries are ranked by
-  allocation age.
+  allocation age. An entry sends its counter request from its own entry when
+  its turn in its line's chain has come, and a write also needs its W beats.
+- The master's W beats. The beats of a write arrive in a step of their own,
+  in AW order, at any time after allocation. When a read is allocated, the
+  master may hold the oldest unsent beats until that read returns, if the
+  specification's rule for masters allows it. The read must not be to a line
+  of a write whose beats are still to come, nor behind such a read on its ID.
+  With ``MASTER_LINE`` false only reads of another page may be waited for,
+  which was the rule before the chain.
 - The counter channel, one FIFO in the order that the tracker sends.
 - The counter cache. Lines hold the counter block, a dirty bit and its
   version. One MSHR per page keeps its waiters in arrival order. The busy page
@@ -199,6 +276,12 @@ configuration.
 - The write-back buffer for counter blocks and nodes, and the queue of update
   walks that wait for a slot.
 - The re-encryption engine, one line at a time.
+- An initialization command over one page, in configurations without the
+  tree. It refuses the page's writes whose W beats are not all in,
+  waits for the other entries of the page and for re-encryption, drops the
+  cached counter block without writing it back, raises the high-water mark,
+  and writes every line and the block under the new major. Without the tree
+  a block that is not cached is fetched straight from DRAM.
 - DRAM, which answers every request in any order and can fail a read.
 
 Values are abstracted as follows.
@@ -239,7 +322,9 @@ Values are abstracted as follows.
        write-back is pending.
    * - No deadlock
      - A state with no enabled rule is an error unless the model is at rest
-       or locked.
+       or locked. Beats that the master holds for a read are sent only once
+       that read has returned, so a cycle of waits through them is a
+       deadlock.
    * - Races reached
      - Cover points mark each race of the review and the requirements' case
        of a dirty counter eviction racing a walk to its parent. A cover point
@@ -274,6 +359,12 @@ returns the latest count, that answers leave in arrival order per block, that
 no block has two MSHRs, that no check fails, and that it never stalls for
 good.
 
+With ``INIT`` set, an initialization command drops the block of page 0 once
+nothing of that page is in the channel, the pipeline, the MSHRs, the
+write-back entry or the walker, and later writes the page's new block to
+DRAM. In between, the compare stage refuses every request to the page, and
+the model checks that no fill installs the dropped block again.
+
 Rules confirmed
 ---------------
 
@@ -285,9 +376,13 @@ come from counterexamples of the pipeline model while it was built, a
 request that overtook the waiters of its block and a fill that evicted a
 block whose waiters were still draining.
 
-#. Counter requests of one page leave the tracker in allocation order, and
-   each entry keeps its copy for its whole life. A read takes its copy even
-   while an older write to its line is still in flight (DR-06).
+#. A write sends its increment from its own entry once its W beats are in
+   and every older entry of its line has been answered. A read sends its
+   request once every older write of its line has been answered. A busy
+   answer is no answer. Requests of other lines and pages pass a waiting
+   entry, and each entry keeps its copy for its whole life. A read takes its
+   copy even while an older write to its line is still in flight (DR-06,
+   DR-31).
 #. The counter cache compares the key ID before it increments, so a refused
    write changes nothing (DR-05).
 #. The counter cache owns the busy state of a page under re-encryption. It
@@ -302,10 +397,13 @@ block whose waiters were still draining.
    counter copy drops its fetched or in-flight line and tag and fetches them
    again. The tracker must apply this before it accepts the next counter
    response for that page (case 5).
-#. The re-encryption engine, and a younger write to the same line, wait for
-   an older entry with an old copy only until that entry has verified its
-   line (a read) or had its line write acknowledged (a write), never until
-   its response has been returned (case 4).
+#. The re-encryption engine waits for every entry of the page that holds a
+   copy with the old major, whatever its age, and a younger write waits for
+   older entries of its line. Either waits only until that entry has verified
+   its line (a read) or had its line write acknowledged (a write), never
+   until its response has been returned (case 4, DR-32). A request still on
+   its way to the counter cache is not waited for, because it is answered
+   busy.
 #. A read error on a line whose counter has already moved (a re-encryption
    read, or the old-line read or MAC fill of a partial write) is retried up
    to the retry count. After that the engine logs a downstream-fatal error
@@ -331,7 +429,12 @@ block whose waiters were still draining.
    the operation in the write stage, and of the operation that left it one
    cycle before, when their block matches.
 #. An overflow waits at the increment while the engine works on another
-   page. With rules 3 and 5 this cannot deadlock.
+   page. With rules 1, 3 and 5 this cannot deadlock, even while the master
+   holds W beats.
+#. When an initialization command starts, every write of its region whose W
+   beats are not all in is refused, and the command waits only for the other
+   entries of the region. An increment after the command's drop would
+   install the region's old counter block again (DR-33).
 
 Decisions
 ---------
@@ -346,16 +449,27 @@ The plan left the following open, and the models settle them as stated.
   block's waiter list (``BUSY_RULE`` 3), so that the tracker never saw the
   busy status. The built counter cache keeps the busy answer instead and
   records the owed retries of each page, and the model now checks that rule
-  (``BUSY_RULE`` 4, the default). The tracker holds every request allocated
-  while its page is under re-encryption, or while an older request to the
-  page waits to retry, and every younger request to the same page behind a
-  held one, so counter requests of one page still leave in allocation order.
-  Requests to other pages pass a held request (``HOLD_PER_PAGE``), so a page
-  whose re-encryption waits for write data holds back no other page. With
-  ``HOLD_PER_PAGE`` false, every younger request waits behind a held one,
-  which was the order before DR-28. The tracker sends the retries of a page
-  in any order once re-encryption has ended, and the counter cache alone
-  puts them in order (``reenc_owed_any`` fails without that).
+  (``BUSY_RULE`` 4, the default). An entry that is answered busy waits in
+  its own entry, and the tracker sends the retries of a page in any order
+  once re-encryption has ended, so the counter cache alone puts them in order.
+  Before the chain, counter requests of a page left in allocation order and
+  the tracker held requests of a page under re-encryption in hold lanes
+  (``INC_AFTER_W`` false, with ``HOLD_PER_PAGE``). The earlier rules of the
+  busy answer (``reenc_busy_retry``, ``reenc_busy_hold``, ``reenc_owed_any``)
+  are shown in that order, because the chain alone already keeps a younger
+  request of a line behind an older one.
+- The model sends requests from their entries as soon as the chain allows,
+  including to a page under re-encryption, where they are answered busy. The
+  built tracker may keep them back until re-encryption ends, which the model
+  covers as a delay.
+- The master holds W beats for one later read at a time, chosen when that
+  read is allocated, and only the oldest unsent beats, since AXI sends beats
+  in AW order.
+- The command refuses the writes of its region that wait for W beats in the
+  step in which it starts. The tracker takes this step in the second cycle
+  of ``INIT_BUSY`` and takes the snapshot of the entries it waits for in the
+  same cycle. The model of the command with neither the refusal nor the wait
+  (``INIT_REFUSE`` false) shows why both are needed.
 - The specification gives two rules for a request that meets a page under
   re-encryption while the block's MSHR is still draining: the busy answer
   and the MSHR join. The model joins the MSHR, as the drain has priority over
@@ -379,9 +493,17 @@ What the models leave out
 The following are outside the models, and the tests must cover them.
 
 - The front end, burst splitting, write IDs and AXI response order. Read IDs
-  are kept only to order read responses.
-- MAC cache misses and evictions, key loads and reloads, initialization, the
-  Q-channel flush and both resets.
+  are kept only to order read responses. Requests are allocated in
+  acceptance order whenever an entry is free, and requests that wait in the
+  front end for an entry are not modelled, so the model cannot show the
+  command waiting for an AW that waits there.
+- MAC cache misses and evictions, key loads and reloads, the Q-channel flush
+  and both resets. A key reload and a quiesce may wait for held W beats, and
+  the specification allows that, but neither is modelled.
+- Initialization with the tree, over more than one page, or more than once
+  in a run. ``init_held_write`` with two pages ran past five minutes, so it
+  runs with one page of two lines. The master then waits only for reads of
+  the other line.
 - Attacks. The chain property stands in for replay and splicing, and the
   directed test for case 2 mounts the replay.
 - Downstream errors on ordinary reads, fills and writes, and write retries.
@@ -395,8 +517,8 @@ The following are outside the models, and the tests must cover them.
 - AES and GHASH resources and arbitration. A MAC computation is one step.
 - The counter cache's spare record. The model has an owed list for every
   page, and its configurations have at most three pages.
-- The tracker's two hold lanes. The model holds requests of any number of
-  pages apart.
+- The re-encryption engine's waiting place. An overflow waits at the
+  increment whenever the engine is busy, and stops the counter channel.
 - Four lines in flight in the re-encryption engine (the model has one).
 - Livelock. A cycle of states that never reaches rest is not reported.
 - An increment with a wrong key ID at minor 127 in the variant that
@@ -752,3 +874,53 @@ same block reads it as its expected MAC (pipeline snoop).
    page 8. Sweep D from 0 to 40 in steps of 1.
 
 Expected: the read returns A.
+
+Held write data
+~~~~~~~~~~~~~~~
+
+The counterexamples of the held write data runs become the tests below. Each
+holds the W beats of one write in the testbench master, and the cases are
+given as the model found them. Page 8 is used, and every write of another ID
+is sent with its data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Test
+     - Case
+     - Expected
+   * - ``top_held_w_reenc_minor10``
+     - Line 0 is at minor 10 and line 5 at minor 127. An AW to line 0 is
+       accepted with its W beats held, an AW to line 5 overflows the page,
+       and a read of line 0 follows. Reads of the other lines of the page and
+       of another page are sent while the beats are held.
+     - Every read other than that of line 0 completes while the beats are
+       held. After they are sent, line 0 reads back the held write's data,
+       and no error is logged.
+   * - ``top_held_w_read_then_reenc``
+     - As above, with the read of line 0 accepted between the two AWs.
+     - As above. The read of line 0 returns the held write's data.
+   * - ``top_held_w_line_chain``
+     - A read of a line is accepted after a write of that line whose beats
+       are held, and reads of other pages and of other lines of the page
+       follow. Then a write, a read, a write and a read of one line, with the
+       first write's beats held, also on a line at minor 126 so that the
+       second write overflows the page.
+     - The reads of other lines and pages complete while the beats are held.
+       Each read of the held line returns the data of the last write accepted
+       before it.
+   * - ``top_held_w_young_read_copy``
+     - An AW overflows line 5 with its W beats held. Later reads of other
+       lines of the page take their counters and are slowed in DRAM, and then
+       the beats are sent.
+     - Every read returns the data it was accepted after, and no error is
+       logged. Re-encryption starts only after those reads have checked their
+       lines.
+   * - ``top_held_w_init_refuse``
+     - An AW to a one-page region, with its W beats held, and a read of its
+       line are accepted before an initialization command of the region
+       starts. The beats are sent while the command writes the region.
+     - The write returns SLVERR and is counted as refused. The read returns
+       the line's data from before the write, and every line of the page
+       reads as zeros after the command.

@@ -341,6 +341,15 @@ Normal operation
        read (4 to 300 cycles) and write response (2 to 150 cycles), drawn
        from a fixed seed.
      - passes
+   * - ``top_random_held_w``
+     - The traffic of ``top_random``, where three in ten protected write
+       bursts first stop the W channel for a random time of up to 5,000
+       cycles. Line 0 of four pages starts at minor 124 and takes a quarter
+       of the single-line writes, so the four pages overflow. Every line of
+       those pages is read back at the end. Their DRAM images are not
+       compared, because the order of their other lines' increments against
+       the overflow is free.
+     - passes
    * - ``top_overtake_cold_walk``
      - Reads and then writes of one ID to lines whose metadata is cached
        finish ahead of an older request of another ID that walks a cold
@@ -568,6 +577,58 @@ traffic drains).
        that overflow followed by overflows of two more pages.
      - DR-28
      - fails in the last phase, known issue
+   * - ``top_dr29_overflow_behind_held``
+     - An AW to line 0 at minor 10 holds its W beats, a later AW overflows
+       line 5 of the page and a read of line 0 follows it. Reads of other
+       lines of the page and of another page are answered while the data is
+       held. After the release the read returns the held data, no error is
+       logged, and every line of the page is stored under the new major.
+     - DR-29
+     - fails, known issue
+   * - ``top_dr30_read_behind_held``
+     - As ``top_dr29_overflow_behind_held``, with the read of line 0 accepted
+       between the held write and the overflowing write.
+     - DR-30
+     - fails, known issue
+   * - ``top_dr31_line_chain``
+     - A read waits behind a write to its line whose data is held, while
+       reads of six other pages and of other lines of the page are answered.
+       Then a write, a read, a write and a read on one line, all behind held
+       data, once at a low minor and once at minor 126, so that the second
+       write overflows the page. Each read returns the data of the write
+       ahead of it.
+     - DR-31
+     - passes
+   * - ``top_dr32_younger_read_copy``
+     - A write that overflows line 5 holds its data while later reads of
+       slow lines of the page take their counters. The data is released
+       before the reads return, and re-encryption must wait for them. Every
+       read returns its data and no error is logged.
+     - DR-32
+     - passes
+   * - ``top_dr33_init_refuse``
+     - A write to a one-page region holds its data, and a read of its line
+       follows, both accepted before ``INIT_BUSY`` rises. The command must
+       not wait for them. The data is released once the command writes
+       lines of the region, so both are refused with ``REFUSE_INIT``. After
+       the command every line of the page reads as zeros under the new key.
+     - DR-33
+     - fails, known issue
+   * - ``top_wdata_held_four_pages``
+     - A write to page 6 holds its data for 20,000 cycles while pages 6 to 9
+       overflow one after the other behind a slow overflow of page 5. Older
+       writes and later reads of these pages, of six more pages and of other
+       lines of page 6 are answered, and re-encryption has ended, before the
+       data is released. Afterwards every line of the eleven pages reads
+       back as written.
+     - DR-29 to DR-33
+     - fails, known issue
+   * - ``top_overflow_chain_write``
+     - Line 0 of five pages overflows in a row, then writes to three of the
+       pages wait for their re-encryption. Every write is answered and every
+       line reads back.
+     - none
+     - fails, known issue
    * - ``top_reenc_tag``
      - A tampered line of a page under re-encryption is logged as
        ``REENC_TAG`` and locks the engine.

@@ -1186,13 +1186,17 @@ def scenario_reset(cold):
     s.save()
 
 
-def random_traffic(name, seed, count, partial=False, latency=None):
+def random_traffic(name, seed, count, partial=False, latency=None, hold=0):
     s = Scenario(name, seed)
     m = s.model
     s.stress()
     if latency:
         s.op("dram_random", *latency)
     s.bring_up(32, [5, 6], 5)
+    hot = [WIN_BASE + number * PAGE for number in (0, 9, 17, 26)] if hold else []
+    if hot:
+        s.note("line 0 of pages 0, 9, 17 and 26 to minor 124, so that random writes overflow them")
+        preload_minor(s, hot, 124)
     s.note("%d random bursts" % count)
     for _ in range(count):
         kind = s.rng.random()
@@ -1202,10 +1206,14 @@ def random_traffic(name, seed, count, partial=False, latency=None):
         elif kind < 0.55 and partial and s.rng.random() < 0.5:
             random_partial_write(s, ident)
         elif kind < 0.55:
+            if hold and s.rng.random() < 0.3:
+                s.op("w_hold", s.rng.randrange(1, hold + 1))
             count_lines = s.rng.choice([1, 1, 1, 2, 4])
             addr = WIN_BASE + s.rng.randrange(32 * 64 - count_lines + 1) * LINE
             if (addr + count_lines * LINE - 1) & ~4095 != addr & ~4095:
                 addr &= ~4095
+            if hot and s.rng.random() < 0.25:
+                addr, count_lines = s.rng.choice(hot), 1
             s.write_lines(addr, count_lines, user=s.rng.choice([5, 5, 5, 6, 7]), ident=ident)
         elif kind < 0.9:
             size = s.rng.choice([2, 4, 5, 5, 5])
@@ -1227,9 +1235,27 @@ def random_traffic(name, seed, count, partial=False, latency=None):
     s.sync()
     if latency:
         s.op("dram_random", 0, 0, 0, 0, 0)
+    if hot:
+        finish_overflows(s)
     s.check_status()
     s.expect_window()
     s.save()
+
+
+def finish_overflows(s):
+    """Read back every page that overflowed. The order of increments on other lines of such a
+    page against its overflow is free, so their DRAM images are not predicted."""
+    m = s.model
+    wait_reencryption(s)
+    overflowed = [number for number in range(m.win_pages) if m.pages[number][0] > 1]
+    s.note("pages %s overflowed and read back" % ", ".join(str(number) for number in overflowed))
+    for number in overflowed:
+        for line in range(64):
+            s.read_lines(page_line(number, line), 1, user=5, ident=line % 8)
+    s.sync()
+    for number in overflowed:
+        for line in range(64):
+            m.forget(page_line(number, line))
 
 
 def scenario_throughput():
@@ -4306,6 +4332,297 @@ def scenario_other_page_overtakes():
     s.save()
 
 
+# Write data held by the master
+def held_w_setup(name, seed, pages=32, watchdog=60000):
+    s = Scenario(name, seed)
+    s.stress()
+    s.op("watchdog", watchdog)
+    s.bring_up(pages, [5, 6], 5)
+    return s
+
+
+def hold_w(s, ident, addr, note):
+    """Stop the W channel, then queue a write whose data stays held until w_release."""
+    s.note(note)
+    s.op("w_sent")
+    s.op("w_hold", 20000)
+    s.write_lines(addr, 1, user=5, ident=ident)
+    s.op("accepted")
+
+    # Every earlier burst is accepted now, so later ones need no sync to follow it
+    s.read_set.clear()
+    s.write_set.clear()
+    s.write_set.add(addr)
+
+
+def release_w(s, held, read_idents, write_idents=()):
+    """Wait for the given IDs with the data still held, then release it."""
+    s.op("wait_ids", id_mask(*read_idents), id_mask(*write_idents))
+    s.op("w_unsent", held)
+    s.note("the held data is sent now")
+    s.op("w_release")
+    s.sync()
+
+
+def read_back(s, pages):
+    s.note("every line of pages %s reads back" % ", ".join(str(page) for page in pages))
+    for page in pages:
+        for line in range(64):
+            s.read_lines(page_line(page, line), 1, user=5, ident=line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    for page in pages:
+        for line in range(64):
+            s.expect_line(page_line(page, line))
+
+
+def overflow_sequence(name, seed, read_first):
+    """AW A to line 0 at minor 10 with its data held, AW B overflowing line 5 of the page, and a
+    read of line 0 behind A, before or after B."""
+    s = held_w_setup(name, seed)
+    page, other = 6, 2
+    s.note("data in pages 2 and 6, line 0 of page 6 to minor 10 and line 5 to minor 127")
+    for line in range(1, 64, 4):
+        s.write_lines(page_line(page, line), 1, user=5)
+        s.write_lines(page_line(other, line), 1, user=5)
+    preload_minor(s, [page_line(page, 0), page_line(page, 5)], 10)
+    preload_minor(s, [page_line(page, 5)], 127)
+
+    hold_w(s, 1, page_line(page), "ID 1 writes line 0 of page 6 and holds its data")
+    if read_first:
+        s.read_lines(page_line(page), 1, user=5, ident=3, ordered=True)
+    s.write_lines(page_line(page, 5), 1, user=5, ident=2, ordered=True)
+    if not read_first:
+        s.read_lines(page_line(page), 1, user=5, ident=3, ordered=True)
+    s.note("reads of other lines of page 6 and of page 2 must not wait for the held data")
+    for line in range(8, 64, 8):
+        s.read_lines(page_line(page, line), 1, user=5, ident=4)
+        s.read_lines(page_line(other, line + 1), 1, user=5, ident=5)
+    s.op("idle", 2000)
+    release_w(s, 2, [4, 5])
+    wait_reencryption(s)
+    read_back(s, [page, other])
+    s.save()
+
+
+def scenario_dr31_line_chain():
+    s = held_w_setup("dr31_line_chain", 1101)
+    page = 6
+    others = (2, 3, 4, 9, 10, 11)
+    s.note("data in pages 2, 3, 4, 6, 9, 10 and 11, line 20 of page 6 to minor 126")
+    for number in (page,) + others:
+        for line in range(1, 64, 6):
+            s.write_lines(page_line(number, line), 1, user=5)
+    preload_minor(s, [page_line(page, 20)], 126)
+
+    s.note("a read behind a write whose data is held, then reads of six other pages")
+    hold_w(s, 0, page_line(page, 8), "ID 0 writes line 8 of page 6 and holds its data")
+    s.read_lines(page_line(page, 8), 1, user=5, ident=1, ordered=True)
+    for n, number in enumerate(others):
+        for line in (1, 7, 13, 19):
+            s.read_lines(page_line(number, line), 1, user=5, ident=2 + n)
+    for line in (2, 14, 26):
+        s.read_lines(page_line(page, line), 1, user=5, ident=8)
+    s.op("idle", 1000)
+    release_w(s, 1, [8] + list(range(2, 8)))
+
+    s.note("write, read, write on one line, all with the data held, then a read behind them")
+    hold_w(s, 0, page_line(page, 12), "ID 0 writes line 12 of page 6 and holds its data")
+    s.read_lines(page_line(page, 12), 1, user=5, ident=1, ordered=True)
+    s.write_lines(page_line(page, 12), 1, user=5, ident=9, ordered=True)
+    s.read_lines(page_line(page, 12), 1, user=5, ident=10, ordered=True)
+    for n, number in enumerate(others):
+        s.read_lines(page_line(number, 25), 1, user=5, ident=2 + n)
+    s.op("idle", 1000)
+    release_w(s, 2, range(2, 8))
+
+    s.note("the same on line 20 at minor 126, so that the second write overflows the page")
+    hold_w(s, 0, page_line(page, 20), "ID 0 writes line 20 of page 6 and holds its data")
+    s.read_lines(page_line(page, 20), 1, user=5, ident=1, ordered=True)
+    s.write_lines(page_line(page, 20), 1, user=5, ident=9, ordered=True)
+    s.read_lines(page_line(page, 20), 1, user=5, ident=10, ordered=True)
+    for n, number in enumerate(others):
+        s.read_lines(page_line(number, 31), 1, user=5, ident=2 + n)
+    s.op("idle", 1000)
+    release_w(s, 2, range(2, 8))
+    wait_reencryption(s)
+    read_back(s, (page,) + others)
+    s.save()
+
+
+def scenario_dr32_younger_read_copy():
+    s = held_w_setup("dr32_younger_read_copy", 1102)
+    page, other = 6, 2
+    s.note("data in pages 2 and 6, then line 5 of page 6 to minor 127")
+    for line in range(1, 64, 2):
+        s.write_lines(page_line(page, line), 1, user=5)
+    for line in range(0, 64, 8):
+        s.write_lines(page_line(other, line), 1, user=5)
+    preload_minor(s, [page_line(page, 5)], 127)
+
+    s.note("slow DRAM reads of lines 3 and 10 to 20 of page 6")
+    s.op("dram_delay", page_line(page, 3), 2500)
+    for line in range(10, 21):
+        s.op("dram_delay", page_line(page, line), 800 + 100 * (line - 10))
+    hold_w(s, 1, page_line(page, 5), "ID 1 overflows line 5 of page 6 and holds its data")
+    s.note("later reads of page 6 pass the held write and take their counters")
+    s.read_lines(page_line(page, 3), 1, user=5, ident=2)
+    for line in range(10, 21):
+        s.read_lines(page_line(page, line), 1, user=5, ident=3 + line % 4)
+    for line in range(0, 64, 8):
+        s.read_lines(page_line(other, line), 1, user=5, ident=7)
+    s.op("idle", 400)
+    s.op("w_unsent", 1)
+    s.note("the data is sent while the reads still wait for DRAM, and the page overflows")
+    s.op("w_release")
+    s.sync()
+    wait_reencryption(s)
+    s.op("dram_delay", page_line(page, 3), 0)
+    for line in range(10, 21):
+        s.op("dram_delay", page_line(page, line), 0)
+    read_back(s, [page, other])
+    s.save()
+
+
+def scenario_dr33_init_refuse():
+    s = Scenario("dr33_init_refuse", 1103)
+    s.model = RegionEngine()
+    s.stress()
+    s.op("watchdog", 60000)
+    s.bring_up(32, [5, 6], 5)
+    m = s.model
+    region, other = 13, 12
+    s.note("data in pages 12 and 13")
+    for number in (region, other):
+        for line in range(0, 64, 3):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+
+    s.note("slow DRAM writes in page 13, so that the command runs long")
+    for line in range(64):
+        s.op("dram_write_delay", page_line(region, line), 400)
+    s.op("w_sent")
+    s.op("w_hold", 20000)
+    s.note("ID 1 writes line 40 of page 13 and holds its data, the command starts after its AW")
+    addr = page_line(region, 40)
+    beats = [s.rng.randbytes(32), s.rng.randbytes(32)]
+    s.op("wr", 1, addr, 1, 5, INCR, 5, 0, SLVERR,
+         "%064x" % int.from_bytes(beats[0], "little"), "ffffffff",
+         "%064x" % int.from_bytes(beats[1], "little"), "ffffffff")
+    m.int_status |= INT_REFUSED
+    s.op("accepted")
+    s.op("ordered")
+    s.op("rd", 3, addr, 1, 5, INCR, 5, 0, "%064x" % 0, "ffffffff", SLVERR, "%064x" % 0, "ffffffff",
+         SLVERR)
+    s.op("accepted")
+    s.op("dram_watch", 0, page_line(region), page_line(region + 1))
+    start_region(s, region, 1, 6)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("the command must not wait for the held data, and page 12 is served meanwhile")
+    for line in range(0, 64, 3):
+        s.read_lines(page_line(other, line), 1, user=5, ident=2)
+    s.op("wait_ids", id_mask(2), 0)
+    s.note("the command has ended its wait once it writes lines of the region")
+    s.op("idle", 500)
+    s.op("dram_watch_least", 0, 0, 1)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.op("w_unsent", 1)
+    s.note("the data arrives after the wait, so the write and the read behind it are refused")
+    s.op("w_release")
+    s.op("wait_ids", id_mask(3), id_mask(1))
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    finish_region(s, region, 1, 6)
+    for line in range(64):
+        s.op("dram_write_delay", page_line(region, line), 0)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("every line of page 13 reads as zeros under key ID 6, page 12 keeps its data")
+    for line in range(64):
+        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
+        s.read_lines(page_line(other, line), 1, user=5, ident=8 + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_wdata_held_four_pages():
+    s = held_w_setup("wdata_held_four_pages", 1104, watchdog=80000)
+    first, page = 5, 6
+    overflowing = (page, 7, 8, 9)
+    more = (10, 11, 12, 13, 14, 15)
+    every = (first,) + overflowing + more
+    s.note("data in pages 5 to 15, then line 0 of pages 5 to 9 to minor 127")
+    for number in every:
+        for line in range(1, 64, 5):
+            s.write_lines(page_line(number, line), 1, user=5)
+    preload_minor(s, [page_line(number) for number in (first,) + overflowing], 127)
+
+    s.note("page 5 overflows first with slow lines, so that the overflows of pages 6 to 9 wait")
+    for line in range(1, 64):
+        s.op("dram_delay", page_line(first, line), 150)
+    for line in range(1, 64):
+        s.op("dram_delay", page_line(page, line), 40)
+    s.write_lines(page_line(first), 1, user=5, ident=10, ordered=True)
+    s.write_lines(page_line(page, 20), 1, user=5, ident=15, ordered=True)
+    for n, number in enumerate(overflowing):
+        s.write_lines(page_line(number), 1, user=5, ident=11 + n, ordered=True)
+    s.write_lines(page_line(page, 21), 1, user=5, ident=15, ordered=True)
+    for number in overflowing[1:]:
+        s.write_lines(page_line(number, 30), 1, user=5, ident=15, ordered=True)
+    for n, number in enumerate(more):
+        s.write_lines(page_line(number, 2), 1, user=5, ident=16 + n % 3, ordered=True)
+    s.op("accepted")
+
+    hold_w(s, 1, page_line(page, 9), "ID 1 writes line 9 of page 6 and holds its data for 20000 cycles")
+    s.read_lines(page_line(page, 9), 1, user=5, ident=2, ordered=True)
+    s.note("reads of pages 6 to 15 while the pages overflow one after the other")
+    readers = []
+    for n, number in enumerate(overflowing + more):
+        for line in (2, 11, 20, 21, 30, 33, 47):
+            s.read_lines(page_line(number, line), 1, user=5, ident=20 + n)
+        readers.append(20 + n)
+    s.op("wait_ids", id_mask(*readers), id_mask(10, 11, 12, 13, 14, 15, 16, 17, 18))
+    s.poll(REG_STATUS, ST_REENC_BUSY, 0, 4000)
+    s.op("w_unsent", 1)
+    s.note("every read and every older write is answered, and the held data is sent now")
+    s.op("w_release")
+    s.sync()
+    for line in range(1, 64):
+        s.op("dram_delay", page_line(first, line), 0)
+        s.op("dram_delay", page_line(page, line), 0)
+    wait_reencryption(s)
+    read_back(s, every)
+    s.expect_window()
+    s.save()
+
+
+def scenario_overflow_chain_write():
+    s = held_w_setup("overflow_chain_write", 1108)
+    pages = (5, 6, 7, 8, 9)
+    s.note("data in pages 5 to 9, then line 0 of each to minor 127")
+    for number in pages:
+        for line in range(1, 64, 5):
+            s.write_lines(page_line(number, line), 1, user=5)
+    preload_minor(s, [page_line(number) for number in pages], 127)
+
+    s.note("five overflows in a row, then writes to pages that wait for their re-encryption")
+    for n, number in enumerate(pages):
+        s.write_lines(page_line(number), 1, user=5, ident=10 + n, ordered=True)
+    s.write_lines(page_line(6, 21), 1, user=5, ident=15, ordered=True)
+    for number in pages[2:]:
+        s.write_lines(page_line(number, 30), 1, user=5, ident=16, ordered=True)
+    s.sync()
+    wait_reencryption(s)
+    read_back(s, pages)
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -4406,6 +4723,16 @@ def main():
     scenario_init_refused_held()
     scenario_id_order_across_pages()
     scenario_other_page_overtakes()
+
+    # Write data held by the master
+    overflow_sequence("dr29_overflow_behind_held", 1105, False)
+    overflow_sequence("dr30_read_behind_held", 1106, True)
+    scenario_dr31_line_chain()
+    scenario_dr32_younger_read_copy()
+    scenario_dr33_init_refuse()
+    scenario_wdata_held_four_pages()
+    random_traffic("random_held_w", 1107, 400, hold=5000)
+    scenario_overflow_chain_write()
 
 
 if __name__ == "__main__":

@@ -1503,6 +1503,18 @@ module tb_top;
           write_latency_report();
           u_master.history_on = 1'b0;
         end
+        "w_unsent": begin
+          int unsigned expected, unsent;
+          expected = int'(number());
+          unsent = u_master.w_queue.size() + (u_master.w_current != null);
+          if (unsent < expected) begin
+            tb_errors++;
+            $error("only %0d W bursts still unsent, %0d expected: the hold ended first", unsent,
+                   expected);
+          end else begin
+            $display("[%0d] %0d W bursts still unsent", cycle, unsent);
+          end
+        end
         default: begin
           $error("scenario %s: unknown operation '%s'", scenario_name, op);
           finish_test(1'b1);

@@ -516,8 +516,9 @@ traffic drains).
      - passes
    * - ``top_overflow_w_held``
      - An AW to a page whose W beats are held for 6,000 cycles while another
-       ID overflows the page and reads of it go on. Re-encryption is still
-       busy 4,500 cycles in, and the page ends under the new major.
+       ID sends an AW that overflows the page and reads of it go on. The
+       overflow's data follows the held data, so no re-encryption has started
+       4,500 cycles in, and the page ends under the new major.
      - DR-03
      - passes
    * - ``top_dn_read_error``
@@ -577,7 +578,7 @@ traffic drains).
        that overflow followed by overflows of two more pages.
      - DR-28
      - fails in the last phase, known issue
-   * - ``top_dr29_overflow_behind_held``
+   * - ``top_held_w_reenc_minor10``
      - An AW to line 0 at minor 10 holds its W beats, a later AW overflows
        line 5 of the page and a read of line 0 follows it. Reads of other
        lines of the page and of another page are answered while the data is
@@ -585,12 +586,12 @@ traffic drains).
        logged, and every line of the page is stored under the new major.
      - DR-29
      - fails, known issue
-   * - ``top_dr30_read_behind_held``
-     - As ``top_dr29_overflow_behind_held``, with the read of line 0 accepted
+   * - ``top_held_w_read_then_reenc``
+     - As ``top_held_w_reenc_minor10``, with the read of line 0 accepted
        between the held write and the overflowing write.
      - DR-30
      - fails, known issue
-   * - ``top_dr31_line_chain``
+   * - ``top_held_w_line_chain``
      - A read waits behind a write to its line whose data is held, while
        reads of six other pages and of other lines of the page are answered.
        Then a write, a read, a write and a read on one line, all behind held
@@ -599,14 +600,14 @@ traffic drains).
        ahead of it.
      - DR-31
      - passes
-   * - ``top_dr32_younger_read_copy``
+   * - ``top_held_w_young_read_copy``
      - A write that overflows line 5 holds its data while later reads of
        slow lines of the page take their counters. The data is released
        before the reads return, and re-encryption must wait for them. Every
        read returns its data and no error is logged.
      - DR-32
      - passes
-   * - ``top_dr33_init_refuse``
+   * - ``top_held_w_init_refuse``
      - A write to a one-page region holds its data, and a read of its line
        follows, both accepted before ``INIT_BUSY`` rises. The command must
        not wait for them. The data is released once the command writes
@@ -614,7 +615,7 @@ traffic drains).
        the command every line of the page reads as zeros under the new key.
      - DR-33
      - fails, known issue
-   * - ``top_wdata_held_four_pages``
+   * - ``top_held_w_long_hold``
      - A write to page 6 holds its data for 20,000 cycles while pages 6 to 9
        overflow one after the other behind a slow overflow of page 5. Older
        writes and later reads of these pages, of six more pages and of other
@@ -724,9 +725,11 @@ Q-channel, initialization and key reload
      - passes
    * - ``top_init_held_request``
      - Every write entry waits for held data, and two writes and a read of
-       the region wait in the front end when the command starts. They are
-       served before it, later requests to the region are refused, and the
-       region then reads as zeros under the new key ID.
+       the region wait in the front end when the command starts. The two
+       writes have not sent their increments, so they are refused. The read
+       is served before the command with the data from before the first
+       write, later requests to the region are refused, and the region then
+       reads as zeros under the new key ID.
      - passes
    * - ``top_init_held_in_front``
      - Every read and write entry taken by slow lines, and a read and a write
@@ -740,7 +743,8 @@ Q-channel, initialization and key reload
        ``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE``, and the two after
        a quiesce leave ``CLEAN`` set. The bursts are served, and a start
        accepted while they still wait serves them and refuses later requests
-       to its region.
+       to its region. In the last start the region's two writes wait behind
+       held write data and are refused, and the read between them is served.
      - passes
    * - ``top_init_reload_held``
      - A write outside the region held for a reload of the command's slot,

@@ -3049,12 +3049,18 @@ def scenario_init_held_request():
     s.op("w_hold", 100000)
     for n in range(16):
         s.write_lines(page_line(20 + n % 4, n), 1, user=5, ident=n % 4)
+
+    # Refuse the page 13 writes, which have not sent their increments when the command starts
+    s.model.init_running = (region, region + 1)
     s.write_lines(page_line(region, 7), 1, user=5, ident=8)
+    s.model.init_running = None
     s.read_lines(page_line(region, 7), 1, user=5, ident=9, ordered=True)
+    s.model.init_running = (region, region + 1)
     s.write_lines(page_line(region, 14), 1, user=5, ident=8)
+    s.model.init_running = None
     s.op("accepted")
 
-    s.note("page 13 initialized for key ID 6 while they wait, later requests to it refused")
+    s.note("page 13 initialized for key ID 6 while they wait, its two writes and later requests to it refused")
     start_region(s, region, 1, 6)
     s.write_lines(page_line(region, 9), 1, user=6, ident=10)
     s.read_lines(page_line(region, 10), 1, user=5, ident=11)
@@ -3096,10 +3102,9 @@ def scenario_overflow_w_held():
     for line in range(24, 40):
         s.read_lines(page + line * LINE, 1, user=5, ident=3 + line % 4)
     s.read_lines(WIN_BASE + 5 * PAGE, 1, user=5, ident=7)
-    s.note("younger reads of the page wait in the front end, so only time is waited for")
     s.op("idle", 4500)
-    s.note("re-encryption still waits for the held data")
-    s.apb_read(REG_STATUS, ST_REENC_BUSY, ST_REENC_BUSY)
+    s.note("the overflowing write's data follows the held data, so no re-encryption has started")
+    s.apb_read(REG_STATUS, 0, ST_REENC_BUSY)
     s.sync()
     wait_reencryption(s)
     s.check_status()
@@ -4080,13 +4085,20 @@ def scenario_init_refused_held():
     accepted_start(s, 17, 21, held)
 
     # Hold the entries with held W data instead of slow lines
-    s.note("every write entry waits for held data, so a write and a read of page 23 wait in the front end")
+    s.note("every write entry waits for held data, so two writes and a read of page 23 wait in the front end")
     s.op("w_hold", 100000)
     for n in range(16):
         s.write_lines(page_line(24 + n % 4, n), 1, user=5, ident=n % 4)
+    # Refuse the page 23 writes, which have not sent their increments when the command starts
+    status = s.model.int_status
+    s.model.init_running = (23, 24)
     s.write_lines(page_line(23, 7), 1, user=5, ident=8)
+    s.model.init_running = None
     s.read_lines(page_line(23, 7), 1, user=5, ident=9, ordered=True)
+    s.model.init_running = (23, 24)
     s.write_lines(page_line(23, 14), 1, user=5, ident=8)
+    s.model.init_running = None
+    s.model.int_status = status
     s.op("accepted")
     refused_start(s, 23, 0, 6, "no pages")
     start_region(s, 23, 1, 6)
@@ -4407,8 +4419,8 @@ def overflow_sequence(name, seed, read_first):
     s.save()
 
 
-def scenario_dr31_line_chain():
-    s = held_w_setup("dr31_line_chain", 1101)
+def scenario_held_w_line_chain():
+    s = held_w_setup("held_w_line_chain", 1101)
     page = 6
     others = (2, 3, 4, 9, 10, 11)
     s.note("data in pages 2, 3, 4, 6, 9, 10 and 11, line 20 of page 6 to minor 126")
@@ -4452,8 +4464,8 @@ def scenario_dr31_line_chain():
     s.save()
 
 
-def scenario_dr32_younger_read_copy():
-    s = held_w_setup("dr32_younger_read_copy", 1102)
+def scenario_held_w_young_read_copy():
+    s = held_w_setup("held_w_young_read_copy", 1102)
     page, other = 6, 2
     s.note("data in pages 2 and 6, then line 5 of page 6 to minor 127")
     for line in range(1, 64, 2):
@@ -4486,8 +4498,8 @@ def scenario_dr32_younger_read_copy():
     s.save()
 
 
-def scenario_dr33_init_refuse():
-    s = Scenario("dr33_init_refuse", 1103)
+def scenario_held_w_init_refuse():
+    s = Scenario("held_w_init_refuse", 1103)
     s.model = RegionEngine()
     s.stress()
     s.op("watchdog", 60000)
@@ -4505,17 +4517,15 @@ def scenario_dr33_init_refuse():
         s.op("dram_write_delay", page_line(region, line), 400)
     s.op("w_sent")
     s.op("w_hold", 20000)
-    s.note("ID 1 writes line 40 of page 13 and holds its data, the command starts after its AW")
-    addr = page_line(region, 40)
+    s.note("ID 1 writes line 39 of page 13 and holds its data, and a read of the line follows")
+    addr = page_line(region, 39)
     beats = [s.rng.randbytes(32), s.rng.randbytes(32)]
     s.op("wr", 1, addr, 1, 5, INCR, 5, 0, SLVERR,
          "%064x" % int.from_bytes(beats[0], "little"), "ffffffff",
          "%064x" % int.from_bytes(beats[1], "little"), "ffffffff")
     m.int_status |= INT_REFUSED
     s.op("accepted")
-    s.op("ordered")
-    s.op("rd", 3, addr, 1, 5, INCR, 5, 0, "%064x" % 0, "ffffffff", SLVERR, "%064x" % 0, "ffffffff",
-         SLVERR)
+    s.read_lines(addr, 1, user=5, ident=3, ordered=True)
     s.op("accepted")
     s.op("dram_watch", 0, page_line(region), page_line(region + 1))
     start_region(s, region, 1, 6)
@@ -4523,15 +4533,16 @@ def scenario_dr33_init_refuse():
     s.note("the command must not wait for the held data, and page 12 is served meanwhile")
     for line in range(0, 64, 3):
         s.read_lines(page_line(other, line), 1, user=5, ident=2)
-    s.op("wait_ids", id_mask(2), 0)
-    s.note("the command has ended its wait once it writes lines of the region")
+    s.note("the read behind the refused write returns the old data ahead of the command")
+    s.op("wait_ids", id_mask(2, 3), 0)
     s.op("idle", 500)
+    s.note("the command writes lines of the region while the data is held")
     s.op("dram_watch_least", 0, 0, 1)
     s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
     s.op("w_unsent", 1)
-    s.note("the data arrives after the wait, so the write and the read behind it are refused")
+    s.note("the data arrives while the command runs, and the write is refused")
     s.op("w_release")
-    s.op("wait_ids", id_mask(3), id_mask(1))
+    s.op("wait_ids", 0, id_mask(1))
     s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
     finish_region(s, region, 1, 6)
     for line in range(64):
@@ -4551,8 +4562,8 @@ def scenario_dr33_init_refuse():
     s.save()
 
 
-def scenario_wdata_held_four_pages():
-    s = held_w_setup("wdata_held_four_pages", 1104, watchdog=80000)
+def scenario_held_w_long_hold():
+    s = held_w_setup("held_w_long_hold", 1104, watchdog=80000)
     first, page = 5, 6
     overflowing = (page, 7, 8, 9)
     more = (10, 11, 12, 13, 14, 15)
@@ -4725,12 +4736,12 @@ def main():
     scenario_other_page_overtakes()
 
     # Write data held by the master
-    overflow_sequence("dr29_overflow_behind_held", 1105, False)
-    overflow_sequence("dr30_read_behind_held", 1106, True)
-    scenario_dr31_line_chain()
-    scenario_dr32_younger_read_copy()
-    scenario_dr33_init_refuse()
-    scenario_wdata_held_four_pages()
+    overflow_sequence("held_w_reenc_minor10", 1105, False)
+    overflow_sequence("held_w_read_then_reenc", 1106, True)
+    scenario_held_w_line_chain()
+    scenario_held_w_young_read_copy()
+    scenario_held_w_init_refuse()
+    scenario_held_w_long_hold()
     random_traffic("random_held_w", 1107, 400, hold=5000)
     scenario_overflow_chain_write()
 

@@ -1,2 +1,0 @@
--f dv/top/tb_top.f
-+scenario=dv/tests/cases/top_wdata_held_four_pages.txt

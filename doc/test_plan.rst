@@ -733,8 +733,10 @@ Q-channel, initialization and key reload
      - passes
    * - ``top_init_held_in_front``
      - Every read and write entry taken by slow lines, and a read and a write
-       of the region accepted at the port while no entry is free. Both are
-       served before the command.
+       of the region accepted at the port while no entry is free. The read
+       is served before the command. The write's W beats cannot be taken
+       before it has an entry, which comes after the start, so it is
+       refused.
      - passes
    * - ``top_init_refused_held``
      - Bursts wait in the front end while starts are refused for an empty
@@ -742,9 +744,11 @@ Q-channel, initialization and key reload
        unloaded slot and a denied quiesce request. Each refusal sets only
        ``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE``, and the two after
        a quiesce leave ``CLEAN`` set. The bursts are served, and a start
-       accepted while they still wait serves them and refuses later requests
-       to its region. In the last start the region's two writes wait behind
-       held write data and are refused, and the read between them is served.
+       accepted while they still wait serves the reads, refuses the writes
+       of its region, whose W beats wait for their entries, and refuses later
+       requests to its region. In the last start the region's two writes
+       wait behind held write data and are refused, and the read between
+       them is served.
      - passes
    * - ``top_init_reload_held``
      - A write outside the region held for a reload of the command's slot,

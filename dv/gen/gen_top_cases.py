@@ -3463,11 +3463,15 @@ def scenario_init_held_in_front():
 
     s.note("a read and a write of page 13 accepted at the port while no entry is free")
     s.read_lines(page_line(region, 10), 1, user=5, ident=20)
+
+    # Refuse the write, whose W beats cannot be taken before it has an entry after the start
+    m.init_running = (region, region + 1)
     s.write_lines(page_line(region, 20), 1, user=5, ident=21)
+    m.init_running = None
     s.op("idle", 500)
     s.op("unaccepted", 0)
 
-    s.note("page 13 initialized for key ID 6 while both still wait in the front end")
+    s.note("page 13 initialized for key ID 6 while both still wait in the front end, the write is refused")
     start_region(s, region, 1, 6)
     s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
     s.read_lines(page_line(region, 21), 1, user=5, ident=22)
@@ -3944,15 +3948,15 @@ def refused_start(s, first, count, key_id, reason):
     s.clear_interrupts()
 
 
-def take_entries(s, writes):
+def take_entries(s, writes, delay=3000):
     """Every read entry, and every write entry when asked, taken by slow lines of pages 20 and 22."""
     slow_reads = [page_line(20, line) for line in range(32)]
     slow_writes = [page_line(22, line) for line in range(16)] if writes else []
     s.note("every read%s entry taken by slow lines" % (" and write" if writes else ""))
     for addr in slow_reads:
-        s.op("dram_delay", addr, 3000)
+        s.op("dram_delay", addr, delay)
     for addr in slow_writes:
-        s.op("dram_write_delay", addr, 3000)
+        s.op("dram_write_delay", addr, delay)
     for n, addr in enumerate(slow_reads):
         s.read_lines(addr, 1, user=5, ident=n % 8)
     for n, addr in enumerate(slow_writes):
@@ -3967,11 +3971,17 @@ def release_entries(s, slow_reads, slow_writes):
         s.op("dram_write_delay", addr, 0)
 
 
-def held_bursts(s, page):
-    """A read and a write burst of the page accepted at the port while no entry is free."""
+def held_bursts(s, page, refused=False):
+    """A read and a write burst of the page accepted at the port while no entry is free. The
+    write's W beats wait for its entries, so a later start over the page refuses it."""
+    m = s.model
     s.note("a read and a write burst of page %d accepted while no entry is free" % page)
     s.read_lines(page_line(page, 20), 4, user=5, ident=20)
+    status = m.int_status
+    m.init_running = (page, page + 1) if refused else None
     s.write_lines(page_line(page, 30), 3, user=5, ident=21)
+    m.init_running = None
+    m.int_status = status
     s.op("idle", 500)
     s.op("unaccepted", 0)
 
@@ -4029,7 +4039,7 @@ def scenario_init_refused_held():
 
     s.note("a refused start, then at once a start over page 13 that is accepted")
     held = take_entries(s, True)
-    held_bursts(s, 13)
+    held_bursts(s, 13, refused=True)
     s.apb_write(REG_INIT_PAGE, 13)
     s.apb_write(REG_INIT_PAGES, 0)
     s.apb_write(REG_INIT_CMD, 6 << 8 | 1)
@@ -4039,7 +4049,7 @@ def scenario_init_refused_held():
 
     s.note("a refused start over page 14 and more, then a start over page 14 that is accepted")
     held = take_entries(s, True)
-    held_bursts(s, 14)
+    held_bursts(s, 14, refused=True)
     refused_start(s, 14, 19, 6, "region past the window")
     accepted_start(s, 14, 15, held)
 
@@ -4047,7 +4057,7 @@ def scenario_init_refused_held():
     refused_start(s, 16, 0, 6, "no pages")
     refused_start(s, 16, 1, 9, "slot 9 not loaded")
     held = take_entries(s, True)
-    held_bursts(s, 16)
+    held_bursts(s, 16, refused=True)
     accepted_start(s, 16, 15, held)
 
     s.note("a start over page 17, refused for its slot while a burst of page 17 waits")
@@ -4067,7 +4077,7 @@ def scenario_init_refused_held():
 
     s.note("starts whose end page wraps a narrow adder, then a start over page 15 that is accepted")
     held = take_entries(s, True)
-    held_bursts(s, 15)
+    held_bursts(s, 15, refused=True)
     refused_start(s, 0x3F_FFF0, 0x40_0011, 6, "the end page passes 2^23")
     refused_start(s, 0x20, 0x7F_FFF0, 6, "the end page passes 2^23")
     refused_start(s, 0x3F_FFF0, 0x11, 6, "the end page passes 2^22")
@@ -4076,8 +4086,8 @@ def scenario_init_refused_held():
     s.note("a quiesce request denied while page 19 is initialized")
     start_region(s, 19, 1, 6)
     s.op("q_request", 0)
-    held = take_entries(s, True)
-    held_bursts(s, 17)
+    held = take_entries(s, True, delay=8000)
+    held_bursts(s, 17, refused=True)
     finish_region(s, 19, 1, 6)
     refused_start(s, 17, 1, 6, "the denied quiesce request is still pending")
     s.op("q_release")

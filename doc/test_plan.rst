@@ -520,7 +520,7 @@ traffic drains).
        overflow's data follows the held data, so no re-encryption has started
        4,500 cycles in, and the page ends under the new major.
      - DR-03
-     - passes
+     - fails, known issue
    * - ``top_dn_read_error``
      - Errors on passthrough reads and writes, protected data reads and
        metadata fills, answered without lock or retry.
@@ -620,8 +620,8 @@ traffic drains).
        overflow one after the other behind a slow overflow of page 5. Older
        writes and later reads of these pages, of six more pages and of other
        lines of page 6 are answered, and re-encryption has ended, before the
-       data is released. Afterwards every line of the eleven pages reads
-       back as written.
+       hold ends. Afterwards every line of the eleven pages reads back as
+       written.
      - DR-29 to DR-33
      - fails, known issue
    * - ``top_overflow_chain_write``
@@ -730,14 +730,14 @@ Q-channel, initialization and key reload
        is served before the command with the data from before the first
        write, later requests to the region are refused, and the region then
        reads as zeros under the new key ID.
-     - passes
+     - fails, known issue
    * - ``top_init_held_in_front``
      - Every read and write entry taken by slow lines, and a read and a write
        of the region accepted at the port while no entry is free. The read
        is served before the command. The write's W beats cannot be taken
        before it has an entry, which comes after the start, so it is
        refused.
-     - passes
+     - fails, known issue
    * - ``top_init_refused_held``
      - Bursts wait in the front end while starts are refused for an empty
        region, a region past the window, an end page past 2^22 or 2^23, an
@@ -749,7 +749,7 @@ Q-channel, initialization and key reload
        requests to its region. In the last start the region's two writes
        wait behind held write data and are refused, and the read between
        them is served.
-     - passes
+     - fails, known issue
    * - ``top_init_reload_held``
      - A write outside the region held for a reload of the command's slot,
        while a slow read keeps the reload waiting. The command does not wait

@@ -4611,8 +4611,7 @@ def scenario_held_w_long_hold():
     s.op("wait_ids", id_mask(*readers), id_mask(10, 11, 12, 13, 14, 15, 16, 17, 18))
     s.poll(REG_STATUS, ST_REENC_BUSY, 0, 4000)
     s.op("w_unsent", 1)
-    s.note("every read and every older write is answered, and the held data is sent now")
-    s.op("w_release")
+    s.note("every read and every older write is answered, and the held data goes when the hold ends")
     s.sync()
     for line in range(1, 64):
         s.op("dram_delay", page_line(first, line), 0)

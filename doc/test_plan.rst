@@ -355,6 +355,15 @@ Normal operation
        read (4 to 300 cycles) and write response (2 to 150 cycles), drawn
        from a fixed seed.
      - passes
+   * - ``top_random_held_w``
+     - The traffic of ``top_random``, where three in ten protected write
+       bursts first stop the W channel for a random time of up to 5,000
+       cycles. Line 0 of four pages starts at minor 124 and takes a quarter
+       of the single-line writes, so the four pages overflow. Every line of
+       those pages is read back at the end. Their DRAM images are not
+       compared, because the order of their other lines' increments against
+       the overflow is free.
+     - passes
    * - ``top_overtake_cold_walk``
      - Reads and then writes of one ID to lines whose metadata is cached
        finish ahead of an older request of another ID that walks a cold
@@ -521,10 +530,11 @@ traffic drains).
      - passes
    * - ``top_overflow_w_held``
      - An AW to a page whose W beats are held for 6,000 cycles while another
-       ID overflows the page and reads of it go on. Re-encryption is still
-       busy 4,500 cycles in, and the page ends under the new major.
+       ID sends an AW that overflows the page and reads of it go on. The
+       overflow's data follows the held data, so no re-encryption has started
+       4,500 cycles in, and the page ends under the new major.
      - DR-03
-     - passes
+     - fails, known issue
    * - ``top_dn_read_error``
      - Errors on passthrough reads and writes, protected data reads and
        metadata fills, answered without lock or retry.
@@ -582,6 +592,58 @@ traffic drains).
        that overflow followed by overflows of two more pages.
      - DR-28
      - fails in the last phase, known issue
+   * - ``top_held_w_reenc_minor10``
+     - An AW to line 0 at minor 10 holds its W beats, a later AW overflows
+       line 5 of the page and a read of line 0 follows it. Reads of other
+       lines of the page and of another page are answered while the data is
+       held. After the release the read returns the held data, no error is
+       logged, and every line of the page is stored under the new major.
+     - DR-29
+     - fails, known issue
+   * - ``top_held_w_read_then_reenc``
+     - As ``top_held_w_reenc_minor10``, with the read of line 0 accepted
+       between the held write and the overflowing write.
+     - DR-30
+     - fails, known issue
+   * - ``top_held_w_line_chain``
+     - A read waits behind a write to its line whose data is held, while
+       reads of six other pages and of other lines of the page are answered.
+       Then a write, a read, a write and a read on one line, all behind held
+       data, once at a low minor and once at minor 126, so that the second
+       write overflows the page. Each read returns the data of the write
+       ahead of it.
+     - DR-31
+     - passes
+   * - ``top_held_w_young_read_copy``
+     - A write that overflows line 5 holds its data while later reads of
+       slow lines of the page take their counters. The data is released
+       before the reads return, and re-encryption must wait for them. Every
+       read returns its data and no error is logged.
+     - DR-32
+     - passes
+   * - ``top_held_w_init_refuse``
+     - A write to a one-page region holds its data, and a read of its line
+       follows, both accepted before ``INIT_BUSY`` rises. The command must
+       not wait for them. The data is released once the command writes
+       lines of the region, so both are refused with ``REFUSE_INIT``. After
+       the command every line of the page reads as zeros under the new key.
+     - DR-33
+     - fails, known issue
+   * - ``top_held_w_long_hold``
+     - A write to page 6 holds its data for 20,000 cycles while pages 6 to 9
+       overflow one after the other behind a slow overflow of page 5. Older
+       writes and later reads of these pages, of six more pages and of other
+       lines of page 6 are answered, and re-encryption has ended, before the
+       hold ends. Afterwards every line of the eleven pages reads back as
+       written.
+     - DR-29 to DR-33
+     - fails, known issue
+   * - ``top_overflow_chain_write``
+     - Line 0 of five pages overflows in a row, then writes to three of the
+       pages wait for their re-encryption. Every write is answered and every
+       line reads back.
+     - none
+     - fails, known issue
    * - ``top_reenc_tag``
      - A tampered line of a page under re-encryption is logged as
        ``REENC_TAG`` and locks the engine.
@@ -693,24 +755,31 @@ Q-channel, initialization and key reload
      - passes
    * - ``top_init_held_request``
      - Every write entry waits for held data, and two writes and a read of
-       the region wait in the front end when the command starts. They are
-       served before it, later requests to the region are refused, and the
-       region then reads as zeros under the new key ID.
-     - passes
+       the region wait in the front end when the command starts. The two
+       writes have not sent their increments, so they are refused. The read
+       is served before the command with the data from before the first
+       write, later requests to the region are refused, and the region then
+       reads as zeros under the new key ID.
+     - fails, known issue
    * - ``top_init_held_in_front``
      - Every read and write entry taken by slow lines, and a read and a write
-       of the region accepted at the port while no entry is free. Both are
-       served before the command.
-     - passes
+       of the region accepted at the port while no entry is free. The read
+       is served before the command. The write's W beats cannot be taken
+       before it has an entry, which comes after the start, so it is
+       refused.
+     - fails, known issue
    * - ``top_init_refused_held``
      - Bursts wait in the front end while starts are refused for an empty
        region, a region past the window, an end page past 2^22 or 2^23, an
        unloaded slot and a denied quiesce request. Each refusal sets only
        ``INIT_CMD.REFUSED`` and ``INT_STATUS.INIT_DONE``, and the two after
        a quiesce leave ``CLEAN`` set. The bursts are served, and a start
-       accepted while they still wait serves them and refuses later requests
-       to its region.
-     - passes
+       accepted while they still wait serves the reads, refuses the writes
+       of its region, whose W beats wait for their entries, and refuses later
+       requests to its region. In the last start the region's two writes
+       wait behind held write data and are refused, and the read between
+       them is served.
+     - fails, known issue
    * - ``top_init_reload_held``
      - A write outside the region held for a reload of the command's slot,
        while a slow read keeps the reload waiting. The command does not wait

@@ -1786,6 +1786,18 @@ module tb_top;
         "race", "dram_hold_b", "init_race", "race_report", "dram_write_slow", "init_start_race",
             "dram_watch_refetch":
         race_op(op);
+        "w_unsent": begin
+          int unsigned expected, unsent;
+          expected = int'(number());
+          unsent = u_master.w_queue.size() + (u_master.w_current != null);
+          if (unsent < expected) begin
+            tb_errors++;
+            $error("only %0d W bursts still unsent, %0d expected: the hold ended first", unsent,
+                   expected);
+          end else begin
+            $display("[%0d] %0d W bursts still unsent", cycle, unsent);
+          end
+        end
         default: begin
           $error("scenario %s: unknown operation '%s'", scenario_name, op);
           finish_test(1'b1);

@@ -22,9 +22,10 @@ CASE_GENS := $(wildcard dv/gen/*.py)
 
 all: lint test elab
 
-# Regenerate expected values from the reference crypto
+# Regenerate expected values from the reference crypto, and the AES layer table
 cases:
 	@for gen in $(CASE_GENS); do echo "cases: $$gen"; $(PYTHON) $$gen || exit 1; done
+	@echo "cases: rtl/crypto/gen_aes_mix_pkg.py"; $(PYTHON) rtl/crypto/gen_aes_mix_pkg.py
 
 # Verilator -Wall and slang on every module as top
 lint:

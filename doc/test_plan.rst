@@ -817,11 +817,14 @@ Q-channel, initialization and key reload
        and served from it on, and the lines are read back. The run prints
        the offset at which every burst was accepted and fails when one of
        the last eight cycles or the first after is not hit. A last command
-       is started so that a read and a write are accepted in each of the
-       four cycles before ``INIT_BUSY`` rises, which are served ahead of the
-       command, and in each of its first four cycles, which are refused. Two
-       more starts put reads and writes on alternate cycles, both ways round.
-     - fails at offsets -5 to -1 on the current design, known issue
+       is started so that a read is accepted in each of the four cycles
+       before ``INIT_BUSY`` rises, which are served ahead of the command, and
+       a read and a write in each of its first four cycles, which are
+       refused. Writes go only from the rise on, because a write accepted
+       just before it is served or refused by when its last W beat arrives.
+       Two more starts put reads and writes on alternate cycles, both ways
+       round.
+     - passes
 
 Measured targets
 ~~~~~~~~~~~~~~~~

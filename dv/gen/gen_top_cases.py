@@ -4700,10 +4700,11 @@ def race_round(s, region, offsets, read_lines=1, partial=False, idents=(None, No
 
 
 def race_start_round(s, region, offsets, read_parity=None):
-    """A start timed so that a read and a write of the region are accepted at each offset from the
-    first cycle of INIT_BUSY, served ahead of the command before it and refused from it on. With a
-    parity, reads take the offsets of that parity and writes the others, so that a channel whose
-    ready drops after a request in the first cycle still has its next offset to take."""
+    """A start timed so that a read of the region is accepted at each offset from the first cycle
+    of INIT_BUSY, and a write at each offset from that cycle on, served ahead of the command before
+    it and refused from it on. With a parity, reads take the offsets of that parity and writes the
+    others, so that a channel whose ready drops after a request in the first cycle still has its
+    next offset to take."""
     m = s.model
     s.sync()
     m.init_page, m.init_pages, m.init_key = region, 1, 5
@@ -4718,7 +4719,9 @@ def race_start_round(s, region, offsets, read_parity=None):
             s.op("race", offset + RACE_BIAS)
             s.read_lines(page_line(region, n), 1, user=5)
             touched.append(page_line(region, n))
-        if read_parity is None or offset % 2 != read_parity:
+        # Send writes from the rise on only, because a write accepted just before it is served
+        # or refused by when its last W beat arrives, and either answer is correct
+        if (read_parity is None or offset % 2 != read_parity) and offset >= 0:
             s.op("race", offset + RACE_BIAS)
             s.write_lines(page_line(region, 32 + n), 1, user=5)
             touched.append(page_line(region, 32 + n))

@@ -181,14 +181,15 @@ every test, with the results of the last ``make formal``.
        holds more registers than counted, and an idle count taken from the
        last B response fails while update walks still run.
      - minor
-     - Rounds per stage is a lane parameter, synthesized early, with one
-       round per stage if two miss. The specification lists the latency path
+     - The lanes run two rounds per stage with a low-depth inverse in the
+       tower field and the linear steps between two inversions folded into
+       one XOR layer per column. The specification lists the latency path
        registers and defines an idle cycle to include background work.
-     - * Two rounds per stage missed the 2.60 ns clock in the whole-design
-         synthesis of ``make synth``, first with the S-box table and again
-         with the S-box computed in a tower field, although one lane alone
-         meets it in ``make synth-unit UNIT=ume_aes_lane``. The lanes run one
-         round per stage.
+     - * One lane alone meets the 2.60 ns clock by 99.0 ps
+         (``make synth-unit UNIT=ume_aes_lane``) and the laid-out pool has no
+         negative slack (``make pnr PNR_TOP=ume_aes_pool``). The whole-design
+         synthesis of ``make synth`` still misses the clock in the lanes,
+         listed in the README's known issues.
        * ``top_read_latency`` and ``top_idle_gating`` pass.
    * - DR-15
      - A dirty counter block is evicted and its write-back is acknowledged

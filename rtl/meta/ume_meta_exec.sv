@@ -78,6 +78,7 @@ module ume_meta_exec
   logic ex_cap_valid_r;
   line_t ex_cap_r;
   logic fwd_valid_r;
+  logic ex_fwd_hit;
   line_t ex_line;
 
   always_ff @(posedge i_clk) begin
@@ -105,10 +106,12 @@ module ume_meta_exec
   end
 
   // The line written by the last update is newer than a read issued beside it
+  assign ex_fwd_hit = fwd_valid_r && (wr_addr_r == {ex_set_r, ex_way_r});
+
   always_comb begin
     if (ex_cap_valid_r) begin
       ex_line = ex_cap_r;
-    end else if (fwd_valid_r && wr_addr_r == {ex_set_r, ex_way_r}) begin
+    end else if (ex_fwd_hit) begin
       ex_line = wr_data_r;
     end else begin
       ex_line = i_ram_rdata;
@@ -145,9 +148,14 @@ module ume_meta_exec
     ctr_block_t block;
     ctr_block_t block_new;
     minor_t minor_old;
+    minor_t minor_next;
+    major_t major_next;
     logic key_ok;
     logic busy;
+    logic step;
+    logic wrap;
     ctr_status_e status;
+    ctr_rsp_t rsp_line;
     ctr_rsp_t rsp;
 
     assign req = ctr_req_t'(ex_req_r);
@@ -155,15 +163,52 @@ module ume_meta_exec
     assign minor_old = block.minor[req.line];
     assign key_ok = (block.key_id == req.key_id);
     assign busy = i_rec_hit && !i_rec_turn;
-    assign ex_inc = !ex_err_r && !busy && key_ok && (req.op == CTR_OP_INC);
-    assign ex_overflow = ex_inc && (minor_old == MINOR_MAX);
+
+    // Step and wrap from the line alone, ahead of the busy check
+    assign step = !ex_err_r && key_ok && (req.op == CTR_OP_INC);
+    assign wrap = step && (minor_old == MINOR_MAX);
+    assign ex_inc = step && !busy;
+    assign ex_overflow = wrap && !busy;
     assign ex_ovf_stall = ex_overflow && o_reenc_valid;
     assign ex_port = 1'b0;
 
+    // Add one by flipping each bit whose lower bits are all ones
+    function automatic major_t major_plus_one(input major_t value);
+      major_t low_mask;
+      major_t sum;
+      for (int i = 0; i < MAJOR_W; i++) begin
+        low_mask = major_t'((64'd1 << i) - 64'd1);
+        sum[i]   = value[i] ^ (&(value | ~low_mask));
+      end
+      return sum;
+    endfunction
+
+    // Increment the major of every source line ahead of the line and overflow selects.
+    // It is written as logic, not as an add, because synthesis otherwise merges the
+    // overflow select into the carry chain or moves one shared adder behind the line select.
+    major_t cap_major_next;
+    major_t fwd_major_next;
+    major_t ram_major_next;
+
+    // Take the major from the low bits of each source block
+    assign cap_major_next = major_plus_one(ex_cap_r[MAJOR_W-1:0]);
+    assign fwd_major_next = major_plus_one(wr_data_r[MAJOR_W-1:0]);
+    assign ram_major_next = major_plus_one(i_ram_rdata[MAJOR_W-1:0]);
+
     always_comb begin
-      if (busy) begin
-        status = CTR_ST_BUSY;
-      end else if (ex_err_r) begin
+      if (ex_cap_valid_r) begin
+        major_next = cap_major_next;
+      end else if (ex_fwd_hit) begin
+        major_next = fwd_major_next;
+      end else begin
+        major_next = ram_major_next;
+      end
+    end
+
+    assign minor_next = minor_old + 1'b1;
+
+    always_comb begin
+      if (ex_err_r) begin
         status = CTR_ST_ERROR;
       end else if (!key_ok) begin
         status = CTR_ST_KEY_MISMATCH;
@@ -175,27 +220,41 @@ module ume_meta_exec
     // Bump the major and clear the minors on overflow, else step the minor
     always_comb begin
       block_new = block;
-      if (ex_overflow) begin
-        block_new.major = block.major + 1'b1;
+      if (wrap) begin
+        block_new.major = major_next;
         block_new.minor = '0;
       end else begin
-        block_new.minor[req.line] = minor_old + 1'b1;
+        block_new.minor[req.line] = minor_next;
       end
     end
 
+    // Answer as if not busy
     always_comb begin
-      rsp.tag = req.tag;
-      rsp.status = status;
-      rsp.major = ex_overflow ? block_new.major : block.major;
-      rsp.major_old = block.major;
-      rsp.minor_old = minor_old;
-      rsp.minor_new = ex_inc ? block_new.minor[req.line] : minor_old;
-      rsp.overflow = ex_overflow;
+      rsp_line.tag = req.tag;
+      rsp_line.status = status;
+      rsp_line.major = wrap ? major_next : block.major;
+      rsp_line.major_old = block.major;
+      rsp_line.minor_old = minor_old;
+      rsp_line.minor_new = wrap ? '0 : (step ? minor_next : minor_old);
+      rsp_line.overflow = wrap;
       if (status != CTR_ST_OK) begin
+        rsp_line.major = '0;
+        rsp_line.major_old = '0;
+        rsp_line.minor_old = '0;
+        rsp_line.minor_new = '0;
+      end
+    end
+
+    // Clear the answer of a busy page last
+    always_comb begin
+      rsp = rsp_line;
+      if (busy) begin
+        rsp.status = CTR_ST_BUSY;
         rsp.major = '0;
         rsp.major_old = '0;
         rsp.minor_old = '0;
         rsp.minor_new = '0;
+        rsp.overflow = 1'b0;
       end
     end
 
@@ -227,8 +286,8 @@ module ume_meta_exec
       if (ex_go && ex_overflow) begin
         reenc_r.page <= req.page;
         reenc_r.old_block <= block;
-        reenc_r.new_major <= block_new.major;
-        hwm_major_r <= block_new.major;
+        reenc_r.new_major <= major_next;
+        hwm_major_r <= major_next;
       end
     end
 

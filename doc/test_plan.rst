@@ -822,6 +822,15 @@ Q-channel, initialization and key reload
        command, and in each of its first four cycles, which are refused. Two
        more starts put reads and writes on alternate cycles, both ways round.
      - fails at offsets -5 to -1 on the current design, known issue
+   * - ``top_init_skips_held_w``
+     - Every write entry is taken by writes outside the region whose data is
+       held. A write to the region gets no entry, and a read of its line
+       follows it. A command over the region must end while the data is
+       still held. The write is refused, and the read is refused unless it
+       was accepted before the write, in which case it returns the old data.
+       The data is then released, the held writes complete, and every line of
+       the three pages reads back.
+     - fails, known issue
 
 Measured targets
 ~~~~~~~~~~~~~~~~

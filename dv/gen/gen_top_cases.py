@@ -4871,6 +4871,66 @@ def scenario_walk_slow_writes():
     model_end(s)
 
 
+# Initialization beside held write data
+def scenario_init_skips_held_w():
+    s = Scenario("init_skips_held_w", 1111)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    region, held_page, other = 13, 22, 12
+    target = page_line(region, 40)
+    s.note("data in pages 12, 13 and 22")
+    for number in (region, held_page, other):
+        for line in range(0, 64, 5):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.write_lines(target, 1, user=5)
+    s.sync()
+
+    s.note("every write entry taken by writes of page 22 whose data is held")
+    s.op("w_sent")
+    s.op("w_hold", 200000)
+    for n in range(16):
+        s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
+    s.op("idle", 500)
+
+    # Refuse the region write, whose data waits behind the held data when the command starts
+    s.note("a write of line 40 of page 13 that gets no entry, then a read of the line behind it")
+    before = copy.deepcopy(m)
+    m.init_running = (region, region + 1)
+    s.write_lines(target, 1, user=5, ident=21)
+    s.op("idle", 200)
+    s.read_lines(target, 1, user=5, ident=20, before=before)
+    m.init_running = None
+    s.op("idle", 500)
+
+    s.note("page 13 initialized for key ID 6, which must end while the data is still held")
+    start_region(s, region, 1, 6)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    finish_region(s, region, 1, 6)
+    s.op("w_unsent", 17)
+
+    s.note("the held data is sent now")
+    s.op("w_release")
+    s.sync()
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("page 13 reads as zeros under key ID 6, pages 12 and 22 keep their data")
+    for line in range(64):
+        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
+        s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
+        s.read_lines(page_line(other, line), 1, user=5, ident=16 + line % 8)
+    s.read_lines(target, 1, user=5, ident=24)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -4983,6 +5043,9 @@ def main():
     scenario_overflow_chain_write()
     scenario_init_busy_edge()
     scenario_walk_slow_writes()
+
+    # Initialization beside held write data
+    scenario_init_skips_held_w()
 
 
 if __name__ == "__main__":

@@ -824,12 +824,12 @@ Q-channel, initialization and key reload
      - fails at offsets -5 to -1 on the current design, known issue
    * - ``top_init_skips_held_w``
      - Every write entry is taken by writes outside the region whose data is
-       held. A write to the region gets no entry, and a read of its line
-       follows it. A command over the region must end while the data is
-       still held. The write is refused, and the read is refused unless it
-       was accepted before the write, in which case it returns the old data.
-       The data is then released, the held writes complete, and every line of
-       the three pages reads back.
+       held. A write to the region is accepted at the port without an entry,
+       and a read of its line follows it. A command over the region must end
+       while the data is still held. The data is then released. The write is
+       refused, and the read is served after the command with zeros, or with
+       the old data if it was accepted before the write. The held writes
+       complete, and every line of the three pages reads back.
      - fails, known issue
 
 Measured targets

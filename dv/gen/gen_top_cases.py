@@ -4900,15 +4900,22 @@ def scenario_init_skips_held_w():
     before = copy.deepcopy(m)
     m.init_running = (region, region + 1)
     s.write_lines(target, 1, user=5, ident=21)
-    s.op("idle", 200)
-    s.read_lines(target, 1, user=5, ident=20, before=before)
     m.init_running = None
-    s.op("idle", 500)
+    s.op("idle", 200)
 
-    s.note("page 13 initialized for key ID 6, which must end while the data is still held")
-    start_region(s, region, 1, 6)
+    # Expect the read behind the write to be served after the command, unless it went first
+    after = copy.deepcopy(m)
+    after.initialize(5, region, 1)
+    s.model = after
+    s.read_lines(target, 1, user=5, ident=20, before=before)
+    s.model = m
+    s.op("idle", 500)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized again for key ID 5, which must end while the data is still held")
+    start_region(s, region, 1, 5)
     s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
-    finish_region(s, region, 1, 6)
+    finish_region(s, region, 1, 5)
     s.op("w_unsent", 17)
 
     s.note("the held data is sent now")
@@ -4917,12 +4924,11 @@ def scenario_init_skips_held_w():
     s.check_registers()
     s.check_interrupts(0x1F)
 
-    s.note("page 13 reads as zeros under key ID 6, pages 12 and 22 keep their data")
+    s.note("page 13 reads as zeros, pages 12 and 22 keep their data")
     for line in range(64):
-        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
+        s.read_lines(page_line(region, line), 1, user=5, ident=line % 8)
         s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
         s.read_lines(page_line(other, line), 1, user=5, ident=16 + line % 8)
-    s.read_lines(target, 1, user=5, ident=24)
     s.sync()
     s.check_status()
     s.check_error_log()

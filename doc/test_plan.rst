@@ -534,7 +534,7 @@ traffic drains).
        overflow's data follows the held data, so no re-encryption has started
        4,500 cycles in, and the page ends under the new major.
      - DR-03
-     - fails, known issue
+     - passes
    * - ``top_dn_read_error``
      - Errors on passthrough reads and writes, protected data reads and
        metadata fills, answered without lock or retry.
@@ -591,7 +591,7 @@ traffic drains).
        overflow of a held page, with an overflow of a held page, and with
        that overflow followed by overflows of two more pages.
      - DR-28
-     - fails in the last phase, known issue
+     - passes
    * - ``top_held_w_reenc_minor10``
      - An AW to line 0 at minor 10 holds its W beats, a later AW overflows
        line 5 of the page and a read of line 0 follows it. Reads of other
@@ -599,12 +599,12 @@ traffic drains).
        held. After the release the read returns the held data, no error is
        logged, and every line of the page is stored under the new major.
      - DR-29
-     - fails, known issue
+     - passes
    * - ``top_held_w_read_then_reenc``
      - As ``top_held_w_reenc_minor10``, with the read of line 0 accepted
        between the held write and the overflowing write.
      - DR-30
-     - fails, known issue
+     - passes
    * - ``top_held_w_line_chain``
      - A read waits behind a write to its line whose data is held, while
        reads of six other pages and of other lines of the page are answered.
@@ -628,7 +628,7 @@ traffic drains).
        lines of the region, so both are refused with ``REFUSE_INIT``. After
        the command every line of the page reads as zeros under the new key.
      - DR-33
-     - fails, known issue
+     - passes
    * - ``top_held_w_long_hold``
      - A write to page 6 holds its data for 20,000 cycles while pages 6 to 9
        overflow one after the other behind a slow overflow of page 5. Older
@@ -637,13 +637,13 @@ traffic drains).
        hold ends. Afterwards every line of the eleven pages reads back as
        written.
      - DR-29 to DR-33
-     - fails, known issue
+     - passes
    * - ``top_overflow_chain_write``
      - Line 0 of five pages overflows in a row, then writes to three of the
        pages wait for their re-encryption. Every write is answered and every
        line reads back.
      - none
-     - fails, known issue
+     - passes
    * - ``top_reenc_tag``
      - A tampered line of a page under re-encryption is logged as
        ``REENC_TAG`` and locks the engine.
@@ -760,14 +760,14 @@ Q-channel, initialization and key reload
        is served before the command with the data from before the first
        write, later requests to the region are refused, and the region then
        reads as zeros under the new key ID.
-     - fails, known issue
+     - passes
    * - ``top_init_held_in_front``
      - Every read and write entry taken by slow lines, and a read and a write
        of the region accepted at the port while no entry is free. The read
        is served before the command. The write's W beats cannot be taken
        before it has an entry, which comes after the start, so it is
        refused.
-     - fails, known issue
+     - passes
    * - ``top_init_refused_held``
      - Bursts wait in the front end while starts are refused for an empty
        region, a region past the window, an end page past 2^22 or 2^23, an
@@ -779,7 +779,7 @@ Q-channel, initialization and key reload
        requests to its region. In the last start the region's two writes
        wait behind held write data and are refused, and the read between
        them is served.
-     - fails, known issue
+     - passes
    * - ``top_init_reload_held``
      - A write outside the region held for a reload of the command's slot,
        while a slow read keeps the reload waiting. The command does not wait
@@ -825,6 +825,15 @@ Q-channel, initialization and key reload
        Two more starts put reads and writes on alternate cycles, both ways
        round.
      - passes
+   * - ``top_init_skips_held_w``
+     - Every write entry is taken by writes outside the region whose data is
+       held. A write to the region is accepted at the port without an entry,
+       and a read of its line follows it. A command over the region must end
+       while the data is still held. The data is then released. The write is
+       refused, and the read is served after the command with zeros, or with
+       the old data if it was accepted before the write. The held writes
+       complete, and every line of the three pages reads back.
+     - fails, known issue
 
 Measured targets
 ~~~~~~~~~~~~~~~~

@@ -4450,25 +4450,20 @@ def scenario_held_w_line_chain():
     s.op("idle", 1000)
     release_w(s, 1, [8] + list(range(2, 8)))
 
-    s.note("write, read, write on one line, all with the data held, then a read behind them")
-    hold_w(s, 0, page_line(page, 12), "ID 0 writes line 12 of page 6 and holds its data")
-    s.read_lines(page_line(page, 12), 1, user=5, ident=1, ordered=True)
-    s.write_lines(page_line(page, 12), 1, user=5, ident=9, ordered=True)
-    s.read_lines(page_line(page, 12), 1, user=5, ident=10, ordered=True)
-    for n, number in enumerate(others):
-        s.read_lines(page_line(number, 25), 1, user=5, ident=2 + n)
-    s.op("idle", 1000)
-    release_w(s, 2, range(2, 8))
-
-    s.note("the same on line 20 at minor 126, so that the second write overflows the page")
-    hold_w(s, 0, page_line(page, 20), "ID 0 writes line 20 of page 6 and holds its data")
-    s.read_lines(page_line(page, 20), 1, user=5, ident=1, ordered=True)
-    s.write_lines(page_line(page, 20), 1, user=5, ident=9, ordered=True)
-    s.read_lines(page_line(page, 20), 1, user=5, ident=10, ordered=True)
-    for n, number in enumerate(others):
-        s.read_lines(page_line(number, 31), 1, user=5, ident=2 + n)
-    s.op("idle", 1000)
-    release_w(s, 2, range(2, 8))
+    # Run the chain at a low minor on line 12, then at minor 126 on line 20 so that the second
+    # write overflows the page
+    for line, other_line, note in (
+            (12, 25, "write, read, write on one line, all with the data held, then a read behind them"),
+            (20, 31, "the same on line 20 at minor 126, so that the second write overflows the page")):
+        s.note(note)
+        hold_w(s, 0, page_line(page, line), f"ID 0 writes line {line} of page 6 and holds its data")
+        s.read_lines(page_line(page, line), 1, user=5, ident=1, ordered=True)
+        s.write_lines(page_line(page, line), 1, user=5, ident=9, ordered=True)
+        s.read_lines(page_line(page, line), 1, user=5, ident=10, ordered=True)
+        for n, number in enumerate(others):
+            s.read_lines(page_line(number, other_line), 1, user=5, ident=2 + n)
+        s.op("idle", 1000)
+        release_w(s, 2, range(2, 8))
     wait_reencryption(s)
     read_back(s, (page,) + others)
     s.save()

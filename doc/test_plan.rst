@@ -38,8 +38,8 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone. It ended with 219
-passed and 0 failed, and ``top_other_page_overtakes`` failed on both seeds as
+committed design, run by ``.ci/run`` from a clean clone. It ended with 242
+passed and 0 failed, and ``top_init_skips_held_w`` failed on both seeds as
 listed in ``dv/known_issues.txt``. A test passes only when it passes on every
 seed. A test marked planned does not exist yet.
 
@@ -1324,11 +1324,12 @@ the fetch of the write-back buffer, which the MAC cache no longer makes, and
 M04 and M05 changed register decode lines that now read the registered decode,
 so these four rows left the table with their lines, together with the waiver
 of M12. ``draw.py`` then added M31 and M32 in the register block and M33 and
-M34 in meta. The last full run, by ``.ci/run``, took all 30 rows: 28 mutants
-were killed, and M32 and M24 survived and are waived. M32 is equivalent (its
-cast keeps every bit of a register that is already that narrow). M24 only
-delays a counter request by a cycle since requests are set aside per page,
-and no test bounds that delay.
+M34 in meta. The line of M18 left with the AES round rewrite and that of M24
+with the tracker's counter request queue, so both rows and the waiver of M24
+left the table, and ``draw.py`` added M35 in crypto and M36 in front. The last
+full run, by ``.ci/run``, took all 30 rows: 29 mutants were killed, and M32
+survived and is waived. M32 is equivalent (its cast keeps every bit of a
+register that is already that narrow).
 
 .. list-table::
    :header-rows: 1
@@ -1339,8 +1340,9 @@ and no test bounds that delay.
      - Killed by
      - Result
    * - crypto
-     - M15 to M19
-     - ``key_table_load``, ``aes_pool_order``, ``aes_lane_vectors``
+     - M15 to M17, M19, M35
+     - ``key_table_load``, ``aes_pool_order``, ``aes_lane_vectors``,
+       ``ghash_vectors``
      - all killed
    * - meta
      - M10, M11, M13, M33, M34
@@ -1351,9 +1353,9 @@ and no test bounds that delay.
      - ``walker``
      - all killed
    * - front
-     - M22 to M26
+     - M22, M23, M25, M26, M36
      - ``front_end``, ``tracker``
-     - M24 waived, the others killed
+     - all killed
    * - reenc
      - M20, M21
      - ``reenc_clean``, ``reenc_mac_error_next``
@@ -1490,7 +1492,7 @@ one retry.
    * - ``cp_owed_retry_order``
      - A request to a page that owes retries is answered busy behind the
        oldest owed retry.
-     - missed, known issue
+     - hit
    * - ``cp_reenc_discard``
      - An entry without a counter copy discards its fetch when re-encryption
        ends.
@@ -1548,10 +1550,9 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone on 8 cores of a loaded machine. It took 1,003 s and ran every
-test and seed. 219 passed, every cover point outside
-``dv/cov/known_issues.txt`` was hit, and ``top_other_page_overtakes`` failed
-on both seeds as listed. The unit ``top`` holds ``ume_top`` and ``rtl/top``.
+a clean clone on 8 cores. It took 1,128 s and ran every test and seed. 242
+passed, every cover point outside ``dv/cov/known_issues.txt`` was hit, and
+``top_init_skips_held_w`` failed on both seeds as listed. The unit ``top`` holds ``ume_top`` and ``rtl/top``.
 The per-module figures are in the output of ``make coverage``.
 
 .. list-table::
@@ -1562,23 +1563,23 @@ The per-module figures are in the output of ``make coverage``.
      - Lines
      - Branches
    * - crypto
-     - 306 of 306, 100%
+     - 291 of 291, 100%
      - 142 of 142, 100%
    * - dn
      - 262 of 262, 100%
      - 120 of 120, 100%
    * - front
-     - 1136 of 1142, 99.5%
-     - 460 of 460, 100%
+     - 1136 of 1144, 99.3%
+     - 430 of 432, 99.5%
    * - init
-     - 723 of 724, 99.9%
+     - 721 of 722, 99.9%
      - 308 of 310, 99.4%
    * - lib
      - 28 of 28, 100%
      - 16 of 16, 100%
    * - meta
-     - 1072 of 1081, 99.2%
-     - 407 of 408, 99.8%
+     - 1093 of 1102, 99.2%
+     - 411 of 412, 99.8%
    * - reenc
      - 339 of 340, 99.7%
      - 143 of 144, 99.3%
@@ -1586,14 +1587,14 @@ The per-module figures are in the output of ``make coverage``.
      - 268 of 269, 99.6%
      - 89 of 92, 96.7%
    * - top
-     - 99 of 99, 100%
-     - 38 of 38, 100%
+     - 102 of 102, 100%
+     - 44 of 44, 100%
    * - tree
-     - 1210 of 1269, 95.4%
-     - 352 of 358, 98.3%
+     - 1218 of 1277, 95.4%
+     - 353 of 360, 98.1%
    * - Total
-     - 5443 of 5520, 98.6%
-     - 2075 of 2088, 99.4%
+     - 5458 of 5537, 98.6%
+     - 2056 of 2072, 99.2%
 
 Runs outside the tests
 ----------------------

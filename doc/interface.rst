@@ -1461,7 +1461,8 @@ check, the lines of a request that lie in the region are treated as follows:
 A line is refused however long its request waits inside the engine, even
 when it reaches the tracker after the command has ended. The requests served
 ahead of the command include those that still wait inside the front end when
-the command starts, for example because every tracker entry is taken.
+the command starts, for example because every tracker entry is taken, with
+the exceptions given below.
 Requests accepted while a start that fails its check holds
 ``STATUS.INIT_BUSY`` are served (see `Initialization`_).
 
@@ -1474,7 +1475,9 @@ Write lines to the region that still wait for W beats are the exception. In
 the second cycle of ``STATUS.INIT_BUSY`` the engine refuses (``REFUSE_INIT``)
 every write line to the region whose W beats were not all in by the first
 cycle and that has not sent its increment, and the command does not wait for
-them. As seen at the ports:
+them. This includes the lines of an AW that still waits in the front end for
+its write entries, whose refusal is decided in that cycle and kept until the
+lines reach the tracker, however late. As seen at the ports:
 
 * A write line to the region whose last W beat arrives after
   ``STATUS.INIT_BUSY`` rises is refused, even when the beat arrives after the
@@ -1483,21 +1486,32 @@ them. As seen at the ports:
   of the command, and the command waits for it. A write line whose last beat
   arrives in the cycle in which ``STATUS.INIT_BUSY`` rises, or just before,
   may be served or refused, and the testbench must accept both.
-* A read to the region accepted before ``STATUS.INIT_BUSY`` rose is always
-  served ahead of the command. A read accepted after a refused write of its
-  line returns the data that the line held before that write.
+* A read to the region accepted before ``STATUS.INIT_BUSY`` rose is served
+  ahead of the command, except in the two cases below. A read accepted after
+  a refused write of its line returns the data that the line held before
+  that write, and it does not wait for that write's W beats.
 
 A refused write line's beats are accepted and dropped, and its counter is not
 changed. The refusal is needed because an increment made after the command's
 wait would fetch the region's old counter block after the command has dropped
 it, and its write-back would later overwrite the new block.
 
-A request held for a key reload (see `Key reload and drain`_) is the one
-exception. The command does not wait for such a request, nor for the requests
-queued behind it, because the reload may itself wait for the command. A line
-of these requests that reaches the region after the command has finished its
-wait is refused (``REFUSE_INIT``), even though it was accepted before
-``STATUS.INIT_BUSY`` rose.
+The command does not wait for two kinds of request accepted before
+``STATUS.INIT_BUSY`` rose, because each may itself wait for W beats or for the
+command:
+
+* A request held for a key reload (see `Key reload and drain`_), and the
+  requests queued behind it on its address channel. The reload may wait for
+  the command.
+* The ARs that wait in the front end while every read entry is taken by a read
+  that waits for W beats the master has not sent (see `Waits for write data`_).
+
+A line of these requests that reaches the region after the command has
+finished its wait, and before ``STATUS.INIT_BUSY`` falls, is refused
+(``REFUSE_INIT``), even though it was accepted before the command. A line that
+reaches the region later is served, with the data and key that the line holds
+after the command. The wait is not visible at the ports, so while the command
+runs a testbench must accept both outcomes for such a request.
 
 Waits for write data
 ~~~~~~~~~~~~~~~~~~~~
@@ -1566,9 +1580,12 @@ for the W beats of a write line E.
      - no
      - Re-encryption waits only for entries whose counter copies carry the
        page's old major, and E holds no copy.
-   * - An initialization command whose region covers E
+   * - An initialization command
      - no
-     - The command refuses E and does not wait for it (see
+     - The command refuses E if its region covers E, even while E's AW still
+       waits in the front end, and it lets a read of the region that an AW
+       refused this way held back go ahead. It does not wait for ARs held
+       behind read entries that all wait for W beats (see
        `Initialization with traffic`_).
    * - The counter cache and the path of counter requests to it
      - no
@@ -1622,6 +1639,8 @@ outcomes.
    `Waits for write data`_). The front end holds an AR or AW that overlaps
    the not yet allocated lines of an accepted burst on the other channel,
    including a burst still in a skid buffer, until those lines have entries.
+   An AR does not wait for an AW whose lines are already refused by an
+   initialization command, because those lines change nothing.
 #. Each tracker entry keeps the counter copy it receives for its whole life,
    even while an older write to its line is still in flight. A read asks for
    its copy at allocation unless an older write on its line is still

@@ -168,6 +168,7 @@ module ume_top
   // Front end to tracker
   logic rd_alloc_valid;
   logic rd_alloc_ready;
+  logic rd_all_held;
   trk_alloc_t rd_alloc;
   logic [ID_W-1:0] rd_alloc_id;
   logic rd_alloc_last;
@@ -505,6 +506,7 @@ module ume_top
       .i_init_pages      (init_region_pages),
       .o_rd_alloc_valid  (rd_alloc_valid),
       .i_rd_alloc_ready  (rd_alloc_ready),
+      .i_rd_all_held     (rd_all_held),
       .o_rd_alloc        (rd_alloc),
       .o_rd_alloc_id     (rd_alloc_id),
       .o_rd_alloc_last   (rd_alloc_last),
@@ -546,6 +548,7 @@ module ume_top
       .i_locked        (locked),
       .i_rd_alloc_valid(rd_alloc_valid),
       .o_rd_alloc_ready(rd_alloc_ready),
+      .o_rd_all_held   (rd_all_held),
       .i_rd_alloc      (rd_alloc),
       .i_rd_alloc_id   (rd_alloc_id),
       .i_rd_alloc_last (rd_alloc_last),

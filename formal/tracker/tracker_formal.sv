@@ -196,6 +196,7 @@ module tracker_formal
       .i_locked        (1'b0),
       .i_rd_alloc_valid(rd_valid),
       .o_rd_alloc_ready(rd_alloc_ready),
+      .o_rd_all_held   (),
       .i_rd_alloc      (rd_alloc),
       .i_rd_alloc_id   (rd_id),
       .i_rd_alloc_last (1'b1),

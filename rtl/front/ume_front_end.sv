@@ -78,6 +78,7 @@ module ume_front_end
     // Line operations to the tracker
     output logic                        o_rd_alloc_valid,
     input  logic                        i_rd_alloc_ready,
+    input  logic                        i_rd_all_held,
     output trk_alloc_t                  o_rd_alloc,
     output logic       [      ID_W-1:0] o_rd_alloc_id,
     output logic                        o_rd_alloc_last,
@@ -140,6 +141,9 @@ module ume_front_end
   logic aw_pop;
   logic ar_conflict;
   logic aw_conflict;
+  logic aw_slice_refused;
+  logic [1:0] aw_queue_refused;
+  logic aw_refused;
   logic ar_slice_deciding;
   logic aw_slice_deciding;
   logic [NUM_KEYS-1:0] slot_gen_r;
@@ -241,11 +245,13 @@ module ume_front_end
   // Hold an AR that meets an older write not yet allocated, and likewise for
   // AW. Bursts already queued on the other channel are older or do not meet
   // this one, because the younger of two meeting bursts never leaves its slice
-  // before the older one is allocated.
+  // before the older one is allocated. The one exception is an AR that passes
+  // a write refused for initialization, which changes nothing. The write then
+  // waits for that AR instead, which costs it nothing.
   always_comb begin
     ar_conflict = 1'b0;
     for (int q = 0; q < 2; q++) begin
-      if (aw_count_r > 2'(q) && ranges_meet(
+      if (aw_count_r > 2'(q) && !aw_queue_refused[q] && ranges_meet(
               ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
               ar_slice_r.first_line,
               ar_slice_r.last_line,
@@ -256,7 +262,7 @@ module ume_front_end
         ar_conflict = 1'b1;
       end
     end
-    if (aw_sp_valid_r && ranges_meet(
+    if (aw_sp_valid_r && !aw_refused && ranges_meet(
             ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
             ar_slice_r.first_line,
             ar_slice_r.last_line,
@@ -266,7 +272,7 @@ module ume_front_end
         )) begin
       ar_conflict = 1'b1;
     end
-    if (aw_slice_valid_r && !ar_slice_older_r && ranges_meet(
+    if (aw_slice_valid_r && !ar_slice_older_r && !aw_slice_refused && ranges_meet(
             ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W],
             ar_slice_r.first_line,
             ar_slice_r.last_line,
@@ -430,6 +436,7 @@ module ume_front_end
   logic [REGION_W-1:0] init_hi_r;
   logic init_region_r;
   logic init_refusing;
+  logic init_first;
 
   always_ff @(posedge i_clk) begin
     init_lo_r <= REGION_W'(i_cfg.win_base) + REGION_W'(i_init_page);
@@ -449,6 +456,7 @@ module ume_front_end
   // STATUS.INIT_BUSY. A request accepted in the start cycle is refused only
   // if the check then accepts the start.
   assign init_refusing = i_init_accepted || i_init_active || init_region_r;
+  assign init_first = i_init_active && !init_region_r;
 
   // -------------------------------------------------------------------------
   // Read line operations
@@ -508,7 +516,6 @@ module ume_front_end
 
   refuse_e aw_refuse;
   logic aw_early;
-  logic aw_refused;
   logic aw_in_region;
   logic aw_init_hit;
   logic aw_hold;
@@ -757,12 +764,14 @@ module ume_front_end
   // Initialization marks
   // -------------------------------------------------------------------------
 
-  // A request accepted before INIT_BUSY rose is served, and the command's drain
+  // An AR accepted before INIT_BUSY rose is served, and the command's drain
   // waits until it has left the front end. The drain does not wait for a
   // channel whose head is held for a key reload, because the reload may itself
-  // wait for the command. Such a request is refused if it reaches the region
-  // after the drain. A request accepted while INIT_BUSY is set carries its
-  // refusal from the slice.
+  // wait for the command, nor for the ARs while every read entry waits for
+  // write data that the master may hold back. Such a request is refused if it
+  // reaches the region after the drain. An AW of the region accepted before
+  // INIT_BUSY rose has no write data in yet, so it is refused, and a request
+  // accepted while INIT_BUSY is set carries its refusal from the slice.
   logic ar_head_held;
   logic aw_head_held;
   logic ar_slice_early;
@@ -771,13 +780,28 @@ module ume_front_end
   logic aw_queue_early;
   logic ar_rest_early;
   logic aw_rest_early;
+  logic ar_entries_held;
+  logic ar_slice_refused;
+  logic [1:0] ar_queue_refused;
+  logic [1:0][PAGE_ADDR_W-1:0] ar_queue_page;
+  logic [1:0][PAGE_ADDR_W-1:0] aw_queue_page;
 
-  ume_front_init_mark u_ar_mark (
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      ar_queue_page[q] = ar_q_r[q].addr[ADDR_W-1:PAGE_OFS_W];
+      aw_queue_page[q] = aw_q_r[q].addr[ADDR_W-1:PAGE_OFS_W];
+    end
+  end
+
+  ume_front_init_mark #(
+      .LATCH_EARLY(1'b0)
+  ) u_ar_mark (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_init_begin     (i_init_begin),
       .i_init_accepted  (i_init_accepted),
       .i_init_refusing  (init_refusing),
+      .i_init_first     (init_first),
       .i_region_lo      (init_lo_r),
       .i_region_hi      (init_hi_r),
       .i_init_page      (i_init_page),
@@ -787,22 +811,28 @@ module ume_front_end
       .i_push           (ar_push),
       .i_pop            (ar_pop),
       .i_count          (ar_count_r),
-      .i_head_page      (ar_q_r[0].addr[ADDR_W-1:PAGE_OFS_W]),
+      .i_queue_page     (ar_queue_page),
+      .i_split_addr     (ar_sp_r.page_addr),
       .i_split_page     (ar_sp_r.page_idx),
       .o_slice_deciding (ar_slice_deciding),
       .o_slice_early    (ar_slice_early),
+      .o_slice_refused  (ar_slice_refused),
       .o_queue_early    (ar_queue_early),
+      .o_queue_refused  (ar_queue_refused),
       .o_split_early    (ar_early),
       .o_split_refused  (ar_refused),
       .o_split_in_region(ar_in_region)
   );
 
-  ume_front_init_mark u_aw_mark (
+  ume_front_init_mark #(
+      .LATCH_EARLY(1'b1)
+  ) u_aw_mark (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_init_begin     (i_init_begin),
       .i_init_accepted  (i_init_accepted),
       .i_init_refusing  (init_refusing),
+      .i_init_first     (init_first),
       .i_region_lo      (init_lo_r),
       .i_region_hi      (init_hi_r),
       .i_init_page      (i_init_page),
@@ -812,11 +842,14 @@ module ume_front_end
       .i_push           (aw_push),
       .i_pop            (aw_pop),
       .i_count          (aw_count_r),
-      .i_head_page      (aw_q_r[0].addr[ADDR_W-1:PAGE_OFS_W]),
+      .i_queue_page     (aw_queue_page),
+      .i_split_addr     (aw_sp_r.page_addr),
       .i_split_page     (aw_sp_r.page_idx),
       .o_slice_deciding (aw_slice_deciding),
       .o_slice_early    (aw_slice_early),
+      .o_slice_refused  (aw_slice_refused),
       .o_queue_early    (aw_queue_early),
+      .o_queue_refused  (aw_queue_refused),
       .o_split_early    (aw_early),
       .o_split_refused  (aw_refused),
       .o_split_in_region(aw_in_region)
@@ -825,10 +858,11 @@ module ume_front_end
   assign ar_head_held = ar_sp_valid_r && ar_hold;
   assign aw_head_held = aw_sp_valid_r && aw_hold;
   assign ar_rest_early = (ar_sp_valid_r && ar_early) || ar_queue_early;
+  assign ar_entries_held = i_rd_all_held && ar_sp_valid_r && !i_rd_alloc_ready;
   assign aw_rest_early = (aw_sp_valid_r && aw_early) || aw_queue_early;
 
   // Report the early requests of each channel
-  assign o_init_early_rd = !ar_head_held && (ar_rest_early ||
+  assign o_init_early_rd = !ar_head_held && !ar_entries_held && (ar_rest_early ||
       (ar_slice_valid_r && ar_slice_early && !(ar_conflict && aw_head_held)));
   assign o_init_early = o_init_early_rd || (!aw_head_held && (aw_rest_early ||
       (aw_slice_valid_r && aw_slice_early && !(aw_conflict && ar_head_held))));
@@ -836,6 +870,10 @@ module ume_front_end
   assign o_busy = ar_slice_valid_r || aw_slice_valid_r || (ar_count_r != '0) ||
       (aw_count_r != '0) || ar_sp_valid_r || aw_sp_valid_r || !wq_empty ||
       wd_valid_r || rsp_busy;
+
+  // Read refusals are taken from the split register alone
+  logic unused_marks;
+  assign unused_marks = ^{ar_slice_refused, ar_queue_refused};
 
   // Exclusive, cache, protection and QoS attributes do not change the service
   logic unused_inputs;
@@ -881,6 +919,14 @@ module ume_front_end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_init_active || init_region_r |-> $stable(i_init_page) && $stable(i_init_pages) &&
       $stable(i_cfg.win_base));
+  a_refused_write_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_alloc_valid && aw_refused && aw_sp_r.prot |-> o_wr_alloc.cls == TRK_REFUSED);
+  a_refused_read_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_alloc_valid && ar_refused && ar_sp_r.prot |-> o_rd_alloc.cls == TRK_REFUSED);
+  a_no_early_read_while_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_entries_held |-> !rd_alloc_fire);
   a_accepted_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_accepted |-> $past(i_init_begin));
 `endif

@@ -17,6 +17,7 @@ module ume_tracker
     // Line operations from the front end
     input  logic                        i_rd_alloc_valid,
     output logic                        o_rd_alloc_ready,
+    output logic                        o_rd_all_held,
     input  trk_alloc_t                  i_rd_alloc,
     input  logic       [      ID_W-1:0] i_rd_alloc_id,
     input  logic                        i_rd_alloc_last,
@@ -464,6 +465,24 @@ module ume_tracker
   assign o_rd_alloc_ready = !(&rd_valid);
   assign o_wr_alloc_ready = !(&wr_valid);
 
+  // Flag read entries that all wait for write data not yet in. A refused or
+  // failed write is clear and holds no read.
+  logic [READ_ENTRIES-1:0] rd_wait_data;
+
+  always_comb begin
+    for (int r = 0; r < READ_ENTRIES; r++) begin
+      rd_wait_data[r] = rd_valid[r] && ((rd_dep[r] & ~wr_data_in & ~wr_clear) != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rd_all_held <= 1'b0;
+    end else begin
+      o_rd_all_held <= &rd_wait_data;
+    end
+  end
+
   ume_tracker_age #(
       .ENTRIES(READ_ENTRIES)
   ) u_rd_age (
@@ -839,6 +858,8 @@ module ume_tracker
       o_ctr_req_valid && !i_ctr_req_ready |=> o_ctr_req_valid && $stable(
       o_ctr_req
   ));
+  a_all_held_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_all_held |-> $past(&rd_valid));
 `endif
 
 endmodule

@@ -92,6 +92,7 @@ module tb_front_end;
 
   logic rd_alloc_valid;
   logic rd_alloc_ready = 1'b0;
+  logic rd_all_held = 1'b0;
   trk_alloc_t rd_alloc;
   logic wr_alloc_valid;
   logic wr_alloc_ready = 1'b0;
@@ -189,6 +190,7 @@ module tb_front_end;
       .i_init_pages      (init_pages),
       .o_rd_alloc_valid  (rd_alloc_valid),
       .i_rd_alloc_ready  (rd_alloc_ready),
+      .i_rd_all_held     (rd_all_held),
       .o_rd_alloc        (rd_alloc),
       .o_rd_alloc_id     (rd_alloc_id),
       .o_rd_alloc_last   (rd_alloc_last),
@@ -260,6 +262,9 @@ module tb_front_end;
   int rsp_lat_max = 8;
   int unsigned acc_seq = 0;
 
+  // First burst accepted in or after the last start cycle
+  int unsigned init_first_seq = 0;
+
   function automatic bit stall();
     return ($urandom_range(99) < stall_pct);
   endfunction
@@ -290,6 +295,12 @@ module tb_front_end;
   function automatic bit in_window(input logic [ADDR_W-1:0] addr);
     logic [PAGE_ADDR_W-1:0] page = addr[ADDR_W-1:PAGE_OFS_W];
     return page >= WIN_BASE && page < WIN_BASE + WIN_PAGES;
+  endfunction
+
+  function automatic bit line_in_region(input line_addr_t line_addr);
+    logic [PAGE_ADDR_W-1:0] page = line_addr[LINE_ADDR_W-1:LINE_IN_PAGE_W];
+    int unsigned index = page - WIN_BASE;
+    return in_window({line_addr, 6'd0}) && index >= model_page && index < model_page + model_pages;
   endfunction
 
   function automatic refuse_e reason_of(input burst_t b, input logic [ADDR_W-1:0] addr);
@@ -328,6 +339,7 @@ module tb_front_end;
   int unsigned wr_burst_ops[$];
   int unsigned refusals_expected = 0;
   int unsigned refusals_seen = 0;
+  int unsigned early_write_refusals = 0;
 
   // Split an accepted read burst into its expected lines and beats
   task automatic expect_read(input burst_t b, input int unsigned seq);
@@ -446,6 +458,8 @@ module tb_front_end;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (init_begin) init_first_seq = acc_seq;
+
       // Handshakes of this edge, AW before AR
       if (awvalid && awready) begin
         expect_write(aw_todo.pop_front(), acc_seq++, aw_data.pop_front(), aw_strb.pop_front());
@@ -633,7 +647,9 @@ module tb_front_end;
         check_op("write line", exp, wr_alloc);
         wr_line_exp[wr_alloc_idx] = exp;
         if (exp.cls == TRK_REFUSED) refusals_expected++;
-        check_order(1'b1, exp.line_addr, exp.seq);
+        // A write refused for initialization changes nothing, so a younger
+        // read of its line may pass it
+        if (exp.reason != REFUSE_INIT) check_order(1'b1, exp.line_addr, exp.seq);
         if (fail_pass_writes && exp.cls == TRK_PASS) resp = RESP_SLVERR;
         wr_done[wr_alloc_idx] = '{'0, resp, cycle, wr_ops_base, wr_alloc_id, 1'b1, 1'b0};
         wr_id_queue[wr_alloc_id].push_back(wr_alloc_idx);
@@ -656,6 +672,19 @@ module tb_front_end;
       end
       if (rd_refuse_valid) refusals_seen++;
       if (wr_refuse_valid) refusals_seen++;
+
+      // Refuse the early writes of the region that still wait for their
+      // entries in the first cycle of an accepted command
+      if (init_active && !init_region_last) begin
+        foreach (wr_ops[i]) begin
+          if (wr_ops[i].seq < init_first_seq && line_in_region(wr_ops[i].line_addr) &&
+              wr_ops[i].reason inside {REFUSE_NONE, REFUSE_UNSUPPORTED}) begin
+            wr_ops[i].reason = REFUSE_INIT;
+            wr_ops[i].cls = TRK_REFUSED;
+            early_write_refusals++;
+          end
+        end
+      end
 
       // Line data reaches its entry after the allocation, and the entry
       // answers only after that
@@ -963,6 +992,65 @@ module tb_front_end;
     @(posedge clk);
   endtask
 
+  // An early write of the region that waits for its entries is refused even
+  // when it is split after the command, and a read of its line taken after it
+  // goes ahead of it. While every read entry waits for write data, the early
+  // reads of the front end are left out of the drain.
+  task automatic phase_init_front_write();
+    int unsigned reads_before;
+    int unsigned refusals_before = early_write_refusals;
+    $display("[%0d] early write of the region held in the front end", cycle);
+    wr_alloc_block = 1'b1;
+    queue_burst(1'b1, 6'd30, prot_addr(5, 128), 8'd3, 3'd5, INCR);
+    queue_burst(1'b0, 6'd31, prot_addr(5, 128), 8'd1, 3'd5, INCR);
+    while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
+    reads_before = rd_allocs;
+    repeat (8) @(posedge clk);
+    if (rd_allocs != reads_before) begin
+      errors++;
+      $error("a read passed an unallocated write of its line before the command");
+    end
+    start_init(1'b1);
+    repeat (12) @(posedge clk);
+    if (rd_allocs != reads_before + 1) begin
+      errors++;
+      $error("a read still waits for a write that the command refused");
+    end
+    init_active <= 1'b0;
+    repeat (8) @(posedge clk);
+    wr_alloc_block = 1'b0;
+    drain("early write split after the command");
+    if (early_write_refusals != refusals_before + 2) begin
+      errors++;
+      $error("%0d lines of the early write refused, expected 2",
+             early_write_refusals - refusals_before);
+    end
+
+    $display("[%0d] early reads behind read entries that wait for write data", cycle);
+    rd_alloc_block = 1'b1;
+    rd_all_held = 1'b1;
+    queue_burst(1'b0, 6'd31, prot_addr(5, 0), 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd31, prot_addr(6, 0), 8'd1, 3'd5, INCR);
+    while (ar_todo.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    start_init(1'b1);
+    repeat (4) @(posedge clk);
+    if (init_early_rd) begin
+      errors++;
+      $error("early reads counted while every read entry waits for write data");
+    end
+    rd_all_held = 1'b0;
+    repeat (2) @(posedge clk);
+    if (!init_early_rd) begin
+      errors++;
+      $error("early reads not counted once a read entry stops waiting");
+    end
+    rd_alloc_block = 1'b0;
+    drain("early reads behind held read entries");
+    init_active <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // Requests to the region accepted in the last cycles of a command are
   // refused however late they are split, and those accepted after it are
   // served. Some rounds stall the tracker as the region closes, some start
@@ -1256,6 +1344,7 @@ module tb_front_end;
     phase_directed();
     phase_refusals();
     phase_init_refused();
+    phase_init_front_write();
     phase_init_race();
     phase_hold();
     phase_reload_nesting();

@@ -27,6 +27,7 @@ module tb_tracker;
 
   logic rd_alloc_valid = 1'b0;
   logic rd_alloc_ready;
+  logic rd_all_held;
   trk_alloc_t rd_alloc;
   logic [ID_W-1:0] rd_alloc_id;
   logic rd_alloc_last;
@@ -101,6 +102,7 @@ module tb_tracker;
       .i_locked        (locked),
       .i_rd_alloc_valid(rd_alloc_valid),
       .o_rd_alloc_ready(rd_alloc_ready),
+      .o_rd_all_held   (rd_all_held),
       .i_rd_alloc      (rd_alloc),
       .i_rd_alloc_id   (rd_alloc_id),
       .i_rd_alloc_last (rd_alloc_last),
@@ -1289,6 +1291,42 @@ module tb_tracker;
     audit("after the init refusal");
   endtask
 
+  // Reads that fill every entry and all wait for held write data raise the
+  // full-hold flag. One free entry, or the data, clears it.
+  task automatic phase_all_held();
+    int unsigned page = FRESH_PAGE + 13;
+    line_addr_t line_addr = line_of(page, 4);
+    int unsigned start;
+    $display("[%0d] all read entries held by write data", cycle);
+    queue_write(line_addr, random_line());
+    drain("all-held setup");
+    hold_wdata = 1'b1;
+    queue_write(line_addr, random_line());
+    for (int i = 0; i < READS - 1; i++) queue_read(line_addr);
+    start = cycle;
+    while (rd_todo.size() > 0 && cycle - start < 2000) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (rd_all_held) begin
+      errors++;
+      $error("all held: flag set with one read entry free");
+    end
+    queue_read(line_addr);
+    while (rd_todo.size() > 0 && cycle - start < 4000) @(posedge clk);
+    repeat (3) @(posedge clk);
+    if (!rd_all_held) begin
+      errors++;
+      $error("all held: flag clear with every read entry waiting for write data");
+    end
+    hold_wdata = 1'b0;
+    repeat (20) @(posedge clk);
+    if (rd_all_held) begin
+      errors++;
+      $error("all held: flag still set after the write data arrived");
+    end
+    drain("all-held release");
+    audit("after all reads held");
+  endtask
+
   // Protected writes that have not left when the lock is set are dropped
   task automatic phase_lock();
     int unsigned writes_before = dn_writes;
@@ -1454,6 +1492,7 @@ module tb_tracker;
     phase_late_requests();
     phase_held_data();
     phase_init_refusal();
+    phase_all_held();
     phase_lock();
     phase_reset();
     phase_latency();

@@ -158,9 +158,7 @@ module ume_front_init_mark
       slice_decided_r && slice_mark_r.refused && !i_load |=> slice_mark_r.refused);
   a_decision_rises_at_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slice_decided_r && !slice_mark_r.refused && !i_load |=> !slice_mark_r.refused || $past(
-      slice_latch
-  ));
+      slice_decided_r && !slice_mark_r.refused && !i_load && !slice_latch |=> !slice_mark_r.refused);
   a_split_refusal_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       split_mark_r.refused && !i_pop |=> split_mark_r.refused);

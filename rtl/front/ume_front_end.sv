@@ -786,6 +786,7 @@ module ume_front_end
   logic [1:0][PAGE_ADDR_W-1:0] ar_queue_page;
   logic [1:0][PAGE_ADDR_W-1:0] aw_queue_page;
 
+  // Pick the page of each queued burst
   always_comb begin
     for (int q = 0; q < 2; q++) begin
       ar_queue_page[q] = ar_q_r[q].addr[ADDR_W-1:PAGE_OFS_W];

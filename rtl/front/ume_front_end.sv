@@ -338,18 +338,24 @@ module ume_front_end
     end
   end
 
+  // Fill the head from the slice when the queue is empty or empties now, so
+  // that the late pop only steers the last mux of each entry
   always_ff @(posedge i_clk) begin
-    if (ar_pop) begin
+    if (ar_push && ((ar_count_r == 2'd0) || ar_pop)) begin
+      ar_q_r[0] <= ar_slice_r;
+    end else if (ar_pop) begin
       ar_q_r[0] <= ar_q_r[1];
     end
-    if (ar_push) begin
-      ar_q_r[1'(ar_count_r-2'(ar_pop))] <= ar_slice_r;
+    if (ar_push && (ar_count_r == 2'd1) && !ar_pop) begin
+      ar_q_r[1] <= ar_slice_r;
     end
-    if (aw_pop) begin
+    if (aw_push && ((aw_count_r == 2'd0) || aw_pop)) begin
+      aw_q_r[0] <= aw_slice_r;
+    end else if (aw_pop) begin
       aw_q_r[0] <= aw_q_r[1];
     end
-    if (aw_push) begin
-      aw_q_r[1'(aw_count_r-2'(aw_pop))] <= aw_slice_r;
+    if (aw_push && (aw_count_r == 2'd1) && !aw_pop) begin
+      aw_q_r[1] <= aw_slice_r;
     end
   end
 

@@ -998,6 +998,7 @@ module tb_front_end;
   // reads of the front end are left out of the drain.
   task automatic phase_init_front_write();
     int unsigned reads_before;
+    int unsigned writes_before;
     int unsigned refusals_before = early_write_refusals;
     $display("[%0d] early write of the region held in the front end", cycle);
     wr_alloc_block = 1'b1;
@@ -1023,6 +1024,30 @@ module tb_front_end;
     if (early_write_refusals != refusals_before + 2) begin
       errors++;
       $error("%0d lines of the early write refused, expected 2",
+             early_write_refusals - refusals_before);
+    end
+
+    // The same for a write held for a key reload across the command
+    $display("[%0d] early write of the region held for a key reload", cycle);
+    refusals_before = early_write_refusals;
+    writes_before = wr_allocs;
+    start_reload(7);
+    queue_burst(1'b1, 6'd30, prot_addr(6, 256), 8'd3, 3'd5, INCR, 6'd7);
+    while (aw_todo.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    start_init(1'b1);
+    repeat (8) @(posedge clk);
+    init_active <= 1'b0;
+    repeat (8) @(posedge clk);
+    if (wr_allocs != writes_before) begin
+      errors++;
+      $error("a write held for a key reload was allocated");
+    end
+    slot_hold[7] <= 1'b0;
+    drain("early write held for a key reload");
+    if (early_write_refusals != refusals_before + 2) begin
+      errors++;
+      $error("%0d lines of the held write refused, expected 2",
              early_write_refusals - refusals_before);
     end
 

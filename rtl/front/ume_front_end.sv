@@ -778,6 +778,11 @@ module ume_front_end
   // reaches the region after the drain. An AW of the region accepted before
   // INIT_BUSY rose has no write data in yet, so it is refused, and a request
   // accepted while INIT_BUSY is set carries its refusal from the slice.
+  //
+  // The drain does not count an AR that waits in its slice for an older AW
+  // either. From the second cycle of the region every such AW of the region
+  // is refused and holds no AR, so the AR and its AW lie elsewhere, and the
+  // AW may wait for write data. The drain takes its snapshot no earlier.
   logic ar_head_held;
   logic aw_head_held;
   logic ar_slice_early;
@@ -870,7 +875,7 @@ module ume_front_end
 
   // Report the early requests of each channel
   assign o_init_early_rd = !ar_head_held && !ar_entries_held && (ar_rest_early ||
-      (ar_slice_valid_r && ar_slice_early && !(ar_conflict && aw_head_held)));
+      (ar_slice_valid_r && ar_slice_early && !ar_conflict));
   assign o_init_early = o_init_early_rd || (!aw_head_held && (aw_rest_early ||
       (aw_slice_valid_r && aw_slice_early && !(aw_conflict && ar_head_held))));
 
@@ -904,6 +909,9 @@ module ume_front_end
   // -------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  logic ar_slice_in_region;
+  assign ar_slice_in_region = in_region(ar_slice_r.addr[ADDR_W-1:PAGE_OFS_W], init_lo_r, init_hi_r);
+
   a_rd_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_alloc_valid && !i_rd_alloc_ready |=> $stable(
@@ -934,6 +942,10 @@ module ume_front_end
       o_rd_alloc_valid && ar_refused && ar_sp_r.prot |-> o_rd_alloc.cls == TRK_REFUSED);
   a_no_early_read_while_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_entries_held |-> !rd_alloc_fire);
+  a_held_read_elsewhere :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init_active && init_region_r && ar_slice_valid_r && ar_slice_early && ar_conflict |->
+      !ar_slice_in_region);
   a_accepted_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_accepted |-> $past(i_init_begin));
 `endif

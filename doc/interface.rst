@@ -1511,7 +1511,10 @@ finished its wait, and before ``STATUS.INIT_BUSY`` falls, is refused
 (``REFUSE_INIT``), even though it was accepted before the command. A line that
 reaches the region later is served, with the data and key that the line holds
 after the command. The wait is not visible at the ports, so while the command
-runs a testbench must accept both outcomes for such a request.
+runs a testbench must accept both outcomes for such a read. A write line of
+these requests is refused however late it reaches the region, as the rule for
+write lines that wait for W beats gives, because none of its W beats can have
+arrived when the command starts.
 
 Waits for write data
 ~~~~~~~~~~~~~~~~~~~~

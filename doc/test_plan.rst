@@ -757,10 +757,11 @@ Q-channel, initialization and key reload
      - Every write entry waits for held data, and two writes and a read of
        the region wait in the front end when the command starts. The two
        writes have not sent their increments, so they are refused. The read
-       is served before the command with the data from before the first
-       write, later requests to the region are refused, and the region then
-       reads as zeros under the new key ID.
-     - passes
+       is served ahead of the command with the data from before the first
+       write while the data is still held, and the command ends before the
+       data is released. Later requests to the region are refused, and the
+       region then reads as zeros under the new key ID.
+     - fails, known issue
    * - ``top_init_held_in_front``
      - Every read and write entry taken by slow lines, and a read and a write
        of the region accepted at the port while no entry is free. The read
@@ -777,9 +778,10 @@ Q-channel, initialization and key reload
        accepted while they still wait serves the reads, refuses the writes
        of its region, whose W beats wait for their entries, and refuses later
        requests to its region. In the last start the region's two writes
-       wait behind held write data and are refused, and the read between
-       them is served.
-     - passes
+       wait behind held write data and are refused, the read between them is
+       served ahead of the command, and the command ends while the data is
+       still held.
+     - fails, known issue
    * - ``top_init_reload_held``
      - A write outside the region held for a reload of the command's slot,
        while a slow read keeps the reload waiting. The command does not wait
@@ -828,11 +830,34 @@ Q-channel, initialization and key reload
    * - ``top_init_skips_held_w``
      - Every write entry is taken by writes outside the region whose data is
        held. A write to the region is accepted at the port without an entry,
-       and a read of its line follows it. A command over the region must end
-       while the data is still held. The data is then released. The write is
-       refused, and the read is served after the command with zeros, or with
-       the old data if it was accepted before the write. The held writes
-       complete, and every line of the three pages reads back.
+       and a read of its line follows it, both with the page's key ID. The
+       command, for the other key ID, refuses the write and serves the read
+       ahead of it with the old data while the data is held. In the first
+       round the command must end while the data is still held. In the
+       second the data is released while the command runs, slowed by late
+       DRAM responses in the region. The write is refused in both rounds,
+       ``INT_STATUS.REFUSED`` is set, the ``REFUSED`` counter reads 1, and
+       the line holds zeros under the command's key ID. Every line of the
+       three pages reads back.
+     - fails, known issue
+   * - ``top_init_rd_full_held``
+     - Sixteen writes outside the region hold their data, and 32 reads of
+       their lines take every read entry. A four-line read of the region,
+       two of whose lines hold data, is accepted at the port without an
+       entry, and a command over the region for the same key ID starts. The
+       command must end while the data is still held. After the release
+       every read outside the region returns the written data, and the
+       region read, which reaches the region only after the command, returns
+       zeros with OKAY. No line is refused.
+     - fails, known issue
+   * - ``top_init_aw_front_after_end``
+     - Every write entry is taken by writes outside the region whose DRAM
+       responses take 12,000 cycles. A write to the region is accepted at
+       the port without an entry, and a read of its line follows it. The
+       read is served ahead of the command with the old data, and the
+       command must end while the write still has no entry and its W beats
+       still wait. The write then sends its data and is refused, and the
+       line holds zeros under the command's key ID.
      - fails, known issue
 
 Measured targets

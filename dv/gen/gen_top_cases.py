@@ -37,6 +37,7 @@ REG_INT_STATUS = 0x040
 REG_INT_ENABLE = 0x044
 REG_ARB_SHARE = 0x048
 REG_STAT_BASE = 0x080
+REG_STAT_REFUSED = 0x0AC
 
 ST_TREE_VALID = 1 << 0
 ST_LOCKED = 1 << 1
@@ -3062,13 +3063,16 @@ def scenario_init_held_request():
 
     s.note("page 13 initialized for key ID 6 while they wait, its two writes and later requests to it refused")
     start_region(s, region, 1, 6)
-    s.write_lines(page_line(region, 9), 1, user=6, ident=10)
+
+    # Use the old key, so that the write is refused whether it is accepted before or after the end
+    s.write_lines(page_line(region, 9), 1, user=5, ident=10)
     s.read_lines(page_line(region, 10), 1, user=5, ident=11)
-    s.op("idle", 400)
-    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("the read is served ahead of the command, which ends while the data is still held")
+    s.op("wait_ids", id_mask(9), 0)
+    finish_region(s, region, 1, 6)
+    s.op("w_unsent", 16)
     s.op("w_release")
     s.sync()
-    finish_region(s, region, 1, 6)
     s.check_status()
 
     s.note("page 13 reads as zeros under key ID 6")
@@ -4112,12 +4116,20 @@ def scenario_init_refused_held():
     s.op("accepted")
     refused_start(s, 23, 0, 6, "no pages")
     start_region(s, 23, 1, 6)
-    region_traffic(s, 23, 21)
-    s.op("idle", 400)
     s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("requests to page 23 accepted while INIT_BUSY is set are refused, page 21 is served")
+    s.read_lines(page_line(23, 11), 1, user=5, ident=22)
+
+    # Use the old key, so that the write is refused whether it is accepted before or after the end
+    s.write_lines(page_line(23, 40), 1, user=5, ident=23)
+    s.read_lines(page_line(21, 20), 1, user=5, ident=24)
+    s.write_lines(page_line(21, 5), 1, user=5, ident=25)
+    s.note("the read between the refused writes is served first, and the command ends while the data is held")
+    s.op("wait_ids", id_mask(9), 0)
+    finish_region(s, 23, 1, 6)
+    s.op("w_unsent", 16)
     s.op("w_release")
     s.sync()
-    finish_region(s, 23, 1, 6)
     s.check_registers()
     s.check_interrupts(0x1F)
 
@@ -4878,55 +4890,203 @@ def scenario_init_skips_held_w():
     s.op("watchdog", 100000)
     s.bring_up(32, [5, 6], 5)
     region, held_page, other = 13, 22, 12
-    target = page_line(region, 40)
     s.note("data in pages 12, 13 and 22")
     for number in (region, held_page, other):
         for line in range(0, 64, 5):
             s.write_lines(page_line(number, line), 1, user=5)
-    s.write_lines(target, 1, user=5)
     s.sync()
 
-    s.note("every write entry taken by writes of page 22 whose data is held")
-    s.op("w_sent")
-    s.op("w_hold", 200000)
-    for n in range(16):
-        s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
-    s.op("idle", 500)
+    # Release the data after the end in the first round and while the command runs in the second
+    rounds = ((40, 5, 6, False), (41, 6, 5, True))
+    for line, page_key, command_key, release_early in rounds:
+        target = page_line(region, line)
+        s.write_lines(target, 1, user=page_key)
+        s.sync()
+        s.note("every write entry taken by writes of page 22 whose data is held")
+        s.apb_write(REG_STAT_REFUSED, 0)
+        s.op("w_sent")
+        s.op("w_hold", 200000)
+        for n in range(16):
+            s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
+        s.op("idle", 500)
 
-    # Refuse the region write, whose data waits behind the held data when the command starts
-    s.note("a write of line 40 of page 13 that gets no entry, then a read of the line behind it")
-    before = copy.deepcopy(m)
-    m.init_running = (region, region + 1)
-    s.write_lines(target, 1, user=5, ident=21)
-    m.init_running = None
-    s.op("idle", 200)
+        # Refuse the region write, which still waits for a write entry when the command starts
+        s.note("a write of line %d of page 13 that gets no entry, then a read of the line behind it" % line)
+        m.init_running = (region, region + 1)
+        s.write_lines(target, 1, user=page_key, ident=21)
+        m.init_running = None
+        s.read_lines(target, 1, user=page_key, ident=20, ordered=True)
+        s.op("accepted")
+        s.op("idle", 200)
+        s.op("unaccepted", 0)
 
-    # Expect the read behind the write to be served after the command, unless it went first
-    after = copy.deepcopy(m)
-    after.initialize(5, region, 1)
-    s.model = after
-    s.read_lines(target, 1, user=5, ident=20, before=before)
-    s.model = m
-    s.op("idle", 500)
-    s.op("unaccepted", 0)
+        if release_early:
+            s.note("slow DRAM writes in page 13, so that the command still runs when the data goes")
+            for number in range(64):
+                s.op("dram_write_delay", page_line(region, number), 400)
+        s.note("page 13 initialized for key ID %d, the read is served ahead of it with the old data"
+               % command_key)
+        start_region(s, region, 1, command_key)
+        s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+        s.op("wait_ids", id_mask(20), 0)
+        if release_early:
+            s.op("w_unsent", 17)
+            s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+            s.note("the held data is sent while the command runs, and the write is refused")
+            s.op("w_release")
+            s.op("wait_ids", 0, id_mask(21))
+            finish_region(s, region, 1, command_key)
+            for number in range(64):
+                s.op("dram_write_delay", page_line(region, number), 0)
+        else:
+            s.note("the command must end while the data is still held")
+            finish_region(s, region, 1, command_key)
+            s.op("w_unsent", 17)
+            s.note("the held data is sent after the command, and the write is refused")
+            s.op("w_release")
+        s.sync()
+        s.apb_read(REG_STAT_REFUSED, 1)
+        s.check_registers()
+        s.check_interrupts(0x1F)
+        s.clear_interrupts()
 
-    s.note("page 13 initialized again for key ID 5, which must end while the data is still held")
-    start_region(s, region, 1, 5)
-    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
-    finish_region(s, region, 1, 5)
-    s.op("w_unsent", 17)
-
-    s.note("the held data is sent now")
-    s.op("w_release")
-    s.sync()
-    s.check_registers()
-    s.check_interrupts(0x1F)
+        s.note("line %d of page 13 holds zeros under key ID %d" % (line, command_key))
+        s.expect_line(target)
+        s.read_lines(target, 1, user=command_key, ident=20)
+        s.sync()
 
     s.note("page 13 reads as zeros, pages 12 and 22 keep their data")
     for line in range(64):
         s.read_lines(page_line(region, line), 1, user=5, ident=line % 8)
         s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
         s.read_lines(page_line(other, line), 1, user=5, ident=16 + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_init_rd_full_held():
+    s = Scenario("init_rd_full_held", 1112)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    region, held_page = 13, 22
+    s.note("data in pages 13 and 22")
+    for number in (region, held_page):
+        for line in range(0, 64, 3):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("16 writes of page 22 hold their data, and 32 reads of their lines take every read entry")
+    s.op("w_sent")
+    s.op("w_hold", 200000)
+    for n in range(16):
+        s.write_lines(page_line(held_page, n), 1, user=5, ident=8 + n % 4)
+    s.op("accepted")
+    s.read_set.clear()
+    s.write_set.clear()
+    for n in range(32):
+        s.read_lines(page_line(held_page, n % 16), 1, user=5, ident=n % 8)
+    s.op("accepted")
+    s.op("idle", 300)
+
+    # Expect the page 13 read with the region as the command leaves it, because it can take a
+    # read entry only once the data is released, which is after the command has ended
+    s.note("a read of lines 3 to 6 of page 13 accepted while no read entry is free")
+    after = copy.deepcopy(m)
+    after.initialize(5, region, 1)
+    s.model = after
+    s.read_lines(page_line(region, 3), 4, user=5, ident=20)
+    s.model = m
+    s.op("idle", 300)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized for key ID 5, which must end while the data is still held")
+    start_region(s, region, 1, 5)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    finish_region(s, region, 1, 5)
+    s.op("w_unsent", 16)
+
+    s.note("the held data is sent now, and the reads of page 13 return zeros")
+    s.op("w_release")
+    s.sync()
+    s.apb_read(REG_STAT_REFUSED, 0)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("page 13 reads as zeros, page 22 keeps its data")
+    for line in range(64):
+        s.read_lines(page_line(region, line), 1, user=5, ident=line % 8)
+        s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_init_aw_front_after_end():
+    s = Scenario("init_aw_front_after_end", 1113)
+    s.model = RegionEngine()
+    m = s.model
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    region, slow_page = 13, 22
+    target = page_line(region, 20)
+    s.note("data in pages 13 and 22")
+    for number in (region, slow_page):
+        for line in range(0, 64, 4):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("every write entry taken by writes of page 22 whose DRAM responses are slow")
+    slow_writes = [page_line(slow_page, line) for line in range(16)]
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 12000)
+    for n, addr in enumerate(slow_writes):
+        s.write_lines(addr, 1, user=5, ident=8 + n % 4)
+    s.op("accepted")
+    s.op("idle", 500)
+
+    # Refuse the region write, whose data can go only once it has an entry, long after the end
+    s.note("a write of line 20 of page 13 that gets no entry, then a read of the line behind it")
+    m.init_running = (region, region + 1)
+    s.write_lines(target, 1, user=5, ident=21)
+    m.init_running = None
+    s.read_lines(target, 1, user=5, ident=20, ordered=True)
+    s.op("accepted")
+    s.op("idle", 200)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized for key ID 6, the read is served ahead of it with the old data")
+    start_region(s, region, 1, 6)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.op("wait_ids", id_mask(20), 0)
+    finish_region(s, region, 1, 6)
+    s.op("w_unsent", 1)
+
+    s.note("the write gets its entry and sends its data after the command, and is refused")
+    s.sync()
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 0)
+    s.apb_read(REG_STAT_REFUSED, 1)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+    s.expect_line(target)
+
+    s.note("page 13 reads as zeros under key ID 6, page 22 keeps its data")
+    for line in range(64):
+        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
+        s.read_lines(page_line(slow_page, line), 1, user=5, ident=8 + line % 8)
     s.sync()
     s.check_status()
     s.check_error_log()
@@ -5050,6 +5210,8 @@ def main():
 
     # Initialization beside held write data
     scenario_init_skips_held_w()
+    scenario_init_rd_full_held()
+    scenario_init_aw_front_after_end()
 
 
 if __name__ == "__main__":

@@ -5095,6 +5095,142 @@ def scenario_init_aw_front_after_end():
     s.save()
 
 
+def scenario_init_front_queue():
+    s = Scenario("init_front_queue", 1114)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    region, held_page = 13, 22
+    s.note("data in pages 13 and 22")
+    for number in (region, held_page):
+        for line in range(0, 64, 2):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("14 writes of page 22 hold their data, so a four-line write of page 13 gets only two entries")
+    s.op("w_sent")
+    s.op("w_hold", 200000)
+    for n in range(14):
+        s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
+
+    # Refuse both region writes, the second queued behind a write of page 22 that keeps its data
+    s.note("then a write of page 22 and a write of page 13 that wait in the front end")
+    m.init_running = (region, region + 1)
+    s.write_lines(page_line(region, 8), 4, user=5, ident=21)
+    m.init_running = None
+    s.write_lines(page_line(held_page, 40), 1, user=5, ident=22)
+    m.init_running = (region, region + 1)
+    s.write_lines(page_line(region, 20), 1, user=5, ident=23)
+    m.init_running = None
+    s.op("accepted")
+    s.read_set.clear()
+    s.write_set.clear()
+
+    s.note("reads of the lines of the three writes, each behind its write")
+    s.read_lines(page_line(region, 8), 4, user=5, ident=24)
+    s.read_lines(page_line(region, 20), 1, user=5, ident=25)
+    s.read_lines(page_line(held_page, 40), 1, user=5, ident=26)
+    s.op("accepted")
+    s.op("idle", 300)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized for key ID 6, the reads of page 13 are served ahead of it with the old data")
+    start_region(s, region, 1, 6)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.op("wait_ids", id_mask(24, 25), 0)
+    s.note("the command must end while the data is still held")
+    finish_region(s, region, 1, 6)
+    s.op("w_unsent", 17)
+
+    s.note("the held data is sent now, the writes of page 13 are refused and the write of page 22 is served")
+    s.op("w_release")
+    s.sync()
+    s.apb_read(REG_STAT_REFUSED, 5)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("page 13 reads as zeros under key ID 6, page 22 keeps its data")
+    for line in range(64):
+        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
+        s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window(sample=None)
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_init_front_two_commands():
+    s = Scenario("init_front_two_commands", 1115)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    first, second, other, held_page = 13, 14, 15, 22
+    s.note("data in pages 13, 14, 15 and 22")
+    for number in (first, second, other, held_page):
+        for line in range(0, 64, 4):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("every write entry taken by writes of page 22 whose data is held")
+    s.op("w_sent")
+    s.op("w_hold", 200000)
+    for n in range(16):
+        s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
+    s.op("idle", 300)
+
+    # Refuse the page 13 write at the first command and the page 14 write at the second
+    s.note("writes of pages 13, 14 and 15 that wait in the front end, and a read of page 14 behind its write")
+    m.init_running = (first, first + 1)
+    s.write_lines(page_line(first, 4), 1, user=5, ident=21)
+    m.init_running = (second, second + 1)
+    s.write_lines(page_line(second, 4), 1, user=5, ident=22)
+    m.init_running = None
+    s.write_lines(page_line(other, 4), 1, user=5, ident=23)
+    s.read_lines(page_line(second, 4), 1, user=5, ident=24, ordered=True)
+    s.op("accepted")
+    s.op("idle", 300)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized for key ID 6 while the data is held")
+    start_region(s, first, 1, 6)
+    finish_region(s, first, 1, 6)
+    s.check_interrupts(INT_INIT_DONE)
+
+    s.note("page 14 initialized for key ID 6, the read of page 14 is served ahead of it with the old data")
+    start_region(s, second, 1, 6)
+    s.op("wait_ids", id_mask(24), 0)
+    finish_region(s, second, 1, 6)
+    s.op("w_unsent", 19)
+
+    s.note("the held data is sent now, the writes of pages 13 and 14 are refused, page 15 is served")
+    s.op("w_release")
+    s.sync()
+    s.apb_read(REG_STAT_REFUSED, 2)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("pages 13 and 14 read as zeros under key ID 6, pages 15 and 22 keep their data")
+    for line in range(64):
+        s.read_lines(page_line(first, line), 1, user=6, ident=line % 8)
+        s.read_lines(page_line(second, line), 1, user=6, ident=8 + line % 8)
+        s.read_lines(page_line(other, line), 1, user=5, ident=16 + line % 8)
+        s.read_lines(page_line(held_page, line), 1, user=5, ident=24 + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window(sample=None)
+    s.expect_metadata()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -5212,6 +5348,8 @@ def main():
     scenario_init_skips_held_w()
     scenario_init_rd_full_held()
     scenario_init_aw_front_after_end()
+    scenario_init_front_queue()
+    scenario_init_front_two_commands()
 
 
 if __name__ == "__main__":

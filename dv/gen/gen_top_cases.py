@@ -5165,8 +5165,8 @@ def scenario_init_front_queue():
     s.save()
 
 
-def scenario_init_front_two_commands():
-    s = Scenario("init_front_two_commands", 1115)
+def scenario_init_front_two_commands(name, seed, read_second):
+    s = Scenario(name, seed)
     s.model = RegionEngine()
     m = s.model
     s.stress()
@@ -5188,14 +5188,16 @@ def scenario_init_front_two_commands():
     s.op("idle", 300)
 
     # Refuse the page 13 write at the first command and the page 14 write at the second
-    s.note("writes of pages 13, 14 and 15 that wait in the front end, and a read of page 14 behind its write")
+    s.note("writes of pages 13, 14 and 15 that wait in the front end")
     m.init_running = (first, first + 1)
     s.write_lines(page_line(first, 4), 1, user=5, ident=21)
     m.init_running = (second, second + 1)
     s.write_lines(page_line(second, 4), 1, user=5, ident=22)
     m.init_running = None
     s.write_lines(page_line(other, 4), 1, user=5, ident=23)
-    s.read_lines(page_line(second, 4), 1, user=5, ident=24, ordered=True)
+    if read_second:
+        s.note("a read of page 14 behind its write, which the first command must not wait for")
+        s.read_lines(page_line(second, 4), 1, user=5, ident=24, ordered=True)
     s.op("accepted")
     s.op("idle", 300)
     s.op("unaccepted", 0)
@@ -5205,9 +5207,11 @@ def scenario_init_front_two_commands():
     finish_region(s, first, 1, 6)
     s.check_interrupts(INT_INIT_DONE)
 
-    s.note("page 14 initialized for key ID 6, the read of page 14 is served ahead of it with the old data")
+    s.note("page 14 initialized for key ID 6 while its write still waits in the front end")
     start_region(s, second, 1, 6)
-    s.op("wait_ids", id_mask(24), 0)
+    if read_second:
+        s.note("the read of page 14 is served ahead of the command with the old data")
+        s.op("wait_ids", id_mask(24), 0)
     finish_region(s, second, 1, 6)
     s.op("w_unsent", 19)
 
@@ -5350,7 +5354,8 @@ def main():
     scenario_init_rd_full_held()
     scenario_init_aw_front_after_end()
     scenario_init_front_queue()
-    scenario_init_front_two_commands()
+    scenario_init_front_two_commands("init_front_two_commands", 1115, True)
+    scenario_init_front_two_commands("init_front_marks_kept", 1116, False)
 
 
 if __name__ == "__main__":

@@ -5236,6 +5236,162 @@ def scenario_init_front_two_commands(name, seed, read_second):
     s.save()
 
 
+class HeldRegionEngine(Engine):
+    """The model with the page ranges whose lines it refuses, which differ for reads and writes."""
+
+    def __init__(self):
+        super().__init__()
+        self.init_running = None
+        self.refusing = []
+
+    def refused(self, addr, user):
+        if any(low <= self.page(addr) < high for low, high in self.refusing):
+            return True
+        return super().refused(addr, user)
+
+
+HELD_WRITES = 10
+
+
+def page_key(s, page):
+    return s.model.pages[page][1]
+
+
+def random_user(s, page):
+    """Mostly the page's key ID, sometimes the other one, which the key check refuses."""
+    key = page_key(s, page)
+    return key if s.rng.random() < 0.9 else 11 - key
+
+
+def free_traffic(s, pages, count):
+    """Single-line and two-line bursts, some behind short holds of the W channel."""
+    for _ in range(count):
+        page = s.rng.choice(pages)
+        line = s.rng.randrange(63)
+        addr = page_line(page, line)
+        lines = s.rng.choice([1, 1, 2])
+        ident = s.rng.randrange(8)
+        kind = s.rng.random()
+        if kind < 0.45:
+            if s.rng.random() < 0.3:
+                s.op("w_hold", s.rng.randrange(1, 3000))
+            s.write_lines(addr, lines, user=random_user(s, page), ident=ident)
+        elif kind < 0.8:
+            s.read_lines(addr, lines, user=random_user(s, page), ident=ident)
+        else:
+            s.write_lines(addr, 1, user=page_key(s, page), ident=ident)
+            s.read_lines(addr, 1, user=page_key(s, page), ident=(ident + 1) % 8, ordered=True)
+
+
+def held_traffic(s, pages, count, running, later, written):
+    """Bursts while the W channel is held. A write is refused when its page lies in the running
+    region or in the region of a later command of the round, because its data comes after every
+    start. A read is refused only in the running region. Reads may follow a held write of their
+    line, and each takes the data that same-line order gives."""
+    m = s.model
+    for _ in range(count):
+        page = s.rng.choice(pages)
+        ident = s.rng.randrange(8)
+
+        # Keep write entries free, so that no AW waits in the front end and no AR behind it
+        if (s.rng.random() < 0.5 or not written) and len(written) < HELD_WRITES:
+            addr = page_line(page, s.rng.randrange(64))
+            m.refusing = ([running] if running else []) + later
+            s.write_lines(addr, 1, user=random_user(s, page), ident=ident, ordered=True)
+            written.append(addr)
+        else:
+            addr = s.rng.choice(written) if s.rng.random() < 0.6 else page_line(page, s.rng.randrange(64))
+            m.refusing = [running] if running else []
+            s.read_lines(addr, 1, user=random_user(s, m.page(addr)), ident=ident, ordered=True)
+        m.refusing = []
+
+
+def random_region(s, pages):
+    count = s.rng.choice([1, 1, 2, 3])
+    first = s.rng.randrange(pages[0], pages[-1] + 2 - count)
+    return first, count, s.rng.choice([5, 6])
+
+
+def slow_region(s, first, count, delay):
+    for page in range(first, first + count):
+        for line in range(64):
+            s.op("dram_write_delay", page_line(page, line), delay)
+
+
+def random_init_held_w(name, seed, rounds):
+    s = Scenario(name, seed)
+    s.model = HeldRegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    pages = list(range(8, 16))
+    s.note("data in pages 8 to 15")
+    for page in pages:
+        for line in range(0, 64, 6):
+            s.write_lines(page_line(page, line), 1, user=5)
+    s.sync()
+
+    for number in range(rounds):
+        s.note("round %d: random traffic with short holds of the write data" % number)
+        free_traffic(s, pages, s.rng.randrange(10, 25))
+        s.sync()
+
+        # Plan the commands of the round, because a held write is refused by any of them
+        regions = [random_region(s, pages) for _ in range(s.rng.choice([1, 1, 2, 3]))]
+        spans = [(first, first + count) for first, count, _ in regions]
+        s.note("round %d: the write data held across %s" % (number, ["one command", "two commands",
+                                                                    "three commands"][len(regions) - 1]))
+        s.op("w_sent")
+        s.op("w_hold", 200000)
+        written = []
+        held_traffic(s, pages, s.rng.randrange(4, 9), None, spans, written)
+        s.op("accepted")
+        s.op("idle", 50)
+        release_early = s.rng.random() < 0.3
+
+        for index, (first, count, key_id) in enumerate(regions):
+            last = index == len(regions) - 1
+            span = "page %d" % first if count == 1 else "pages %d to %d" % (first, first + count - 1)
+            s.note("%s initialized for key ID %d" % (span, key_id))
+            slow_region(s, first, count, 300)
+            start_region(s, first, count, key_id)
+            s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+            held_traffic(s, pages, s.rng.randrange(0, 4), spans[index], spans[index + 1:], written)
+            if last and release_early:
+                s.op("w_unsent", 1)
+                s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+                s.note("the held data is sent while the last command runs")
+                s.op("w_release")
+            finish_region(s, first, count, key_id)
+            slow_region(s, first, count, 0)
+            if not (last and release_early):
+                s.op("w_unsent", 1)
+            if not last and s.rng.random() < 0.5:
+                s.note("traffic between two commands")
+                held_traffic(s, pages, s.rng.randrange(1, 4), None, spans[index + 1:], written)
+                s.op("accepted")
+                s.op("idle", 50)
+        if not release_early:
+            s.note("the held data is sent after the last command")
+            s.op("w_release")
+        s.sync()
+        s.check_registers()
+        s.check_interrupts(0x1F)
+        s.clear_interrupts()
+
+    s.note("every line of pages 8 to 15 reads back")
+    for page in pages:
+        for line in range(64):
+            s.read_lines(page_line(page, line), 1, user=page_key(s, page), ident=line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window(sample=None)
+    s.expect_metadata()
+    s.save()
+
+
 def check_examples():
     """Check the cipher and tree MAC against the published worked examples."""
     key = bytes(range(16))
@@ -5356,6 +5512,7 @@ def main():
     scenario_init_front_queue()
     scenario_init_front_two_commands("init_front_two_commands", 1115, True)
     scenario_init_front_two_commands("init_front_marks_kept", 1116, False)
+    random_init_held_w("random_init_held_w", 1117, 8)
 
 
 if __name__ == "__main__":

@@ -859,6 +859,46 @@ Q-channel, initialization and key reload
        still wait. The write then sends its data and is refused, and the
        line holds zeros under the command's key ID.
      - fails, known issue
+   * - ``top_init_front_queue``
+     - Fourteen writes outside the region hold their data, so a four-line
+       write of the region gets two entries and waits in the front end for
+       the rest. A write outside the region and a second write of the region
+       queue behind it. One read of lines 8 to 20 follows both region
+       writes. The command refuses both region writes and serves the read
+       ahead of it with the old data while the data is held, and it must end
+       before the data is released. The write outside the region and a read
+       of its line accepted during the command are then served, and the
+       ``REFUSED`` counter reads 5.
+     - fails, known issue
+   * - ``top_init_front_two_commands``
+     - Every write entry waits for held data, and writes of pages 13, 14 and
+       15 wait in the front end, with a read of page 14 behind its write.
+       A command over page 13 and then one over page 14 must each end while
+       the data is held. Each refuses its own page's write, the read of page
+       14 is served ahead of the second command with the old data, and the
+       write of page 15 is served after the release.
+     - fails, known issue
+   * - ``top_init_front_marks_kept``
+     - The same without the read of page 14, so the refusal of the page 13
+       write must outlast the second command, and the page 14 write, which
+       the first command serves, must be refused by the second.
+     - passes
+   * - ``top_random_init_held_w``
+     - Eight rounds over pages 8 to 15. Each round runs random single-line
+       and two-line traffic with short holds of the W channel and then holds
+       the data across one to three commands over random regions of one to
+       three pages and both key IDs, some started right after the previous
+       command ends. Reads and writes are accepted before each command,
+       while it runs and between commands, and one key ID in ten is the
+       wrong one. A held write is refused when a command over its page
+       starts before its data arrives. Every command must end while data is
+       held, except that in some rounds the data is released while the last
+       command runs. Every line of the eight pages is read back and compared
+       in DRAM at the end. A command starts only once every earlier burst
+       has been accepted, and the test never fills the write entries, so no
+       request meets the rise of ``INIT_BUSY`` and none waits in the front
+       end. ``top_init_busy_edge`` covers the boundary.
+     - passes
 
 Measured targets
 ~~~~~~~~~~~~~~~~

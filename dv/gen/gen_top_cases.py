@@ -5236,6 +5236,66 @@ def scenario_init_front_two_commands(name, seed, read_second):
     s.save()
 
 
+def scenario_init_reload_region_write():
+    s = Scenario("init_reload_region_write", 1118)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 60000)
+    s.bring_up(32, [5], 5)
+    region = 13
+    slow = page_line(20, 3)
+    target = page_line(region, 4)
+    s.note("data in pages 13, 20 and 21")
+    for number in (region, 20, 21):
+        for line in range(0, 64, 4):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("a slow read keeps slot 5 in use while the slot is reloaded")
+    s.op("dram_delay", slow, 4000)
+    s.read_lines(slow, 1, user=5, ident=1)
+    s.op("accepted")
+    old_key, new_key = m.keys[5], s.rng.randbytes(16)
+    s.load_key(5, new_key)
+
+    # Keep the old key in the model until the reload ends, because the command writes under it
+    m.keys[5] = old_key
+    s.note("a write of page 13 is held for the reload, and its data cannot go before the command")
+    m.init_running = (region, region + 1)
+    s.write_lines(target, 1, user=5, ident=2)
+    m.init_running = None
+    s.op("idle", 50)
+
+    s.note("page 13 initialized with slot 5, which ends before the reload")
+    start_region(s, region, 1, 5)
+    finish_region(s, region, 1, 5)
+    s.apb_read(REG_STATUS, ST_KEY_LOAD_BUSY, ST_KEY_LOAD_BUSY)
+
+    s.note("the reload ends after the slow read, and the held write reaches the region and is refused")
+    s.op("dram_delay", slow, 0)
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 10_000)
+    m.keys[5] = new_key
+    s.sync()
+    s.apb_read(REG_STAT_REFUSED, 1)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    # Read nothing of page 13, whose lines are stored under the old key and would fail their tags
+    s.note("page 13 holds zeros under the old key, and page 21 takes writes under the new key")
+    s.expect_line(target)
+    for line in range(0, 64, 4):
+        s.write_lines(page_line(21, line), 1, user=5)
+        s.read_lines(page_line(21, line), 1, user=5, ordered=True)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
 class HeldRegionEngine(Engine):
     """The model with the page ranges whose lines it refuses, which differ for reads and writes."""
 
@@ -5513,6 +5573,7 @@ def main():
     scenario_init_front_two_commands("init_front_two_commands", 1115, True)
     scenario_init_front_two_commands("init_front_marks_kept", 1116, False)
     random_init_held_w("random_init_held_w", 1117, 8)
+    scenario_init_reload_region_write()
 
 
 if __name__ == "__main__":

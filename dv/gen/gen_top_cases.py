@@ -37,6 +37,7 @@ REG_INT_STATUS = 0x040
 REG_INT_ENABLE = 0x044
 REG_ARB_SHARE = 0x048
 REG_STAT_BASE = 0x080
+REG_STAT_REFUSED = 0x0AC
 
 ST_TREE_VALID = 1 << 0
 ST_LOCKED = 1 << 1
@@ -3062,13 +3063,16 @@ def scenario_init_held_request():
 
     s.note("page 13 initialized for key ID 6 while they wait, its two writes and later requests to it refused")
     start_region(s, region, 1, 6)
-    s.write_lines(page_line(region, 9), 1, user=6, ident=10)
+
+    # Use the old key, so that the write is refused whether it is accepted before or after the end
+    s.write_lines(page_line(region, 9), 1, user=5, ident=10)
     s.read_lines(page_line(region, 10), 1, user=5, ident=11)
-    s.op("idle", 400)
-    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("the read is served ahead of the command, which ends while the data is still held")
+    s.op("wait_ids", id_mask(9), 0)
+    finish_region(s, region, 1, 6)
+    s.op("w_unsent", 16)
     s.op("w_release")
     s.sync()
-    finish_region(s, region, 1, 6)
     s.check_status()
 
     s.note("page 13 reads as zeros under key ID 6")
@@ -4112,12 +4116,20 @@ def scenario_init_refused_held():
     s.op("accepted")
     refused_start(s, 23, 0, 6, "no pages")
     start_region(s, 23, 1, 6)
-    region_traffic(s, 23, 21)
-    s.op("idle", 400)
     s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.note("requests to page 23 accepted while INIT_BUSY is set are refused, page 21 is served")
+    s.read_lines(page_line(23, 11), 1, user=5, ident=22)
+
+    # Use the old key, so that the write is refused whether it is accepted before or after the end
+    s.write_lines(page_line(23, 40), 1, user=5, ident=23)
+    s.read_lines(page_line(21, 20), 1, user=5, ident=24)
+    s.write_lines(page_line(21, 5), 1, user=5, ident=25)
+    s.note("the read between the refused writes is served first, and the command ends while the data is held")
+    s.op("wait_ids", id_mask(9), 0)
+    finish_region(s, 23, 1, 6)
+    s.op("w_unsent", 16)
     s.op("w_release")
     s.sync()
-    finish_region(s, 23, 1, 6)
     s.check_registers()
     s.check_interrupts(0x1F)
 
@@ -4878,49 +4890,70 @@ def scenario_init_skips_held_w():
     s.op("watchdog", 100000)
     s.bring_up(32, [5, 6], 5)
     region, held_page, other = 13, 22, 12
-    target = page_line(region, 40)
     s.note("data in pages 12, 13 and 22")
     for number in (region, held_page, other):
         for line in range(0, 64, 5):
             s.write_lines(page_line(number, line), 1, user=5)
-    s.write_lines(target, 1, user=5)
     s.sync()
 
-    s.note("every write entry taken by writes of page 22 whose data is held")
-    s.op("w_sent")
-    s.op("w_hold", 200000)
-    for n in range(16):
-        s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
-    s.op("idle", 500)
+    # Release the data after the end in the first round and while the command runs in the second
+    rounds = ((40, 5, 6, False), (41, 6, 5, True))
+    for line, page_key, command_key, release_early in rounds:
+        target = page_line(region, line)
+        s.write_lines(target, 1, user=page_key)
+        s.sync()
+        s.note("every write entry taken by writes of page 22 whose data is held")
+        s.apb_write(REG_STAT_REFUSED, 0)
+        s.op("w_sent")
+        s.op("w_hold", 200000)
+        for n in range(16):
+            s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
+        s.op("idle", 500)
 
-    # Refuse the region write, whose data waits behind the held data when the command starts
-    s.note("a write of line 40 of page 13 that gets no entry, then a read of the line behind it")
-    before = copy.deepcopy(m)
-    m.init_running = (region, region + 1)
-    s.write_lines(target, 1, user=5, ident=21)
-    m.init_running = None
-    s.op("idle", 200)
+        # Refuse the region write, which still waits for a write entry when the command starts
+        s.note("a write of line %d of page 13 that gets no entry, then a read of the line behind it" % line)
+        m.init_running = (region, region + 1)
+        s.write_lines(target, 1, user=page_key, ident=21)
+        m.init_running = None
+        s.read_lines(target, 1, user=page_key, ident=20, ordered=True)
+        s.op("accepted")
+        s.op("idle", 200)
+        s.op("unaccepted", 0)
 
-    # Expect the read behind the write to be served after the command, unless it went first
-    after = copy.deepcopy(m)
-    after.initialize(5, region, 1)
-    s.model = after
-    s.read_lines(target, 1, user=5, ident=20, before=before)
-    s.model = m
-    s.op("idle", 500)
-    s.op("unaccepted", 0)
+        if release_early:
+            s.note("slow DRAM writes in page 13, so that the command still runs when the data goes")
+            for number in range(64):
+                s.op("dram_write_delay", page_line(region, number), 400)
+        s.note("page 13 initialized for key ID %d, the read is served ahead of it with the old data"
+               % command_key)
+        start_region(s, region, 1, command_key)
+        s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+        s.op("wait_ids", id_mask(20), 0)
+        if release_early:
+            s.op("w_unsent", 17)
+            s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+            s.note("the held data is sent while the command runs, and the write is refused")
+            s.op("w_release")
+            s.op("wait_ids", 0, id_mask(21))
+            finish_region(s, region, 1, command_key)
+            for number in range(64):
+                s.op("dram_write_delay", page_line(region, number), 0)
+        else:
+            s.note("the command must end while the data is still held")
+            finish_region(s, region, 1, command_key)
+            s.op("w_unsent", 17)
+            s.note("the held data is sent after the command, and the write is refused")
+            s.op("w_release")
+        s.sync()
+        s.apb_read(REG_STAT_REFUSED, 1)
+        s.check_registers()
+        s.check_interrupts(0x1F)
+        s.clear_interrupts()
 
-    s.note("page 13 initialized again for key ID 5, which must end while the data is still held")
-    start_region(s, region, 1, 5)
-    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
-    finish_region(s, region, 1, 5)
-    s.op("w_unsent", 17)
-
-    s.note("the held data is sent now")
-    s.op("w_release")
-    s.sync()
-    s.check_registers()
-    s.check_interrupts(0x1F)
+        s.note("line %d of page 13 holds zeros under key ID %d" % (line, command_key))
+        s.expect_line(target)
+        s.read_lines(target, 1, user=command_key, ident=20)
+        s.sync()
 
     s.note("page 13 reads as zeros, pages 12 and 22 keep their data")
     for line in range(64):
@@ -4931,6 +4964,490 @@ def scenario_init_skips_held_w():
     s.check_status()
     s.check_error_log()
     s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_init_rd_full_held():
+    s = Scenario("init_rd_full_held", 1112)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    region, held_page = 13, 22
+    s.note("data in pages 13 and 22")
+    for number in (region, held_page):
+        for line in range(0, 64, 3):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("16 writes of page 22 hold their data, and 32 reads of their lines take every read entry")
+    s.op("w_sent")
+    s.op("w_hold", 200000)
+    for n in range(16):
+        s.write_lines(page_line(held_page, n), 1, user=5, ident=8 + n % 4)
+    s.op("accepted")
+    s.read_set.clear()
+    s.write_set.clear()
+    for n in range(32):
+        s.read_lines(page_line(held_page, n % 16), 1, user=5, ident=n % 8)
+    s.op("accepted")
+    s.op("idle", 300)
+
+    # Expect the page 13 read with the region as the command leaves it, because it can take a
+    # read entry only once the data is released, which is after the command has ended
+    s.note("a read of lines 3 to 6 of page 13 accepted while no read entry is free")
+    after = copy.deepcopy(m)
+    after.initialize(5, region, 1)
+    s.model = after
+    s.read_lines(page_line(region, 3), 4, user=5, ident=20)
+    s.model = m
+    s.op("idle", 300)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized for key ID 5, which must end while the data is still held")
+    start_region(s, region, 1, 5)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    finish_region(s, region, 1, 5)
+    s.op("w_unsent", 16)
+
+    s.note("the held data is sent now, and the reads of page 13 return zeros")
+    s.op("w_release")
+    s.sync()
+    s.apb_read(REG_STAT_REFUSED, 0)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("page 13 reads as zeros, page 22 keeps its data")
+    for line in range(64):
+        s.read_lines(page_line(region, line), 1, user=5, ident=line % 8)
+        s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_init_aw_front_after_end():
+    s = Scenario("init_aw_front_after_end", 1113)
+    s.model = RegionEngine()
+    m = s.model
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    region, slow_page = 13, 22
+    target = page_line(region, 20)
+    s.note("data in pages 13 and 22")
+    for number in (region, slow_page):
+        for line in range(0, 64, 4):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("every write entry taken by writes of page 22 whose DRAM responses are slow")
+    slow_writes = [page_line(slow_page, line) for line in range(16)]
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 12000)
+    for n, addr in enumerate(slow_writes):
+        s.write_lines(addr, 1, user=5, ident=8 + n % 4)
+    s.op("accepted")
+    s.op("idle", 500)
+
+    # Refuse the region write, whose data can go only once it has an entry, long after the end
+    s.note("a write of line 20 of page 13 that gets no entry, then a read of the line behind it")
+    m.init_running = (region, region + 1)
+    s.write_lines(target, 1, user=5, ident=21)
+    m.init_running = None
+    s.read_lines(target, 1, user=5, ident=20, ordered=True)
+    s.op("accepted")
+    s.op("idle", 200)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized for key ID 6, the read is served ahead of it with the old data")
+    start_region(s, region, 1, 6)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.op("wait_ids", id_mask(20), 0)
+    finish_region(s, region, 1, 6)
+    s.op("w_unsent", 1)
+
+    s.note("the write gets its entry and sends its data after the command, and is refused")
+    s.sync()
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 0)
+    s.apb_read(REG_STAT_REFUSED, 1)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+    s.expect_line(target)
+
+    s.note("page 13 reads as zeros under key ID 6, page 22 keeps its data")
+    for line in range(64):
+        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
+        s.read_lines(page_line(slow_page, line), 1, user=5, ident=8 + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_init_front_queue():
+    s = Scenario("init_front_queue", 1114)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    region, held_page = 13, 22
+    s.note("data in pages 13 and 22")
+    for number in (region, held_page):
+        for line in range(0, 64, 2):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("14 writes of page 22 hold their data, so a four-line write of page 13 gets only two entries")
+    s.op("w_sent")
+    s.op("w_hold", 200000)
+    for n in range(14):
+        s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
+
+    # Refuse both region writes, the second queued behind a write of page 22 that keeps its data
+    s.note("then a write of page 22 and a write of page 13 that wait in the front end")
+    m.init_running = (region, region + 1)
+    s.write_lines(page_line(region, 8), 4, user=5, ident=21)
+    m.init_running = None
+    s.write_lines(page_line(held_page, 40), 1, user=5, ident=22)
+    m.init_running = (region, region + 1)
+    s.write_lines(page_line(region, 20), 1, user=5, ident=23)
+    m.init_running = None
+    s.op("accepted")
+    s.read_set.clear()
+    s.write_set.clear()
+
+    # Use one read for both region writes, because the AR channel may stop behind a held AR
+    s.note("a read of lines 8 to 20 of page 13 behind both region writes")
+    s.read_lines(page_line(region, 8), 13, user=5, ident=24)
+    s.op("accepted")
+    s.op("idle", 300)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized for key ID 6, the read is served ahead of it with the old data")
+    start_region(s, region, 1, 6)
+    s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+    s.op("wait_ids", id_mask(24), 0)
+    s.note("a read of the page 22 line whose write waits in the front end")
+    s.read_lines(page_line(held_page, 40), 1, user=5, ident=26)
+    s.note("the command must end while the data is still held")
+    finish_region(s, region, 1, 6)
+    s.op("w_unsent", 17)
+
+    s.note("the held data is sent now, the writes of page 13 are refused and the write of page 22 is served")
+    s.op("w_release")
+    s.sync()
+    s.apb_read(REG_STAT_REFUSED, 5)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("page 13 reads as zeros under key ID 6, page 22 keeps its data")
+    for line in range(64):
+        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
+        s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window(sample=None)
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_init_front_two_commands(name, seed, read_second):
+    s = Scenario(name, seed)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    first, second, other, held_page = 13, 14, 15, 22
+    s.note("data in pages 13, 14, 15 and 22")
+    for number in (first, second, other, held_page):
+        for line in range(0, 64, 4):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("every write entry taken by writes of page 22 whose data is held")
+    s.op("w_sent")
+    s.op("w_hold", 200000)
+    for n in range(16):
+        s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
+    s.op("idle", 300)
+
+    # Refuse the page 13 write at the first command and the page 14 write at the second
+    s.note("writes of pages 13, 14 and 15 that wait in the front end")
+    m.init_running = (first, first + 1)
+    s.write_lines(page_line(first, 4), 1, user=5, ident=21)
+    m.init_running = (second, second + 1)
+    s.write_lines(page_line(second, 4), 1, user=5, ident=22)
+    m.init_running = None
+    s.write_lines(page_line(other, 4), 1, user=5, ident=23)
+    if read_second:
+        s.note("a read of page 14 behind its write, which the first command must not wait for")
+        s.read_lines(page_line(second, 4), 1, user=5, ident=24, ordered=True)
+    s.op("accepted")
+    s.op("idle", 300)
+    s.op("unaccepted", 0)
+
+    s.note("page 13 initialized for key ID 6 while the data is held")
+    start_region(s, first, 1, 6)
+    finish_region(s, first, 1, 6)
+    s.check_interrupts(INT_INIT_DONE)
+
+    s.note("page 14 initialized for key ID 6 while its write still waits in the front end")
+    start_region(s, second, 1, 6)
+    if read_second:
+        s.note("the read of page 14 is served ahead of the command with the old data")
+        s.op("wait_ids", id_mask(24), 0)
+    finish_region(s, second, 1, 6)
+    s.op("w_unsent", 19)
+
+    s.note("the held data is sent now, the writes of pages 13 and 14 are refused, page 15 is served")
+    s.op("w_release")
+    s.sync()
+    s.apb_read(REG_STAT_REFUSED, 2)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    s.note("pages 13 and 14 read as zeros under key ID 6, pages 15 and 22 keep their data")
+    for line in range(64):
+        s.read_lines(page_line(first, line), 1, user=6, ident=line % 8)
+        s.read_lines(page_line(second, line), 1, user=6, ident=8 + line % 8)
+        s.read_lines(page_line(other, line), 1, user=5, ident=16 + line % 8)
+        s.read_lines(page_line(held_page, line), 1, user=5, ident=24 + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window(sample=None)
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_init_reload_region_write():
+    s = Scenario("init_reload_region_write", 1118)
+    s.model = RegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 60000)
+    s.bring_up(32, [5], 5)
+    region = 13
+    slow = page_line(20, 3)
+    target = page_line(region, 4)
+    s.note("data in pages 13, 20 and 21")
+    for number in (region, 20, 21):
+        for line in range(0, 64, 4):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_REFUSED, 0)
+
+    s.note("a slow read keeps slot 5 in use while the slot is reloaded")
+    s.op("dram_delay", slow, 4000)
+    s.read_lines(slow, 1, user=5, ident=1)
+    s.op("accepted")
+    old_key, new_key = m.keys[5], s.rng.randbytes(16)
+    s.load_key(5, new_key)
+
+    # Keep the old key in the model until the reload ends, because the command writes under it
+    m.keys[5] = old_key
+    s.note("a write of page 13 is held for the reload, and its data cannot go before the command")
+    m.init_running = (region, region + 1)
+    s.write_lines(target, 1, user=5, ident=2)
+    m.init_running = None
+    s.op("idle", 50)
+
+    s.note("page 13 initialized with slot 5, which ends before the reload")
+    start_region(s, region, 1, 5)
+    finish_region(s, region, 1, 5)
+    s.apb_read(REG_STATUS, ST_KEY_LOAD_BUSY, ST_KEY_LOAD_BUSY)
+
+    s.note("the reload ends after the slow read, and the held write reaches the region and is refused")
+    s.op("dram_delay", slow, 0)
+    s.poll(REG_STATUS, ST_KEY_LOAD_BUSY, 0, 10_000)
+    m.keys[5] = new_key
+    s.sync()
+    s.apb_read(REG_STAT_REFUSED, 1)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+
+    # Read nothing of page 13, whose lines are stored under the old key and would fail their tags
+    s.note("page 13 holds zeros under the old key, and page 21 takes writes under the new key")
+    s.expect_line(target)
+    for line in range(0, 64, 4):
+        s.write_lines(page_line(21, line), 1, user=5)
+        s.read_lines(page_line(21, line), 1, user=5, ordered=True)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    s.expect_metadata()
+    s.save()
+
+
+class HeldRegionEngine(Engine):
+    """The model with the page ranges whose lines it refuses, which differ for reads and writes."""
+
+    def __init__(self):
+        super().__init__()
+        self.init_running = None
+        self.refusing = []
+
+    def refused(self, addr, user):
+        if any(low <= self.page(addr) < high for low, high in self.refusing):
+            return True
+        return super().refused(addr, user)
+
+
+HELD_WRITES = 10
+
+
+def page_key(s, page):
+    return s.model.pages[page][1]
+
+
+def random_user(s, page):
+    """Mostly the page's key ID, sometimes the other one, which the key check refuses."""
+    key = page_key(s, page)
+    return key if s.rng.random() < 0.9 else 11 - key
+
+
+def free_traffic(s, pages, count):
+    """Single-line and two-line bursts, some behind short holds of the W channel."""
+    for _ in range(count):
+        page = s.rng.choice(pages)
+        line = s.rng.randrange(63)
+        addr = page_line(page, line)
+        lines = s.rng.choice([1, 1, 2])
+        ident = s.rng.randrange(8)
+        kind = s.rng.random()
+        if kind < 0.45:
+            if s.rng.random() < 0.3:
+                s.op("w_hold", s.rng.randrange(1, 3000))
+            s.write_lines(addr, lines, user=random_user(s, page), ident=ident)
+        elif kind < 0.8:
+            s.read_lines(addr, lines, user=random_user(s, page), ident=ident)
+        else:
+            s.write_lines(addr, 1, user=page_key(s, page), ident=ident)
+            s.read_lines(addr, 1, user=page_key(s, page), ident=(ident + 1) % 8, ordered=True)
+
+
+def held_traffic(s, pages, count, running, later, written):
+    """Bursts while the W channel is held. A write is refused when its page lies in the running
+    region or in the region of a later command of the round, because its data comes after every
+    start. A read is refused only in the running region. Reads may follow a held write of their
+    line, and each takes the data that same-line order gives."""
+    m = s.model
+    for _ in range(count):
+        page = s.rng.choice(pages)
+        ident = s.rng.randrange(8)
+
+        # Keep write entries free, so that no AW waits in the front end and no AR behind it
+        if (s.rng.random() < 0.5 or not written) and len(written) < HELD_WRITES:
+            addr = page_line(page, s.rng.randrange(64))
+            m.refusing = ([running] if running else []) + later
+            s.write_lines(addr, 1, user=random_user(s, page), ident=ident, ordered=True)
+            written.append(addr)
+        else:
+            addr = s.rng.choice(written) if s.rng.random() < 0.6 else page_line(page, s.rng.randrange(64))
+            m.refusing = [running] if running else []
+            s.read_lines(addr, 1, user=random_user(s, m.page(addr)), ident=ident, ordered=True)
+        m.refusing = []
+
+
+def random_region(s, pages):
+    count = s.rng.choice([1, 1, 2, 3])
+    first = s.rng.randrange(pages[0], pages[-1] + 2 - count)
+    return first, count, s.rng.choice([5, 6])
+
+
+def slow_region(s, first, count, delay):
+    for page in range(first, first + count):
+        for line in range(64):
+            s.op("dram_write_delay", page_line(page, line), delay)
+
+
+def random_init_held_w(name, seed, rounds):
+    s = Scenario(name, seed)
+    s.model = HeldRegionEngine()
+    m = s.model
+    s.stress()
+    s.op("watchdog", 100000)
+    s.bring_up(32, [5, 6], 5)
+    pages = list(range(8, 16))
+    s.note("data in pages 8 to 15")
+    for page in pages:
+        for line in range(0, 64, 6):
+            s.write_lines(page_line(page, line), 1, user=5)
+    s.sync()
+
+    for number in range(rounds):
+        s.note("round %d: random traffic with short holds of the write data" % number)
+        free_traffic(s, pages, s.rng.randrange(10, 25))
+        s.sync()
+
+        # Plan the commands of the round, because a held write is refused by any of them
+        regions = [random_region(s, pages) for _ in range(s.rng.choice([1, 1, 2, 3]))]
+        spans = [(first, first + count) for first, count, _ in regions]
+        s.note("round %d: the write data held across %s" % (number, ["one command", "two commands",
+                                                                    "three commands"][len(regions) - 1]))
+        s.op("w_sent")
+        s.op("w_hold", 200000)
+        written = []
+        held_traffic(s, pages, s.rng.randrange(4, 9), None, spans, written)
+        s.op("accepted")
+        s.op("idle", 50)
+        release_early = s.rng.random() < 0.3
+
+        for index, (first, count, key_id) in enumerate(regions):
+            last = index == len(regions) - 1
+            span = "page %d" % first if count == 1 else "pages %d to %d" % (first, first + count - 1)
+            s.note("%s initialized for key ID %d" % (span, key_id))
+            slow_region(s, first, count, 300)
+            start_region(s, first, count, key_id)
+            s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+            held_traffic(s, pages, s.rng.randrange(0, 4), spans[index], spans[index + 1:], written)
+            if last and release_early:
+                s.op("w_unsent", 1)
+                s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
+                s.note("the held data is sent while the last command runs")
+                s.op("w_release")
+            finish_region(s, first, count, key_id)
+            slow_region(s, first, count, 0)
+            if not (last and release_early):
+                s.op("w_unsent", 1)
+            if not last and s.rng.random() < 0.5:
+                s.note("traffic between two commands")
+                held_traffic(s, pages, s.rng.randrange(1, 4), None, spans[index + 1:], written)
+                s.op("accepted")
+                s.op("idle", 50)
+        if not release_early:
+            s.note("the held data is sent after the last command")
+            s.op("w_release")
+        s.sync()
+        s.check_registers()
+        s.check_interrupts(0x1F)
+        s.clear_interrupts()
+
+    s.note("every line of pages 8 to 15 reads back")
+    for page in pages:
+        for line in range(64):
+            s.read_lines(page_line(page, line), 1, user=page_key(s, page), ident=line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window(sample=None)
     s.expect_metadata()
     s.save()
 
@@ -5050,6 +5567,13 @@ def main():
 
     # Initialization beside held write data
     scenario_init_skips_held_w()
+    scenario_init_rd_full_held()
+    scenario_init_aw_front_after_end()
+    scenario_init_front_queue()
+    scenario_init_front_two_commands("init_front_two_commands", 1115, True)
+    scenario_init_front_two_commands("init_front_marks_kept", 1116, False)
+    random_init_held_w("random_init_held_w", 1117, 8)
+    scenario_init_reload_region_write()
 
 
 if __name__ == "__main__":

@@ -178,8 +178,10 @@ their own, because they answer in a fixed order or check the requests.
      - passes
    * - ``tree_top``
      - tree
-     - On-chip node and entry writes, the high-water mark, flags, the error
-       log and lock, retained state under the warm reset, the cold reset.
+     - On-chip node and entry writes, the high-water mark with one and with
+       two majors raised in a cycle (either higher, and equal), flags, the
+       error log and lock, retained state under the warm reset, the cold
+       reset.
      - passes
    * - ``front_end``
      - front
@@ -983,8 +985,9 @@ unloaded run would take. In those runs ``tracker/data`` took 745 s,
    * - ``hwm/rise``
      - k-induction, 2
      - The high-water mark never falls outside a cold reset, and it is at
-       least every major raised to it.
-     - 34 s
+       least every major raised to it, with two sources that can raise it in
+       the same cycle.
+     - 35 s
      - passes
    * - ``tracker/merge``
      - smtbmc yices, 20

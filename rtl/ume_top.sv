@@ -136,6 +136,9 @@ module ume_top
   localparam int unsigned ERR_WALKER = 3;
   localparam int unsigned ERR_INIT = 4;
   localparam int unsigned ERR_REENC = 5;
+  localparam int unsigned MARK_SOURCES = 2;
+  localparam int unsigned MARK_CTR = 0;
+  localparam int unsigned MARK_INIT = 1;
   localparam int unsigned INT_COUNT = 5;
   localparam int unsigned STATS = int'(STAT_COUNT);
   localparam int unsigned STAT_INC_W = 2;
@@ -318,8 +321,6 @@ module ume_top
   logic mac_inv_valid;
   logic mac_inv_ready;
   logic mac_inv_done;
-  logic init_hwm_valid;
-  major_t init_hwm_value;
   logic init_top_valid;
   level_t init_top_level;
   logic [TOP_IDX_W-1:0] init_top_index;
@@ -334,10 +335,8 @@ module ume_top
   logic [WIN_PAGES_W-1:0] mac_inv_pages;
 
   // Counter cache side ports
-  logic ctr_hwm_valid;
-  major_t ctr_hwm_major;
-  logic hwm_valid;
-  major_t hwm_value;
+  logic [MARK_SOURCES-1:0] hwm_valid;
+  major_t [MARK_SOURCES-1:0] hwm_value;
   logic reenc_valid;
   logic reenc_ready;
   reenc_req_t reenc;
@@ -640,8 +639,8 @@ module ume_top
       .o_reenc          (reenc),
       .i_reenc_done     (reenc_done),
       .i_reenc_done_page(reenc_done_page),
-      .o_hwm_valid      (ctr_hwm_valid),
-      .o_hwm_major      (ctr_hwm_major),
+      .o_hwm_valid      (hwm_valid[MARK_CTR]),
+      .o_hwm_major      (hwm_value[MARK_CTR]),
       .i_flush_valid    (q_ctr_flush_valid),
       .o_flush_ready    (ctr_flush_ready),
       .o_flush_done     (ctr_flush_done),
@@ -758,7 +757,8 @@ module ume_top
 
   // On-chip tree levels, flags and error log
   ume_tree_top #(
-      .ERR_SOURCES(ERR_SOURCES)
+      .ERR_SOURCES (ERR_SOURCES),
+      .MARK_SOURCES(MARK_SOURCES)
   ) u_tree_top (
       .i_clk             (tree_top_gclk),
       .i_rst_n           (rst_n),
@@ -965,8 +965,8 @@ module ume_top
       .o_walk          (init_walk),
       .i_walks_busy    (init_walks_busy),
       .i_hwm           (hwm),
-      .o_hwm_valid     (init_hwm_valid),
-      .o_hwm_value     (init_hwm_value),
+      .o_hwm_valid     (hwm_valid[MARK_INIT]),
+      .o_hwm_value     (hwm_value[MARK_INIT]),
       .o_top_valid     (init_top_valid),
       .o_top_level     (init_top_level),
       .o_top_index     (init_top_index),
@@ -1311,12 +1311,8 @@ module ume_top
       .i_init_span          (init_span),
       .o_node_inval         (node_inval),
       .o_node_drop_span     (node_drop_span),
-      .i_ctr_hwm_valid      (ctr_hwm_valid),
-      .i_ctr_hwm_major      (ctr_hwm_major),
-      .i_init_hwm_valid     (init_hwm_valid),
-      .i_init_hwm_value     (init_hwm_value),
-      .o_hwm_valid          (hwm_valid),
-      .o_hwm_value          (hwm_value),
+      .i_ctr_hwm_valid      (hwm_valid[MARK_CTR]),
+      .i_init_hwm_valid     (hwm_valid[MARK_INIT]),
       .i_win_pages          (cfg.win_pages),
       .i_init_tree_valid_set(init_tree_valid_set),
       .i_init_clean_clear   (init_clean_clear),

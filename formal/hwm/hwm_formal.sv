@@ -6,8 +6,8 @@ module hwm_formal
     input logic clk,
     input logic any_rst_n,
     input logic any_cold_rst_n,
-    input logic any_hwm_valid,
-    input major_t any_hwm_value,
+    input logic [1:0] any_hwm_valid,
+    input major_t [1:0] any_hwm_value,
     input logic [$clog2(L6_NODES)-1:0] any_rd_index,
     input level_t any_rd_level,
     input logic any_wr_valid,
@@ -30,8 +30,8 @@ module hwm_formal
   major_t hwm;
   major_t past_hwm_r;
   logic past_live_r;
-  logic past_valid_r;
-  major_t past_value_r;
+  logic [1:0] past_valid_r;
+  major_t [1:0] past_value_r;
 
   // Start in a cold reset, then let both resets come and go freely
   assign cold_rst_n = started_r && any_cold_rst_n;
@@ -76,7 +76,7 @@ module hwm_formal
     started_r <= 1'b1;
     past_live_r <= cold_rst_n;
     past_hwm_r <= hwm;
-    past_valid_r <= cold_rst_n && any_hwm_valid;
+    past_valid_r <= cold_rst_n ? any_hwm_valid : '0;
     past_value_r <= any_hwm_value;
   end
 
@@ -84,8 +84,11 @@ module hwm_formal
   always_ff @(posedge clk) begin
     if (cold_rst_n && past_live_r) begin
       assert (hwm >= past_hwm_r);
-      if (past_valid_r) begin
-        assert (hwm >= past_value_r);
+      if (past_valid_r[0]) begin
+        assert (hwm >= past_value_r[0]);
+      end
+      if (past_valid_r[1]) begin
+        assert (hwm >= past_value_r[1]);
       end
     end
   end

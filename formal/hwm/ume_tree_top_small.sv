@@ -18,8 +18,8 @@ module ume_tree_top_small
     input level_t i_init_level,
     input logic [$clog2(L6_NODES)-1:0] i_init_index,
     input tree_node_t i_init_node,
-    input logic i_hwm_valid,
-    input major_t i_hwm_value,
+    input logic [1:0] i_hwm_valid,
+    input major_t [1:0] i_hwm_value,
     output major_t o_hwm,
     input logic i_tree_valid_set,
     input logic i_tree_valid_clear,
@@ -38,7 +38,8 @@ module ume_tree_top_small
 );
 
   ume_tree_top #(
-      .ERR_SOURCES(4)
+      .ERR_SOURCES (4),
+      .MARK_SOURCES(2)
   ) u_unit (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

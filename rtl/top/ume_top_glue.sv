@@ -125,22 +125,18 @@ module ume_top_glue
     output init_span_t o_node_drop_span,
 
     // Tree top: marks, flags and clock enable
-    input  logic                     i_ctr_hwm_valid,
-    input  major_t                   i_ctr_hwm_major,
-    input  logic                     i_init_hwm_valid,
-    input  major_t                   i_init_hwm_value,
-    output logic                     o_hwm_valid,
-    output major_t                   o_hwm_value,
-    input  logic   [WIN_PAGES_W-1:0] i_win_pages,
-    input  logic                     i_init_tree_valid_set,
-    input  logic                     i_init_clean_clear,
-    input  logic                     i_ctr_changed,
-    input  logic                     i_q_clean_set,
-    input  logic                     i_top_wr_valid,
-    input  logic                     i_init_top_valid,
-    output logic                     o_tree_valid_clear,
-    output logic                     o_clean_clear,
-    output logic                     o_tree_top_clk_en,
+    input  logic                   i_ctr_hwm_valid,
+    input  logic                   i_init_hwm_valid,
+    input  logic [WIN_PAGES_W-1:0] i_win_pages,
+    input  logic                   i_init_tree_valid_set,
+    input  logic                   i_init_clean_clear,
+    input  logic                   i_ctr_changed,
+    input  logic                   i_q_clean_set,
+    input  logic                   i_top_wr_valid,
+    input  logic                   i_init_top_valid,
+    output logic                   o_tree_valid_clear,
+    output logic                   o_clean_clear,
+    output logic                   o_tree_top_clk_en,
 
     // Lines in flight, for the initialization drain and re-encryption
     input  logic     i_rd_alloc_valid,
@@ -342,17 +338,6 @@ module ume_top_glue
     end
   end
 
-  // Keep the higher of two marks raised in one cycle
-  assign o_hwm_valid = i_ctr_hwm_valid || i_init_hwm_valid;
-
-  always_comb begin
-    if (i_ctr_hwm_valid && (!i_init_hwm_valid || (i_ctr_hwm_major > i_init_hwm_value))) begin
-      o_hwm_value = i_ctr_hwm_major;
-    end else begin
-      o_hwm_value = i_init_hwm_value;
-    end
-  end
-
   // Rebuild the tree on a command over the whole window
   assign o_tree_valid_clear = i_init_clean_clear && (i_init_region_page == '0) &&
       (i_init_region_pages == i_win_pages);
@@ -363,8 +348,8 @@ module ume_top_glue
   // arrive late, so the whole tree top is gated. Its enable covers every
   // input that moves one of its registers, both resets included.
   assign o_tree_top_clk_en = !rst_n || !i_rst_n || i_top_wr_valid || i_init_top_valid ||
-      o_hwm_valid || i_init_tree_valid_set || i_init_clean_clear || i_q_clean_set ||
-      i_ctr_changed || (|i_err_valid) || i_err_clear;
+      i_ctr_hwm_valid || i_init_hwm_valid || i_init_tree_valid_set || i_init_clean_clear ||
+      i_q_clean_set || i_ctr_changed || (|i_err_valid) || i_err_clear;
 
   // Mark line transfers for the initialization drain and re-encryption
   assign o_rd_alloc_fire = i_rd_alloc_valid && i_rd_alloc_ready;

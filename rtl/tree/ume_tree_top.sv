@@ -3,8 +3,9 @@
 module ume_tree_top
   import ume_pkg::*;
 #(
-    parameter  int unsigned ERR_SOURCES = 4,
-    localparam int unsigned TOP_IDX_W   = $clog2(L6_NODES)
+    parameter  int unsigned ERR_SOURCES  = 4,
+    parameter  int unsigned MARK_SOURCES = 1,
+    localparam int unsigned TOP_IDX_W    = $clog2(L6_NODES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,10 +29,10 @@ module ume_tree_top
     input logic       [TOP_IDX_W-1:0] i_init_index,
     input tree_node_t                 i_init_node,
 
-    // Major high-water mark
-    input  logic   i_hwm_valid,
-    input  major_t i_hwm_value,
-    output major_t o_hwm,
+    // Major high-water mark, raised by several sources
+    input  logic   [MARK_SOURCES-1:0] i_hwm_valid,
+    input  major_t [MARK_SOURCES-1:0] i_hwm_value,
+    output major_t                    o_hwm,
 
     // Flags
     input  logic i_tree_valid_set,
@@ -107,12 +108,40 @@ module ume_tree_top
     end
   end
 
+  // Pick the highest raised mark
+  // Every mark is compared with the held one and with each other mark at
+  // once, because a chain of compares and picks misses the clock. Equal
+  // marks go to the lower source.
+  logic [MARK_SOURCES-1:0] mark_above;
+  logic [MARK_SOURCES-1:0][MARK_SOURCES-1:0] mark_beats;
+  logic [MARK_SOURCES-1:0] mark_take;
+  major_t hwm_nxt;
+
+  always_comb begin
+    mark_beats = '1;
+    for (int m = 0; m < MARK_SOURCES; m++) begin
+      mark_above[m] = i_hwm_valid[m] && (i_hwm_value[m] > hwm_r);
+      for (int n = m + 1; n < MARK_SOURCES; n++) begin
+        mark_beats[m][n] = !i_hwm_valid[n] || (i_hwm_value[m] >= i_hwm_value[n]);
+        mark_beats[n][m] = !i_hwm_valid[m] || (i_hwm_value[m] < i_hwm_value[n]);
+      end
+    end
+  end
+
+  always_comb begin
+    hwm_nxt = '0;
+    for (int m = 0; m < MARK_SOURCES; m++) begin
+      mark_take[m] = mark_above[m] && (&mark_beats[m]);
+      hwm_nxt |= mark_take[m] ? i_hwm_value[m] : '0;
+    end
+  end
+
   // High-water mark
   always_ff @(posedge i_clk) begin
     if (!i_cold_rst_n) begin
       hwm_r <= '0;
-    end else if (i_hwm_valid && (i_hwm_value > hwm_r)) begin
-      hwm_r <= i_hwm_value;
+    end else if (mark_take != '0) begin
+      hwm_r <= hwm_nxt;
     end
   end
 
@@ -211,5 +240,8 @@ module ume_tree_top
   endproperty
   a_walker_level :
   assert property (p_walker_level);
+
+  a_mark_take_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_cold_rst_n) $onehot0(mark_take));
 
 endmodule

@@ -4,6 +4,7 @@ module tb_tree_top;
   import ume_pkg::*;
 
   localparam int unsigned SOURCES = 3;
+  localparam int unsigned MARKS = 2;
   localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
 
   logic clk = 1'b0;
@@ -25,8 +26,8 @@ module tb_tree_top;
   level_t init_level = '0;
   logic [TOP_IDX_W-1:0] init_index = '0;
   tree_node_t init_node = '0;
-  logic hwm_valid = 1'b0;
-  major_t hwm_value = '0;
+  logic [MARKS-1:0] hwm_valid = '0;
+  major_t [MARKS-1:0] hwm_value = '0;
   major_t hwm;
   logic tv_set = 1'b0;
   logic tv_clear = 1'b0;
@@ -44,7 +45,8 @@ module tb_tree_top;
   logic [ADDR_W-1:0] log_addr;
 
   ume_tree_top #(
-      .ERR_SOURCES(SOURCES)
+      .ERR_SOURCES (SOURCES),
+      .MARK_SOURCES(MARKS)
   ) u_top (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -154,6 +156,16 @@ module tb_tree_top;
     err_valid <= '0;
   endtask
 
+  task automatic raise_two(input major_t first, input major_t second);
+    @(posedge clk);
+    hwm_valid <= '1;
+    hwm_value[0] <= first;
+    hwm_value[1] <= second;
+    @(posedge clk);
+    hwm_valid <= '0;
+    @(posedge clk);
+  endtask
+
   task automatic pulse_flags(input logic set_valid, input logic set_clean, input logic clear_log);
     @(posedge clk);
     tv_set <= set_valid;
@@ -221,14 +233,24 @@ module tb_tree_top;
 
     $display("tb_tree_top: high-water mark");
     @(posedge clk);
-    hwm_valid <= 1'b1;
-    hwm_value <= 55'd1000;
+    hwm_valid[0] <= 1'b1;
+    hwm_value[0] <= 55'd1000;
     @(posedge clk);
-    hwm_value <= 55'd10;
+    hwm_value[0] <= 55'd10;
     @(posedge clk);
-    hwm_valid <= 1'b0;
+    hwm_valid <= '0;
     @(posedge clk);
     check("high-water mark keeps the maximum", hwm == 55'd1000);
+
+    // Raise two marks in one cycle
+    raise_two(55'd1200, 55'd1500);
+    check("high-water mark takes the higher second mark", hwm == 55'd1500);
+    raise_two(55'd1700, 55'd1600);
+    check("high-water mark takes the higher first mark", hwm == 55'd1700);
+    raise_two(55'd1800, 55'd1800);
+    check("high-water mark takes two equal marks", hwm == 55'd1800);
+    raise_two(55'd5, 55'd1799);
+    check("high-water mark keeps the maximum over two marks", hwm == 55'd1800);
 
     $display("tb_tree_top: flags");
     pulse_flags(1'b1, 1'b1, 1'b0);
@@ -283,7 +305,7 @@ module tb_tree_top;
     rst_n <= 1'b1;
     @(posedge clk);
     check("warm reset without clean drops tree-valid", !tree_valid);
-    check("warm reset keeps lock, log and mark", locked && log_valid && hwm == 55'd1000);
+    check("warm reset keeps lock, log and mark", locked && log_valid && hwm == 55'd1800);
     check_levels("after warm reset");
     pulse_flags(1'b1, 1'b1, 1'b0);
     @(posedge clk);

@@ -883,6 +883,14 @@ Q-channel, initialization and key reload
        write must outlast the second command, and the page 14 write, which
        the first command serves, must be refused by the second.
      - passes
+   * - ``top_init_reload_region_write``
+     - A slow read keeps slot 5 in use while the slot is reloaded, and a
+       write of the region with key ID 5 is held for the reload. A command
+       over the region with slot 5 starts and ends before the reload. The
+       held write then reaches the region and is refused, the line holds
+       zeros under the old key, and writes of another page are served under
+       the new key.
+     - fails, known issue
    * - ``top_random_init_held_w``
      - Eight rounds over pages 8 to 15. Each round runs random single-line
        and two-line traffic with short holds of the W channel and then holds

@@ -5160,7 +5160,9 @@ def scenario_init_front_queue():
     s.sync()
     s.check_status()
     s.check_error_log()
-    s.expect_window(sample=None)
+    s.expect_window()
+    for line in range(64):
+        s.expect_line(page_line(region, line))
     s.expect_metadata()
     s.save()
 
@@ -5231,7 +5233,10 @@ def scenario_init_front_two_commands(name, seed, read_second):
     s.sync()
     s.check_status()
     s.check_error_log()
-    s.expect_window(sample=None)
+    s.expect_window()
+    for number in (first, second):
+        for line in range(64):
+            s.expect_line(page_line(number, line))
     s.expect_metadata()
     s.save()
 
@@ -5447,7 +5452,9 @@ def random_init_held_w(name, seed, rounds):
     s.sync()
     s.check_status()
     s.check_error_log()
-    s.expect_window(sample=None)
+    for page in pages:
+        for line in range(64):
+            s.expect_line(page_line(page, line))
     s.expect_metadata()
     s.save()
 

@@ -879,9 +879,9 @@ Q-channel, initialization and key reload
        write of page 15 is served after the release.
      - fails, known issue
    * - ``top_init_front_marks_kept``
-     - The same without the read of page 14, so the refusal of the page 13
+     - The same without the read of page 14. The refusal of the page 13
        write must outlast the second command, and the page 14 write, which
-       the first command serves, must be refused by the second.
+       lies outside the first region, must be refused by the second.
      - passes
    * - ``top_init_reload_region_write``
      - A slow read keeps slot 5 in use while the slot is reloaded, and a

@@ -881,10 +881,18 @@ Q-channel, initialization and key reload
        write of page 15 is served after the release.
      - fails, known issue
    * - ``top_init_front_marks_kept``
-     - The same without the read of page 14, so the refusal of the page 13
+     - The same without the read of page 14. The refusal of the page 13
        write must outlast the second command, and the page 14 write, which
-       the first command serves, must be refused by the second.
+       lies outside the first region, must be refused by the second.
      - passes
+   * - ``top_init_reload_region_write``
+     - A slow read keeps slot 5 in use while the slot is reloaded, and a
+       write of the region with key ID 5 is held for the reload. A command
+       over the region with slot 5 starts and ends before the reload. The
+       held write then reaches the region and is refused, the line holds
+       zeros under the old key, and writes of another page are served under
+       the new key.
+     - fails, known issue
    * - ``top_random_init_held_w``
      - Eight rounds over pages 8 to 15. Each round runs random single-line
        and two-line traffic with short holds of the W channel and then holds

@@ -18,7 +18,10 @@ beats are in, so that a master may hold them while it waits for other
 responses. Rows DR-29 and DR-30 show why the other way reviewed, in which a
 write gives up its counter copy when its page is re-encrypted, was not taken.
 The top-level tests of rows DR-29 to DR-33 come with the tracker change, and
-their results are those of the ``make test`` that lands it.
+their results are those of the ``make test`` that lands it. Rows DR-34 to
+DR-37 come from top-level tests of initialization commands while the master
+holds write data, in which requests still waiting in the front end made a
+command wait for those data or served a write that the command refuses.
 
 The last column names the tests and runs that cover each row and their result
 on the committed design. Test results are those of the last ``make test``, in
@@ -473,6 +476,48 @@ every test, with the results of the last ``make formal``.
          fails as expected.
        * Model run ``pipeline_init`` passes, and ``pipeline_init_served`` fails
          as expected.
+   * - DR-34
+     - Every write entry is taken by writes whose W beats the master holds.
+       An AW to a line of the region and then an AR to the same line are
+       accepted before ``INIT_BUSY`` rises. The AW waits in the front end for
+       a write entry, the AR waits behind it, and the command waits for the
+       AR, so ``INIT_BUSY`` stays set until the master sends the held beats.
+     - critical
+     - In the first cycle of the command's region, every earlier AW of the
+       region still in the front end is refused, and the refusal moves with
+       the burst. An AR does not wait for a refused AW, so it is served ahead
+       of the command with the line's data from before the command.
+     - * ``top_init_skips_held_w``, ``top_init_held_request``,
+         ``top_init_refused_held`` and ``top_init_front_queue``.
+   * - DR-35
+     - An AW to the region waits in the front end when the command starts,
+       and it gets its write entry only after the command has ended. Its W
+       beats arrive after ``INIT_BUSY`` rose, yet its lines are served.
+     - major
+     - The refusal of such an AW is decided in the command's first region
+       cycle and kept however late its lines reach the tracker, including an
+       AW held for a key reload.
+     - * ``top_init_aw_front_after_end``, ``top_init_front_marks_kept`` and
+         ``top_init_reload_region_write``.
+   * - DR-36
+     - Every read entry is taken by a read that waits for W beats the master
+       holds. An AR to the region accepted before ``INIT_BUSY`` rose waits in
+       the front end for a read entry, and the command waits for it.
+     - critical
+     - The tracker flags when every read entry waits for write data. While
+       the flag is set and an AR waits for an entry, the command's drain
+       leaves out the early ARs of the front end. One that reaches the region
+       later is refused while the command runs and served after it.
+     - * ``top_init_rd_full_held``.
+   * - DR-37
+     - An AR outside the region, accepted before the command, waits in the
+       front end behind an AW of its line that has no write entry while the
+       master holds W beats elsewhere, and the command waits for it.
+     - critical
+     - The drain leaves out an AR that waits in its slice for an older AW.
+       Since an AR no longer waits for a refused AW of the region, such an AR
+       lies outside the region, which an assertion checks.
+     - * ``top_init_front_two_commands`` and ``top_random_init_held_w``.
    * - FV-01
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.

@@ -38,10 +38,9 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone. It ended with 242
-passed and 0 failed, and ``top_init_skips_held_w`` failed on both seeds as
-listed in ``dv/known_issues.txt``. A test passes only when it passes on every
-seed. A test marked planned does not exist yet.
+committed design, run by ``.ci/run`` from a clean clone. It ended with every
+test passed, and ``dv/known_issues.txt`` lists no test. A test passes only
+when it passes on every seed. A test marked planned does not exist yet.
 
 Unit tests
 ----------
@@ -763,7 +762,7 @@ Q-channel, initialization and key reload
        write while the data is still held, and the command ends before the
        data is released. Later requests to the region are refused, and the
        region then reads as zeros under the new key ID.
-     - fails, known issue
+     - passes
    * - ``top_init_held_in_front``
      - Every read and write entry taken by slow lines, and a read and a write
        of the region accepted at the port while no entry is free. The read
@@ -783,7 +782,7 @@ Q-channel, initialization and key reload
        wait behind held write data and are refused, the read between them is
        served ahead of the command, and the command ends while the data is
        still held.
-     - fails, known issue
+     - passes
    * - ``top_init_reload_held``
      - A write outside the region held for a reload of the command's slot,
        while a slow read keeps the reload waiting. The command does not wait
@@ -841,7 +840,7 @@ Q-channel, initialization and key reload
        ``INT_STATUS.REFUSED`` is set, the ``REFUSED`` counter reads 1, and
        the line holds zeros under the command's key ID. Every line of the
        three pages reads back.
-     - fails, known issue
+     - passes
    * - ``top_init_rd_full_held``
      - Sixteen writes outside the region hold their data, and 32 reads of
        their lines take every read entry. A four-line read of the region,
@@ -851,7 +850,7 @@ Q-channel, initialization and key reload
        every read outside the region returns the written data, and the
        region read, which reaches the region only after the command, returns
        zeros with OKAY. No line is refused.
-     - fails, known issue
+     - passes
    * - ``top_init_aw_front_after_end``
      - Every write entry is taken by writes outside the region whose DRAM
        responses take 12,000 cycles. A write to the region is accepted at
@@ -860,7 +859,7 @@ Q-channel, initialization and key reload
        command must end while the write still has no entry and its W beats
        still wait. The write then sends its data and is refused, and the
        line holds zeros under the command's key ID.
-     - fails, known issue
+     - passes
    * - ``top_init_front_queue``
      - Fourteen writes outside the region hold their data, so a four-line
        write of the region gets two entries and waits in the front end for
@@ -871,7 +870,7 @@ Q-channel, initialization and key reload
        before the data is released. The write outside the region and a read
        of its line accepted during the command are then served, and the
        ``REFUSED`` counter reads 5.
-     - fails, known issue
+     - passes
    * - ``top_init_front_two_commands``
      - Every write entry waits for held data, and writes of pages 13, 14 and
        15 wait in the front end, with a read of page 14 behind its write.
@@ -879,7 +878,7 @@ Q-channel, initialization and key reload
        the data is held. Each refuses its own page's write, the read of page
        14 is served ahead of the second command with the old data, and the
        write of page 15 is served after the release.
-     - fails, known issue
+     - passes
    * - ``top_init_front_marks_kept``
      - The same without the read of page 14. The refusal of the page 13
        write must outlast the second command, and the page 14 write, which
@@ -892,7 +891,7 @@ Q-channel, initialization and key reload
        held write then reaches the region and is refused, the line holds
        zeros under the old key, and writes of another page are served under
        the new key.
-     - fails, known issue
+     - passes
    * - ``top_random_init_held_w``
      - Eight rounds over pages 8 to 15. Each round runs random single-line
        and two-line traffic with short holds of the W channel and then holds

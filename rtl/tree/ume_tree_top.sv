@@ -3,8 +3,8 @@
 module ume_tree_top
   import ume_pkg::*;
 #(
-    parameter  int unsigned ERR_SOURCES  = 4,
-    parameter  int unsigned MARK_SOURCES = 1,
+    parameter  int unsigned ERR_SOURCES  = 6,
+    parameter  int unsigned MARK_SOURCES = 2,
     localparam int unsigned TOP_IDX_W    = $clog2(L6_NODES)
 ) (
     input logic i_clk,

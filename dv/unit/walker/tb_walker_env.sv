@@ -152,7 +152,8 @@ module tb_walker_env
   );
 
   ume_tree_top #(
-      .ERR_SOURCES(1)
+      .ERR_SOURCES (1),
+      .MARK_SOURCES(1)
   ) u_top (
       .i_clk             (clk),
       .i_rst_n           (rst_n),

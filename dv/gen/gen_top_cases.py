@@ -4398,6 +4398,19 @@ def release_w(s, held, read_idents, write_idents=()):
     s.sync()
 
 
+def write_pages(s, pages, stride, clear_refused=True):
+    """Write every stride-th line of each page under key ID 5, and clear the
+    count of refused requests unless told not to."""
+    numbers = sorted(pages)
+    s.note("data in pages %s and %d" % (", ".join(str(n) for n in numbers[:-1]), numbers[-1]))
+    for number in pages:
+        for line in range(0, 64, stride):
+            s.write_lines(page_line(number, line), 1, user=5)
+    s.sync()
+    if clear_refused:
+        s.apb_write(REG_STAT_REFUSED, 0)
+
+
 def read_back(s, pages):
     s.note("every line of pages %s reads back" % ", ".join(str(page) for page in pages))
     for page in pages:
@@ -4410,6 +4423,24 @@ def read_back(s, pages):
     for page in pages:
         for line in range(64):
             s.expect_line(page_line(page, line))
+
+
+def read_back_lines(s, pages, expect=()):
+    """Read every line of each (page, key ID) pair, with eight IDs to a page,
+    then check the status, the error log, the window, every line of the pages
+    in expect and the metadata, and save the scenario."""
+    for line in range(64):
+        for index, (page, user) in enumerate(pages):
+            s.read_lines(page_line(page, line), 1, user=user, ident=8 * index + line % 8)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.expect_window()
+    for page in expect:
+        for line in range(64):
+            s.expect_line(page_line(page, line))
+    s.expect_metadata()
+    s.save()
 
 
 def overflow_sequence(name, seed, read_first):
@@ -4523,11 +4554,7 @@ def scenario_held_w_init_refuse():
     s.bring_up(32, [5, 6], 5)
     m = s.model
     region, other = 13, 12
-    s.note("data in pages 12 and 13")
-    for number in (region, other):
-        for line in range(0, 64, 3):
-            s.write_lines(page_line(number, line), 1, user=5)
-    s.sync()
+    write_pages(s, (region, other), 3, clear_refused=False)
 
     s.note("slow DRAM writes in page 13, so that the command runs long")
     for line in range(64):
@@ -4568,15 +4595,7 @@ def scenario_held_w_init_refuse():
     s.check_interrupts(0x1F)
 
     s.note("every line of page 13 reads as zeros under key ID 6, page 12 keeps its data")
-    for line in range(64):
-        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
-        s.read_lines(page_line(other, line), 1, user=5, ident=8 + line % 8)
-    s.sync()
-    s.check_status()
-    s.check_error_log()
-    s.expect_window()
-    s.expect_metadata()
-    s.save()
+    read_back_lines(s, [(region, 6), (other, 5)])
 
 
 def scenario_held_w_long_hold():
@@ -4890,11 +4909,7 @@ def scenario_init_skips_held_w():
     s.op("watchdog", 100000)
     s.bring_up(32, [5, 6], 5)
     region, held_page, other = 13, 22, 12
-    s.note("data in pages 12, 13 and 22")
-    for number in (region, held_page, other):
-        for line in range(0, 64, 5):
-            s.write_lines(page_line(number, line), 1, user=5)
-    s.sync()
+    write_pages(s, (region, held_page, other), 5, clear_refused=False)
 
     # Release the data after the end in the first round and while the command runs in the second
     rounds = ((40, 5, 6, False), (41, 6, 5, True))
@@ -4956,16 +4971,7 @@ def scenario_init_skips_held_w():
         s.sync()
 
     s.note("page 13 reads as zeros, pages 12 and 22 keep their data")
-    for line in range(64):
-        s.read_lines(page_line(region, line), 1, user=5, ident=line % 8)
-        s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
-        s.read_lines(page_line(other, line), 1, user=5, ident=16 + line % 8)
-    s.sync()
-    s.check_status()
-    s.check_error_log()
-    s.expect_window()
-    s.expect_metadata()
-    s.save()
+    read_back_lines(s, [(region, 5), (held_page, 5), (other, 5)])
 
 
 def scenario_init_rd_full_held():
@@ -4976,12 +4982,7 @@ def scenario_init_rd_full_held():
     s.op("watchdog", 100000)
     s.bring_up(32, [5, 6], 5)
     region, held_page = 13, 22
-    s.note("data in pages 13 and 22")
-    for number in (region, held_page):
-        for line in range(0, 64, 3):
-            s.write_lines(page_line(number, line), 1, user=5)
-    s.sync()
-    s.apb_write(REG_STAT_REFUSED, 0)
+    write_pages(s, (region, held_page), 3)
 
     s.note("16 writes of page 22 hold their data, and 32 reads of their lines take every read entry")
     s.op("w_sent")
@@ -5021,15 +5022,7 @@ def scenario_init_rd_full_held():
     s.check_interrupts(0x1F)
 
     s.note("page 13 reads as zeros, page 22 keeps its data")
-    for line in range(64):
-        s.read_lines(page_line(region, line), 1, user=5, ident=line % 8)
-        s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
-    s.sync()
-    s.check_status()
-    s.check_error_log()
-    s.expect_window()
-    s.expect_metadata()
-    s.save()
+    read_back_lines(s, [(region, 5), (held_page, 5)])
 
 
 def scenario_init_aw_front_after_end():
@@ -5041,12 +5034,7 @@ def scenario_init_aw_front_after_end():
     s.bring_up(32, [5, 6], 5)
     region, slow_page = 13, 22
     target = page_line(region, 20)
-    s.note("data in pages 13 and 22")
-    for number in (region, slow_page):
-        for line in range(0, 64, 4):
-            s.write_lines(page_line(number, line), 1, user=5)
-    s.sync()
-    s.apb_write(REG_STAT_REFUSED, 0)
+    write_pages(s, (region, slow_page), 4)
 
     s.note("every write entry taken by writes of page 22 whose DRAM responses are slow")
     slow_writes = [page_line(slow_page, line) for line in range(16)]
@@ -5084,15 +5072,7 @@ def scenario_init_aw_front_after_end():
     s.expect_line(target)
 
     s.note("page 13 reads as zeros under key ID 6, page 22 keeps its data")
-    for line in range(64):
-        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
-        s.read_lines(page_line(slow_page, line), 1, user=5, ident=8 + line % 8)
-    s.sync()
-    s.check_status()
-    s.check_error_log()
-    s.expect_window()
-    s.expect_metadata()
-    s.save()
+    read_back_lines(s, [(region, 6), (slow_page, 5)])
 
 
 def scenario_init_front_queue():
@@ -5103,12 +5083,7 @@ def scenario_init_front_queue():
     s.op("watchdog", 100000)
     s.bring_up(32, [5, 6], 5)
     region, held_page = 13, 22
-    s.note("data in pages 13 and 22")
-    for number in (region, held_page):
-        for line in range(0, 64, 2):
-            s.write_lines(page_line(number, line), 1, user=5)
-    s.sync()
-    s.apb_write(REG_STAT_REFUSED, 0)
+    write_pages(s, (region, held_page), 2)
 
     s.note("14 writes of page 22 hold their data, so a four-line write of page 13 gets only two entries")
     s.op("w_sent")
@@ -5154,17 +5129,7 @@ def scenario_init_front_queue():
     s.check_interrupts(0x1F)
 
     s.note("page 13 reads as zeros under key ID 6, page 22 keeps its data")
-    for line in range(64):
-        s.read_lines(page_line(region, line), 1, user=6, ident=line % 8)
-        s.read_lines(page_line(held_page, line), 1, user=5, ident=8 + line % 8)
-    s.sync()
-    s.check_status()
-    s.check_error_log()
-    s.expect_window()
-    for line in range(64):
-        s.expect_line(page_line(region, line))
-    s.expect_metadata()
-    s.save()
+    read_back_lines(s, [(region, 6), (held_page, 5)], expect=(region,))
 
 
 def scenario_init_front_two_commands(name, seed, read_second):
@@ -5175,12 +5140,7 @@ def scenario_init_front_two_commands(name, seed, read_second):
     s.op("watchdog", 100000)
     s.bring_up(32, [5, 6], 5)
     first, second, other, held_page = 13, 14, 15, 22
-    s.note("data in pages 13, 14, 15 and 22")
-    for number in (first, second, other, held_page):
-        for line in range(0, 64, 4):
-            s.write_lines(page_line(number, line), 1, user=5)
-    s.sync()
-    s.apb_write(REG_STAT_REFUSED, 0)
+    write_pages(s, (first, second, other, held_page), 4)
 
     s.note("every write entry taken by writes of page 22 whose data is held")
     s.op("w_sent")
@@ -5225,20 +5185,8 @@ def scenario_init_front_two_commands(name, seed, read_second):
     s.check_interrupts(0x1F)
 
     s.note("pages 13 and 14 read as zeros under key ID 6, pages 15 and 22 keep their data")
-    for line in range(64):
-        s.read_lines(page_line(first, line), 1, user=6, ident=line % 8)
-        s.read_lines(page_line(second, line), 1, user=6, ident=8 + line % 8)
-        s.read_lines(page_line(other, line), 1, user=5, ident=16 + line % 8)
-        s.read_lines(page_line(held_page, line), 1, user=5, ident=24 + line % 8)
-    s.sync()
-    s.check_status()
-    s.check_error_log()
-    s.expect_window()
-    for number in (first, second):
-        for line in range(64):
-            s.expect_line(page_line(number, line))
-    s.expect_metadata()
-    s.save()
+    read_back_lines(s, [(first, 6), (second, 6), (other, 5), (held_page, 5)],
+                    expect=(first, second))
 
 
 def scenario_init_reload_region_write():
@@ -5251,12 +5199,7 @@ def scenario_init_reload_region_write():
     region = 13
     slow = page_line(20, 3)
     target = page_line(region, 4)
-    s.note("data in pages 13, 20 and 21")
-    for number in (region, 20, 21):
-        for line in range(0, 64, 4):
-            s.write_lines(page_line(number, line), 1, user=5)
-    s.sync()
-    s.apb_write(REG_STAT_REFUSED, 0)
+    write_pages(s, (region, 20, 21), 4)
 
     s.note("a slow read keeps slot 5 in use while the slot is reloaded")
     s.op("dram_delay", slow, 4000)

@@ -1678,5 +1678,6 @@ Each unit is synthesized alone at the slow corner against the 2.60 ns clock
 with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
 of each. The AES lanes run two rounds per stage (DR-14). One lane alone meets
 the clock by 99.0 ps and the pool by 29.5 ps, but ``make synth`` of the whole
-design (``JOBS=3``) misses it by 35.4 ps on six endpoints inside the lanes.
-The whole design has not been placed or routed.
+design (``JOBS=3``) misses it by 50.3 ps on 18 endpoints inside the lanes.
+The whole design has not been placed or routed. Each unit is laid out alone
+by ``make pnr PNR_TOP=<unit>``, and the README gives the figures.

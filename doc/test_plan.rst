@@ -38,8 +38,9 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone. It ended with every
-test passed, and ``dv/known_issues.txt`` lists no test. A test passes only
+committed design, run by ``.ci/run`` from a clean clone of commit dee9c4e. It
+passed all 258 runs of tests and seeds, and ``dv/known_issues.txt`` lists no
+test. A test passes only
 when it passes on every seed. A test marked planned does not exist yet.
 
 Unit tests
@@ -973,18 +974,10 @@ therefore not part of any proof. They run in simulation.
 Results
 ~~~~~~~
 
-The time column gives the wall-clock time of each proof in an earlier
-``make formal``, model build included, run by ``.ci/run`` on four jobs while
-two synthesis runs shared the machine. The last ``make formal``, run by
-``.ci/run`` from a clean clone of the current RTL while layouts shared the
-machine, passed all 15 proofs in 34 to 253 s each. The tracker proofs were
-run again after writes began to take their increments once their data is in.
-The times of ``tracker/live``, ``tracker/chain``, ``tracker/chain_reach``,
-``tracker/merge`` and ``tracker/merge_reach`` come from those runs of ``make
-formal PROOF_FILTER=...`` on one or two jobs, on a machine that tests and
-synthesis runs of other work kept fully loaded, and they are longer than an
-unloaded run would take. In those runs ``tracker/data`` took 745 s,
-``tracker/order`` 362 s and ``tracker/reach`` 230 s.
+The time column gives the wall-clock time of each proof, model build included,
+in the last ``make formal``, run by ``.ci/run`` from a clean clone of the RTL
+of commit f99367f on four jobs, while a layout shared the eight-core machine.
+It passed all 15 proofs.
 
 .. list-table::
    :header-rows: 1
@@ -1001,25 +994,25 @@ unloaded run would take. In those runs ``tracker/data`` took 745 s,
        completions of two IDs leave in allocation order per ID, and a read
        fetches only after every write allocated before it to its line has
        landed with its tag.
-     - 43 s
+     - 35 s
      - passes
    * - ``tracker/data``
      - abc bmc3, 16
      - Reads return the data of the last write allocated before them, with
        two IDs and per-ID order asserted (three reads and two writes).
-     - 70 s
+     - 62 s
      - passes
    * - ``tracker/live``
      - abc bmc3, 36
      - With stand-ins that always answer, a read and a write each leave
        within 32 cycles of allocation.
-     - 571 s
+     - 61 s
      - passes
    * - ``tracker/reach``
      - cover, 16
      - A protected and a passthrough read return written data, and a read
        completes ahead of an older open read of the other ID (step 9).
-     - 73 s
+     - 43 s
      - passes
    * - ``tracker/chain``
      - abc bmc3, 17
@@ -1027,13 +1020,13 @@ unloaded run would take. In those runs ``tracker/data`` took 745 s,
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 270 s
+     - 24 s
      - passes
    * - ``tracker/chain_reach``
      - cover, 17
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 294 s
+     - 25 s
      - passes
    * - ``ctr_cache/counter``
      - abc bmc3, 26
@@ -1045,21 +1038,21 @@ unloaded run would take. In those runs ``tracker/data`` took 745 s,
        returns the last counter. Re-encryption gets
        the next major, and the high-water mark covers an overflow's major
        before its answer leaves.
-     - 59 s
+     - 50 s
      - passes
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
-     - 67 s
+     - 64 s
      - passes
    * - ``hwm/rise``
      - k-induction, 2
      - The high-water mark never falls outside a cold reset, and it is at
        least every major raised to it, with two sources that can raise it in
        the same cycle.
-     - 35 s
+     - 30 s
      - passes
    * - ``tracker/merge``
      - smtbmc yices, 20
@@ -1067,13 +1060,13 @@ unloaded run would take. In those runs ``tracker/data`` took 745 s,
        stored only after its old line passed its check, as the strobed new
        bytes over the old line, and a write whose old line failed answers
        SLVERR.
-     - 359 s
+     - 98 s
      - passes
    * - ``tracker/merge_reach``
      - cover, 20
      - A partial write is stored over free old data (step 19), and one over
        a failed line answers SLVERR (step 16).
-     - 117 s
+     - 38 s
      - passes
    * - ``reenc/check``
      - abc bmc3, 18
@@ -1083,13 +1076,13 @@ unloaded run would take. In those runs ``tracker/data`` took 745 s,
        once, only after its old copy passed the check, as the old text under both pads
        with the tag of the new line. Nothing is written once an error is
        reported, and only tag errors are reported.
-     - 189 s
+     - 167 s
      - passes
    * - ``reenc/reach``
      - cover, 18
      - A failed check is reported (step 13), and the watched line is written
        (step 14) and its tag stored (step 17).
-     - 41 s
+     - 36 s
      - passes
    * - ``init/check``
      - smtbmc yices, 32
@@ -1098,12 +1091,12 @@ unloaded run would take. In those runs ``tracker/data`` took 745 s,
        lines and counter blocks of its pages, each counter block holding the
        new major, the command's key ID and minors 0, and tree nodes wholly
        inside it. Data pads use the new major with minor 0.
-     - 208 s
+     - 190 s
      - passes
    * - ``init/reach``
      - cover, 31
      - The mark is raised (step 9) and a counter block is written (step 30).
-     - 87 s
+     - 72 s
      - passes
 
 Depths
@@ -1625,9 +1618,10 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone on 8 cores. It took 1,128 s and ran every test and seed. 242
-passed, every cover point outside ``dv/cov/known_issues.txt`` was hit, and
-``top_init_skips_held_w`` failed on both seeds as listed. The unit ``top`` holds ``ume_top`` and ``rtl/top``.
+a clean clone of commit dee9c4e on 8 cores while a layout shared the machine.
+It took 1,457 s and ran every test and seed. All 258 passed, and every cover
+point outside ``dv/cov/known_issues.txt`` was hit. The unit ``top`` holds
+``ume_top`` and ``rtl/top``.
 The per-module figures are in the output of ``make coverage``.
 
 .. list-table::
@@ -1644,8 +1638,8 @@ The per-module figures are in the output of ``make coverage``.
      - 262 of 262, 100%
      - 120 of 120, 100%
    * - front
-     - 1136 of 1144, 99.3%
-     - 430 of 432, 99.5%
+     - 1159 of 1167, 99.3%
+     - 432 of 434, 99.5%
    * - init
      - 721 of 722, 99.9%
      - 308 of 310, 99.4%
@@ -1662,13 +1656,13 @@ The per-module figures are in the output of ``make coverage``.
      - 268 of 269, 99.6%
      - 89 of 92, 96.7%
    * - top
-     - 102 of 102, 100%
-     - 44 of 44, 100%
+     - 97 of 97, 100%
+     - 42 of 42, 100%
    * - tree
-     - 1218 of 1277, 95.4%
+     - 1230 of 1289, 95.4%
      - 353 of 360, 98.1%
    * - Total
-     - 5458 of 5537, 98.6%
+     - 5488 of 5567, 98.6%
      - 2056 of 2072, 99.2%
 
 Runs outside the tests

@@ -2,7 +2,8 @@
 
 EQUIV_TOP ?= $(PNR_TOP)
 EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
-EQUIV_HINTS ?= $(wildcard $(BUILD)/synth/$(EQUIV_TOP)/stages)
+# The stages of make synth-unit, or the stages and hints of make synth
+EQUIV_HINTS ?= $(firstword $(wildcard $(BUILD)/synth/$(EQUIV_TOP)/stages $(BUILD)/synth/$(EQUIV_TOP)/hints))
 EQUIV_WORK = $(CURDIR)/$(BUILD)/equiv/$(EQUIV_TOP)
 EQUIV_BUDGET ?= 3600
 EQUIV_LIBS = $(SYNTH_UNIT_LIBS)
@@ -44,6 +45,8 @@ equiv:
 	    echo "threads: $(JOBS)"; \
 	    echo "budget_wall_s: $(EQUIV_BUDGET)"; \
 	    if [ -d $(EQUIV_WORK)/in/hints ]; then echo "hints: ['in/hints']"; fi; \
+	    if grep -q -s 'clock_gates: as_enables' $(EQUIV_WORK)/in/hints/hints.lec; then \
+	      echo "clock_gates: as_enables"; fi; \
 	  } > $(EQUIV_WORK)/job.yaml
 	@echo "equiv: proving $(EQUIV_NETLIST) against the RTL of $(EQUIV_TOP), log in $(EQUIV_WORK)/eqcheck.log"
 	@cd $(EQUIV_WORK) && start=$$SECONDS; $(EQUIV) --config job.yaml > run.log 2>&1; status=$$?; \

@@ -192,7 +192,8 @@ every test, with the results of the last ``make formal``.
          (``make synth-unit UNIT=ume_aes_lane``) and the laid-out pool has no
          negative slack (``make pnr PNR_TOP=ume_aes_pool``). The whole-design
          synthesis of ``make synth`` still misses the clock in the lanes,
-         listed in the README's known issues.
+         listed in the README's known issues, and the laid-out whole design
+         has no negative slack at either corner (``make pnr``).
        * ``top_read_latency`` and ``top_idle_gating`` pass.
    * - DR-15
      - A dirty counter block is evicted and its write-back is acknowledged

@@ -40,8 +40,9 @@ minutes. Even so, the per-line chain raised ``tree_long`` from 10.9 to 14.9
 million states, and on this machine it timed out twice at five minutes, with
 four and with eight threads. It passed in 439 s when run with ``LIMIT=900``
 and four threads at a load average of about 50, so ``make -C dv/model long``
-fails on a loaded machine. Its time on an idle machine was not measured. If
-it runs past five minutes there too, it must be cut down.
+fails on a loaded machine. On another eight-core machine, with three of its
+cores taken by another job, ``make -C dv/model long`` passed both long
+configurations in 147 s and 63 s, within the five-minute limit.
 
 .. list-table:: Configurations that must pass
    :header-rows: 1
@@ -105,11 +106,11 @@ it runs past five minutes there too, it must be cut down.
    * - ``tree_long`` (``long``)
      - as ``tree`` with 2 entries and 4 requests, W beats with their AWs
      - 14,887,741
-     - 439 s, past the limit
+     - 147 s (439 s on the loaded machine)
    * - ``line_errors_long`` (``long``)
      - as ``line_errors`` with 4 requests, W beats with their AWs
      - 7,794,259
-     - 255 s
+     - 63 s (255 s on the loaded machine)
 
 The configurations in the second table select an earlier rule and must fail
 with the stated message. They run single-threaded, so that the search is

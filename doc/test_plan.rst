@@ -1673,5 +1673,6 @@ with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
 of each. The AES lanes run two rounds per stage (DR-14). One lane alone meets
 the clock by 99.0 ps and the pool by 29.5 ps, but ``make synth`` of the whole
 design (``JOBS=3``) misses it by 50.3 ps on 18 endpoints inside the lanes.
-The whole design has not been placed or routed. Each unit is laid out alone
-by ``make pnr PNR_TOP=<unit>``, and the README gives the figures.
+Each unit is laid out alone by ``make pnr PNR_TOP=<unit>``, and the whole
+design by ``make pnr``, with no negative slack at either corner. The README
+gives the figures.

@@ -49,6 +49,17 @@ def fail(text):
     say("FAIL " + text)
 
 
+# Print the last lines of a failing build or run, so that CI's output names the cause
+def show_tail(log, lines=15):
+    try:
+        tail = log.read_text(errors="replace").splitlines()[-lines:]
+    except OSError as error:
+        tail = [f"cannot read {log}: {error}"]
+    with print_lock:
+        for line in tail:
+            print(f"    | {line}", flush=True)
+
+
 # Turn the exclusion list into a Verilator control file
 def write_exclusions():
     control = ["`verilator_config"]
@@ -158,8 +169,14 @@ def build(key, run, jobs, vlt, runtime=()):
     binary = folder / ("V" + run["top"])
     if rc != 0 or not binary.exists():
         fail(f"build {key} rc {rc}, see {log}")
+        show_tail(log)
         return None
     say(f"built {key} in {int(time.monotonic() - began)} s")
+    # Keep only the binary: the precompiled headers and objects of 50
+    # testbenches fill about 9 GB
+    for item in folder.iterdir():
+        if item != binary and item.is_file():
+            item.unlink()
     return binary
 
 
@@ -188,12 +205,14 @@ def run_one(run, binary):
         say(f"PASS {run['name']} seed {run['seed']} ({seconds} s)")
     elif crashed:
         fail(f"{run['name']} seed {run['seed']} crashed (rc {rc}), see {log}")
+        show_tail(log)
     elif passed:
         fail(f"{run['name']} seed {run['seed']} passed but wrote no coverage data")
     elif run["known"]:
         say(f"known issue: {run['name']} seed {run['seed']} fails as listed ({seconds} s)")
     else:
         fail(f"{run['name']} seed {run['seed']} failed (rc {rc}), see {log}")
+        show_tail(log)
     return data if data.exists() else None
 
 

@@ -38,7 +38,7 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone of commit dee9c4e. It
+committed design, run by ``.ci/run`` from a clean clone of commit dc0872b. It
 passed all 258 runs of tests and seeds, and ``dv/known_issues.txt`` lists no
 test. A test passes only
 when it passes on every seed. A test marked planned does not exist yet.
@@ -975,8 +975,8 @@ Results
 ~~~~~~~
 
 The time column gives the wall-clock time of each proof, model build included,
-in the last ``make formal``, run by ``.ci/run`` from a clean clone of the RTL
-of commit f99367f on four jobs, while a layout shared the eight-core machine.
+in the last ``make formal``, run by ``.ci/run`` from a clean clone of commit
+dc0872b (the RTL of commit f99367f) on four jobs of the eight-core machine.
 It passed all 15 proofs.
 
 .. list-table::
@@ -994,25 +994,25 @@ It passed all 15 proofs.
        completions of two IDs leave in allocation order per ID, and a read
        fetches only after every write allocated before it to its line has
        landed with its tag.
-     - 35 s
+     - 33 s
      - passes
    * - ``tracker/data``
      - abc bmc3, 16
      - Reads return the data of the last write allocated before them, with
        two IDs and per-ID order asserted (three reads and two writes).
-     - 62 s
+     - 52 s
      - passes
    * - ``tracker/live``
      - abc bmc3, 36
      - With stand-ins that always answer, a read and a write each leave
        within 32 cycles of allocation.
-     - 61 s
+     - 56 s
      - passes
    * - ``tracker/reach``
      - cover, 16
      - A protected and a passthrough read return written data, and a read
        completes ahead of an older open read of the other ID (step 9).
-     - 43 s
+     - 49 s
      - passes
    * - ``tracker/chain``
      - abc bmc3, 17
@@ -1020,13 +1020,13 @@ It passed all 15 proofs.
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 24 s
+     - 27 s
      - passes
    * - ``tracker/chain_reach``
      - cover, 17
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 25 s
+     - 32 s
      - passes
    * - ``ctr_cache/counter``
      - abc bmc3, 26
@@ -1038,21 +1038,21 @@ It passed all 15 proofs.
        returns the last counter. Re-encryption gets
        the next major, and the high-water mark covers an overflow's major
        before its answer leaves.
-     - 50 s
+     - 48 s
      - passes
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
-     - 64 s
+     - 68 s
      - passes
    * - ``hwm/rise``
      - k-induction, 2
      - The high-water mark never falls outside a cold reset, and it is at
        least every major raised to it, with two sources that can raise it in
        the same cycle.
-     - 30 s
+     - 36 s
      - passes
    * - ``tracker/merge``
      - smtbmc yices, 20
@@ -1060,7 +1060,7 @@ It passed all 15 proofs.
        stored only after its old line passed its check, as the strobed new
        bytes over the old line, and a write whose old line failed answers
        SLVERR.
-     - 98 s
+     - 109 s
      - passes
    * - ``tracker/merge_reach``
      - cover, 20
@@ -1076,13 +1076,13 @@ It passed all 15 proofs.
        once, only after its old copy passed the check, as the old text under both pads
        with the tag of the new line. Nothing is written once an error is
        reported, and only tag errors are reported.
-     - 167 s
+     - 171 s
      - passes
    * - ``reenc/reach``
      - cover, 18
      - A failed check is reported (step 13), and the watched line is written
        (step 14) and its tag stored (step 17).
-     - 36 s
+     - 40 s
      - passes
    * - ``init/check``
      - smtbmc yices, 32
@@ -1091,12 +1091,12 @@ It passed all 15 proofs.
        lines and counter blocks of its pages, each counter block holding the
        new major, the command's key ID and minors 0, and tree nodes wholly
        inside it. Data pads use the new major with minor 0.
-     - 190 s
+     - 208 s
      - passes
    * - ``init/reach``
      - cover, 31
      - The mark is raised (step 9) and a counter block is written (step 30).
-     - 72 s
+     - 84 s
      - passes
 
 Depths
@@ -1618,8 +1618,8 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone of commit dee9c4e on 8 cores while a layout shared the machine.
-It took 1,457 s and ran every test and seed. All 258 passed, and every cover
+a clean clone of commit dc0872b on 8 cores.
+It took 946 s and ran every test and seed. All 258 passed, and every cover
 point outside ``dv/cov/known_issues.txt`` was hit. The unit ``top`` holds
 ``ume_top`` and ``rtl/top``.
 The per-module figures are in the output of ``make coverage``.

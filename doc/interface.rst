@@ -8,15 +8,15 @@ Utena-MEE is an inline memory encryption and integrity engine. It is placed
 between the system cache and one memory-controller port. You configure a
 protected window of up to 16 GiB of physical memory. Every 64-byte line inside
 the window is stored in DRAM as AES-128-GCM ciphertext, and its 64-bit tag is
-stored in a MAC line. Each 4 KiB page of the window has a counter block whose
-major and minor counters seed the cipher, and the counter blocks are covered by
-an 8-ary integrity tree. Levels 1 to 5 of the tree are stored in DRAM, while
-levels 6, 7 and the root are held on chip. A protected read returns data only
-after the line's tag and its counter block's chain up to the on-chip levels
-have been verified.
+stored in a MAC line. Every line has a major and a minor counter that seed the
+cipher. Two neighbouring 4 KiB pages share one compressed counter line, and the
+counter lines are covered by an 8-ary integrity tree. Levels 1 to 5 of the tree
+are stored in DRAM, while level 6 and the root are held on chip. A protected
+read returns data only after the line's tag and its counter line's chain up to
+the on-chip level have been verified.
 
 Lines outside the window pass through in plaintext. The metadata region, which
-holds the counter blocks, MAC lines and tree nodes, cannot be reached from
+holds the counter lines, MAC lines and tree nodes, cannot be reached from
 upstream.
 
 One clock, ``i_clk``, drives the engine, both AXI ports, APB, the key port and
@@ -390,10 +390,33 @@ A protected data line holds the ciphertext of its 64 plaintext bytes. Bytes
 16j to 16j+15 form GCM block j+1 (C1 to C4), with byte 16j as the first byte of
 the block.
 
-Counter block
-~~~~~~~~~~~~~
+Counter line
+~~~~~~~~~~~~
 
-Each page has one counter block. Read as a 512-bit number:
+Counter line g holds the counters of pages 2g and 2g+1 of the window. Read as
+a 512-bit number:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Content
+   * - [131:0]
+     - entry[0]
+     - Page entry of page 2g.
+   * - [263:132]
+     - entry[1]
+     - Page entry of page 2g+1.
+   * - [264+13j+12:264+13j]
+     - ext[j]
+     - Extension entry j, j = 0 to 13.
+   * - [511:446]
+     - zero
+     - Zero.
+
+A page entry, with its bits counted from the entry's lowest bit:
 
 .. list-table::
    :header-rows: 1
@@ -408,14 +431,101 @@ Each page has one counter block. Read as a 512-bit number:
    * - [60:55]
      - key_id
      - Key ID that owns the page.
-   * - [63:61]
-     - reserved
-     - Zero.
-   * - [64+7i+6:64+7i]
-     - minor[i]
-     - Minor counter of line i of the page, i = 0 to 63.
+   * - [67:61]
+     - base
+     - Base minor of the page.
+   * - [131:68]
+     - written
+     - Bit i is the low bit of the delta of line i of the page.
 
-Bytes 0 to 7 therefore hold ``{3'b0, key_id, major}`` in little-endian order.
+An extension entry, counted the same way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Content
+   * - [5:0]
+     - high
+     - The delta of the named line without its low bit, that is delta >> 1.
+       The entry is free while this field is zero.
+   * - [11:6]
+     - line
+     - Line i of the named page.
+   * - [12]
+     - page
+     - 0 for page 2g, 1 for page 2g+1.
+
+The minor of line i of a page is ``base + delta``, where ``delta`` is
+``{high, written[i]}`` and ``high`` comes from the entry that names the page
+and the line, or is zero when no entry does. The sum never passes 127. A used
+entry names a line whose delta is at least 2, at most one entry names a line,
+and a free entry is all zeros. A page that has no entry is in the flat format,
+and a page with at least one entry is in the uneven format.
+
+The counter line of a page outside the window is never used. In the line of
+the last page of a window with an odd page count, ``entry[1]`` and every
+extension entry naming page 1 stay zero.
+
+Counter updates
+~~~~~~~~~~~~~~~
+
+A write to line i of page p that is not refused steps the line's minor by one.
+The counter line is updated in this order:
+
+#. The page overflows when ``base + delta`` is 127, or when ``delta`` is odd,
+   the line has no entry and all 14 entries are used. The first is the
+   minor-limit cause and the second the entries-full cause.
+#. Otherwise the delta becomes ``delta + 1``. If ``written[i]`` was 0 it
+   becomes 1. If it was 1 it becomes 0 and ``high`` goes up by one, in the
+   line's entry or, when the line had none, in the free entry with the lowest
+   j, which then names the page and the line.
+#. Then, if every line of page p has a delta of at least 1, the page is
+   rebased: ``base`` goes up by one and every delta of the page goes down by
+   one. A line with ``written[i]`` = 1 clears it. A line whose delta is even
+   and at least 2 sets it and lowers its entry's ``high`` by one, and an entry
+   whose ``high`` reaches zero is cleared to all zeros. No minor changes, so
+   nothing is re-encrypted.
+
+An overflow sets the page's ``major`` to ``major + 1`` and its ``base`` and
+``written`` to zero, clears every entry that names the page, and starts the
+re-encryption of the page's other 63 lines (see `Counters and keys`_). The
+written line is encrypted under the new major with minor 0. The other page of
+the line is not changed.
+
+Whole-page write passes keep a page flat: each pass rebases once, at its last
+write. A page that is only written in whole passes overflows at the first write
+of its 128th pass, as a minor of 7 bits would. A line written 127 times more
+than its page's coldest line holds an entry with ``high`` 63 and overflows at
+its next write, the same count. Only a counter line that needs a 15th entry
+overflows earlier.
+
+Example, for page 2g of a line with every field zero:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Write
+     - Page 2g afterwards
+   * - Line 3
+     - ``written[3]`` = 1, minor of line 3 is 1, flat.
+   * - Line 3
+     - ``written[3]`` = 0, ext[0] = {page 0, line 3, high 1}, minor 2,
+       uneven.
+   * - Line 3
+     - ``written[3]`` = 1, ext[0] unchanged, minor 3.
+   * - Lines 0 to 63 except 3, once each
+     - Each line's delta becomes 1. At the last of these writes the page
+       rebases: ``base`` = 1, every ``written`` bit is 0 but bit 3, ext[0]
+       keeps ``high`` 1, and line 3 has delta 2 and minor 3.
+   * - Line 3
+     - Delta 3, ``written[3]`` = 1.
+   * - Lines 0 to 63 except 3, once each
+     - The page rebases again: ``base`` = 2, ``written[3]`` = 0,
+       ext[0] = {page 0, line 3, high 1}, line 3 at delta 2 and minor 4.
 
 MAC line
 ~~~~~~~~
@@ -440,36 +550,36 @@ Tree levels
    :widths: 16 18 18 48
 
    * - Level
-     - Index of the node holding page p
+     - Index of the node holding counter line g
      - Nodes at 16 GiB
      - Stored in
    * - 1
-     - p >> 3
-     - 2^19
+     - g >> 3
+     - 2^18
      - DRAM
    * - k = 2 to 5
-     - p >> 3k
-     - 2^(22-3k)
+     - g >> 3k
+     - 2^(21-3k)
      - DRAM
    * - 6
-     - p >> 18
-     - 16
-     - on chip
-   * - 7
-     - p >> 21
-     - 2
+     - g >> 18
+     - 8
      - on chip
    * - root
-     - p >> 21 (entry)
-     - two entries
+     - g >> 18 (entry)
+     - eight entries
      - on chip
 
-The counter block of page p is the child of entry p mod 8 of level-1 node
-p >> 3. A level-k node n is the child of entry n mod 8 of level-(k+1) node
-n >> 3. Level-7 node n is checked against root entry n. A walk never fetches
-above level 5, because level-5 nodes are checked against the on-chip level-6
-entries. Levels 6 and 7 have addresses in the layout, because their MACs are
-bound to them, but nothing is ever stored at those addresses.
+Page p has counter line g = p >> 1. Counter line g is the child of entry g mod 8
+of level-1 node g >> 3. A level-k node n is the child of entry n mod 8 of
+level-(k+1) node n >> 3. Level-6 node n is checked against root entry n. A
+walk never fetches above level 5, because level-5 nodes are checked against
+the on-chip level-6 entries. Level 6 has addresses in the layout, because the
+MACs of its nodes are bound to them, but nothing is ever stored there.
+
+A counter line or node is inside the window when the first page below it is.
+A cold read fetches at most seven metadata lines: the counter line, five nodes
+and the MAC line.
 
 Metadata addresses
 ~~~~~~~~~~~~~~~~~~
@@ -487,16 +597,20 @@ and an add. With ``B = META_BASE``:
    * - MAC line of window line w
      - ``B + 0x0000_0000 + (w >> 3) * 64``
      - ``mac_line_addr``
-   * - Counter block of page p
-     - ``B + 0x8000_0000 + p * 64``
-     - ``ctr_block_addr``
-   * - Node n of level k (1 to 7)
-     - ``B + 0x9000_0000 + (k - 1) * 2^25 + n * 64``
+   * - Counter line g
+     - ``B + 0x8000_0000 + g * 64``
+     - ``ctr_line_addr``
+   * - Node n of level k (1 to 6)
+     - ``B + 0x8800_0000 + (k - 1) * 2^24 + n * 64``
      - ``node_addr``
 
+The region ends at ``B + META_SPAN`` with ``META_SPAN`` = 0x8E00_0000. Counter
+lines take 128 MiB, 1/128 of a 16 GiB window.
+
 For example, with ``WIN_BASE`` = 0x00_8000_0000 and ``META_BASE`` =
-0x10_0000_0000, the line at 0x00_8123_4580 has page index p = 0x1234, window
-line index w = 0x4_8D16 and place i = 22 in its page. Its metadata is:
+0x10_0000_0000, the line at 0x00_8123_4580 has page index p = 0x1234, counter
+line g = 0x91A, window line index w = 0x4_8D16 and place i = 22 in its page.
+Its metadata is:
 
 .. list-table::
    :header-rows: 1
@@ -508,29 +622,26 @@ line index w = 0x4_8D16 and place i = 22 in its page. Its metadata is:
    * - MAC line
      - 0x10_0024_6880
      - bytes 48 to 55
-   * - Counter block
-     - 0x10_8004_8D00
-     - minor at bits [224:218]
-   * - Level-1 node 0x246
-     - 0x10_9000_9180
+   * - Counter line
+     - 0x10_8002_4680
+     - ``entry[0]``, ``written[22]`` at bit 90
+   * - Level-1 node 0x123
+     - 0x10_8800_48C0
+     - entry 2
+   * - Level-2 node 0x24
+     - 0x10_8900_0900
+     - entry 3
+   * - Level-3 node 0x4
+     - 0x10_8A00_0100
      - entry 4
-   * - Level-2 node 0x48
-     - 0x10_9200_1200
-     - entry 6
-   * - Level-3 node 0x9
-     - 0x10_9400_0240
-     - entry 0
-   * - Level-4 node 0x1
-     - 0x10_9600_0040
-     - entry 1
+   * - Level-4 node 0x0
+     - 0x10_8B00_0000
+     - entry 4
    * - Level-5 node 0x0
-     - 0x10_9800_0000
-     - entry 1
-   * - Level-6 node 0x0 (on chip)
-     - 0x10_9A00_0000
+     - 0x10_8C00_0000
      - entry 0
-   * - Level-7 node 0x0 (on chip)
-     - 0x10_9C00_0000
+   * - Level-6 node 0x0 (on chip)
+     - 0x10_8D00_0000
      - entry 0, checked against root entry 0
 
 Cipher rules
@@ -543,7 +654,7 @@ Every protected line is exactly AES-128-GCM with a 96-bit IV, no additional
 authenticated data and the tag truncated to its first 8 bytes. The key is the
 data key in the slot named by the page's key ID. The IV is
 ``{a[39:6], major[54:0], minor[6:0]}``, big-endian, where ``a`` is the line
-address and major and minor come from the page's counter block. For a line
+address and major and minor come from the page's counter line. For a line
 address this equals the integer ``(a << 56) | (major << 7) | minor`` written
 as 12 big-endian bytes.
 
@@ -595,7 +706,7 @@ Worked example (hex, bytes in address order):
 Tree MACs
 ~~~~~~~~~
 
-The tree MAC of a child, which is a counter block or a node, is:
+The tree MAC of a child, which is a counter line or a node, is:
 
 ``MAC = top 64 bits of E_T(GHASH_HT(B1..B4, L) XOR A)``
 
@@ -604,7 +715,7 @@ blocks in the same byte order as data blocks, ``L = {64'd512, 64'd0}`` (the
 child is hashed as 512 bits of additional data with no ciphertext), and A is
 ``{child address[39:6], 94'b0}``, which is the child's 40-bit line address in
 the first five bytes followed by eleven zero bytes. The child address is its
-metadata address from the table above, including for on-chip levels 6 and 7.
+metadata address from the table above, including for on-chip level 6.
 
 The GHASH value can be computed with Python's AESGCM, whose tag for empty
 plaintext is that value XOR E_T(nonce || 1) for any 12-byte nonce. Below,
@@ -616,8 +727,9 @@ plaintext is that value XOR E_T(nonce || 1) for any 12-byte nonce. Below,
    mac = aes(t, xor(x, (addr >> 6 << 94).to_bytes(16, "big")))[:8]
 
 Worked example, with tree key ``101112131415161718191a1b1c1d1e1f`` and
-``META_BASE`` = 0x00_4000_0000. The child is the counter block of page 0 with
-major 1, key ID 3 and all minors zero:
+``META_BASE`` = 0x00_4000_0000. The child is counter line 0, whose two page
+entries hold major 1, key ID 3, base 0 and no written bit, with every extension
+entry free:
 
 .. list-table::
    :header-rows: 1
@@ -625,18 +737,19 @@ major 1, key ID 3 and all minors zero:
 
    * - Item
      - Value
-   * - Child bytes 0 to 15, then 48 zero bytes
+   * - Child bytes 0 to 31, then 32 zero bytes
      - ``01000000000080010000000000000000``
+       ``10000000000000180000000000000000``
    * - Child address
      - 0x00_C000_0000
    * - HT
      - ``eda330f90eecd16c003e5fb09bcff358``
    * - GHASH value
-     - ``02a86f769c6156dc83193824d1771b70``
+     - ``ad8c29ed8ef2bee64c569cae52330aaa``
    * - A
      - ``00c00000000000000000000000000000``
-   * - MAC, stored at bytes 0 to 7 of level-1 node 0 (0x00_D000_0000)
-     - ``cd93b8d0a91df532``
+   * - MAC, stored at bytes 0 to 7 of level-1 node 0 (0x00_C800_0000)
+     - ``67d565e6dcac60c6``
 
 Deviation from the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -646,11 +759,18 @@ the child's address as IV. That IV is the same for every version of a node,
 and so is the mask E_T(IV || 1). The XOR of the tags of two versions then
 depends only on HT, and two such pairs are enough to solve for it. Knowing HT
 and one stored entry, an attacker can compute a valid entry for any content at
-that address, and a replayed counter block can be made to pass its parent's
+that address, and a replayed counter line can be made to pass its parent's
 check. The tree MAC above hashes the child under HT and then encrypts the hash,
 with the address folded in, under T. The hash never appears outside the AES,
 so HT is not exposed. The construction uses the same AES and GHASH units and
 costs one more AES block per node.
+
+The requirements also place the root and the top two node levels, 18 nodes, on
+chip. Their tree has 2^22 counter blocks of one page each. With two pages per
+counter line the tree has 2^21 leaves and one level fewer above them, so two
+on-chip node levels would hold 72 nodes. The engine keeps five levels in DRAM
+as before and holds level 6 (8 nodes) and the root on chip, which keeps the
+cold read at seven metadata lines and the retained state at nine nodes.
 
 Both the data tag and the tree MAC use one GHASH pass,
 ``X = B1*H^5 ^ B2*H^4 ^ B3*H^3 ^ B4*H^2 ^ L*H``, which equals the GCM GHASH of
@@ -661,10 +781,12 @@ Counters and keys
 
 Minor value 0 is a valid counter. After initialization every line of the page
 has minor 0. Every protected line write that is not refused adds one to the
-line's minor and is encrypted under the new value. A write that finds minor
-127 overflows. The page's major then goes up by one and all 64 minors become
-0. The written line is encrypted under the new major with minor 0, and the
-other 63 lines are re-encrypted under the new major with minor 0.
+line's minor and is encrypted under the new value, following
+`Counter updates`_. A write that finds minor 127, or whose line needs an
+extension entry when all 14 are used, overflows. The page's major then goes up
+by one and all 64 minors become 0. The written line is encrypted under the new
+major with minor 0, and the other 63 lines are re-encrypted under the new major
+with minor 0.
 
 The engine keeps a major high-water mark. Initialization gives every page of
 its region the major ``mark + 1`` and raises the mark to that value when the
@@ -708,8 +830,9 @@ Protected reads
 ~~~~~~~~~~~~~~~
 
 A protected line read returns the line's plaintext with OKAY once the tag has
-matched and the counter block is verified. The request's key ID (AxUSER) must
-name a loaded slot and must equal the key ID in the page's counter block.
+matched and the counter line is verified. The request's key ID (AxUSER) must
+name a loaded slot and must equal the key ID in the page's entry of its counter
+line.
 
 Protected writes
 ~~~~~~~~~~~~~~~~
@@ -731,7 +854,7 @@ counter. The engine then:
 #. reads the old ciphertext and the old tag, once every older write to the
    line has been acknowledged,
 #. checks the old tag under the old counter (pads and mask under the old IV),
-   with the counter block verified to the root as for a read,
+   with the counter line verified to the root as for a read,
 #. decrypts the old line and replaces the bytes whose strobes are set,
 #. encrypts and tags the merged line under the new counter, and writes the
    whole line downstream with all 64 strobes set and its tag into the MAC
@@ -753,7 +876,7 @@ A partial write ends in one of these ways:
      - Outcome
    * - Old tag matches
      - The merged line is written, B is OKAY.
-   * - Old tag does not match, or the counter block's chain fails
+   * - Old tag does not match, or the counter line's chain fails
      - B is SLVERR, the line is not written, the error is logged (``DATA_TAG``
        with level 0, or ``TREE_MAC``) and the engine locks.
    * - Downstream error on the old line's read or on its MAC fill
@@ -790,7 +913,7 @@ engine has at most 256 reads and 256 writes outstanding and never reuses the
 ID of an outstanding transaction on the same channel, so the memory may answer
 in any order. It is always ready for R and B outside reset.
 
-Protected data writes, counter blocks, tree nodes and every write of
+Protected data writes, counter lines, tree nodes and every write of
 initialization are written with all 64 strobes set. A MAC line written back
 from the MAC cache carries the strobes of the tags the cache holds, in groups
 of eight bytes, because a full write allocates its tag without fetching the
@@ -928,7 +1051,7 @@ their value through a warm reset, and the others take their reset value then.
      - 0x0000_0824
      - yes
      - Downstream arbiter weights and credits.
-   * - 0x080 to 0x0B4
+   * - 0x080 to 0x0C0
      - ``STAT_*``
      - RO, write clears
      - 0x0000_0000
@@ -1174,7 +1297,7 @@ write this register at any time.
      - Downstream read slots that data reads may not take. 0 acts as 1,
        because at least one is needed for an eviction to finish.
 
-Statistics (0x080 to 0x0B4)
+Statistics (0x080 to 0x0C0)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Register ``0x080 + 4 * s`` holds the 32-bit counter for ``stat_e`` value s.
@@ -1221,8 +1344,18 @@ next one does not count it yet.
      - Downstream responses with SLVERR or DECERR, one per transaction
        attempt.
    * - 0x0B4
-     - ``OVERFLOWS``
-     - Minor overflows.
+     - ``OVF_LIMIT``
+     - Overflows of the minor-limit cause (see `Counter updates`_).
+   * - 0x0B8
+     - ``OVF_FULL``
+     - Overflows of the entries-full cause.
+   * - 0x0BC
+     - ``REBASES``
+     - Page rebases.
+   * - 0x0C0
+     - ``UNEVEN``
+     - Increments that gave a page in the flat format its first extension
+       entry.
 
 Bring-up
 --------
@@ -1308,12 +1441,32 @@ next cycle and clears ``STATUS.CLEAN``. The command then:
 #. takes the major M of the region as the high-water mark plus one, and raises
    the mark to M,
 #. drops the cached metadata of the region without writing it back,
+#. rewrites the page entry of each edge page (below) in the counter cache,
 #. writes every data line of the region as the encryption of 64 zero bytes
    under major M and minor 0, every MAC line of the region whole, and every
-   counter block as ``{major M, key ID, minors 0}``,
+   counter line inside the region with each of its pages in the window given
+   the entry ``{major M, key ID, base 0, written 0}``, with every extension
+   entry free and the entry of a page outside the window zero,
 #. builds and writes the tree nodes that lie wholly inside the region, bottom
    up, and updates the nodes that straddle the region's edge through the tree
    walker, as an eviction would.
+
+An edge page is a page of the region whose counter line holds another page
+that is inside the window and outside the region. Only the first page of a
+region that starts on an odd page, and the last page of a region that ends on
+an even page below ``WIN_PAGES - 1``, can be edge pages. The other page keeps
+its counters, so the line cannot be written whole. The counter cache fetches
+and verifies the line as for a miss, if it is not cached, sets the edge page's
+entry to ``{major M, key ID, base 0, written 0}``, clears every extension entry
+that names the edge page and marks the line dirty. The command waits for this
+before it writes any data line of the edge page. A downstream error on the
+fetch is retried as for an update walk (see the `Error table`_), and a fetch
+that fails its check locks the engine. Either ends the command with
+``INIT_CMD.FAILED``. The other page of an edge line is served throughout, also
+while it is re-encrypted. A counter line whose other page lies outside the
+window is inside the region and is written whole, so a command over the whole
+window, which is the only one allowed while ``STATUS.TREE_VALID`` is clear,
+never has an edge page.
 
 M is taken after the wait because an overflow of a page in the region raises
 that page's major by one. Taken earlier, M could equal the major that a late
@@ -1348,17 +1501,19 @@ served as if no start had been written, and nothing else changes.
 Regions and the tree
 ~~~~~~~~~~~~~~~~~~~~
 
-Call a counter block an item of level 0 and a node of level k an item of level
-k. An item lies inside the region when every page below it that is inside the
-window is inside the region. With ``E = INIT_PAGE + INIT_PAGES``, the items of
-level k inside the region are those with index i where
+Call a counter line an item of level 0 and a node of level k an item of level
+k. An item of level k covers ``N = 2 * 8^k`` pages. It lies inside the region
+when every page below it that is inside the window is inside the region. With
+``E = INIT_PAGE + INIT_PAGES``, the items of level k inside the region are
+those with index i where
 
-* ``i >= ceil(INIT_PAGE / 8^k)``, and
-* ``i < floor(E / 8^k)``, or ``i < ceil(E / 8^k)`` when ``E = WIN_PAGES``.
+* ``i >= ceil(INIT_PAGE / N)``, and
+* ``i < floor(E / N)``, or ``i < ceil(E / N)`` when ``E = WIN_PAGES``.
 
 A node that is not inside the region but has a child inside it straddles the
 region's edge. The command writes each inside item of levels 0 to 5 to DRAM
-and each inside node of levels 6 and 7 to the tree top. For each inside item
+and each inside node of level 6 to the tree top. A counter line that holds an
+edge page is not inside the region and is updated as given above. For each inside item
 whose parent straddles, it starts an update walk in the tree walker with the
 item's MAC. The walk writes the MAC into the parent, with a verified fetch of
 the parent if it is not cached, and carries the parent's new MAC up to the
@@ -1368,9 +1523,9 @@ are never changed. Only a command over the whole window writes the root whole.
 The drop removes from the node cache exactly the nodes inside the region,
 clean or dirty, and writes none of them back. A straddling node stays in the
 cache, dirty or clean, because it holds the MACs of children outside the
-region. The counter and MAC caches drop the region's blocks and lines first and
-wait for their own write-backs, including the update walk of every evicted
-counter block. The walker then waits until no walk and no node fetch is working
+region. The counter and MAC caches drop the region's inside counter lines and
+MAC lines first and wait for their own write-backs, including the update walk
+of every evicted counter line. Edge lines stay in the counter cache. The walker then waits until no walk and no node fetch is working
 on an item inside the region, drops the inside nodes, and waits until no
 write-back of an inside node is still on its way to DRAM.
 
@@ -1424,6 +1579,8 @@ completes with the data that same-line order gives, and no error is reported.
 When re-encryption ends, every line of the page is stored under the new major
 and minor 0, except lines written since, which carry the minors of those
 writes. An overflow on a second page waits until the first page is done.
+Busy is kept per page: the other page of the counter line is served at its
+usual latency throughout, and its writes go on updating the shared line.
 
 Key reload with traffic
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1493,7 +1650,7 @@ lines reach the tracker, however late. As seen at the ports:
 
 A refused write line's beats are accepted and dropped, and its counter is not
 changed. The refusal is needed because an increment made after the command's
-wait would fetch the region's old counter block after the command has dropped
+wait would fetch the region's old counter line after the command has dropped
 it, and its write-back would later overwrite the new block.
 
 The command does not wait for two kinds of request accepted before
@@ -1672,18 +1829,18 @@ outcomes.
    counter copy yet discards the data and tag it fetched or has in flight and
    fetches them again. The tracker applies this before it accepts the next
    counter response for that page.
-#. A request whose counter block has an open MSHR joins that MSHR, even when
+#. A request whose counter line has an open MSHR joins that MSHR, even when
    the block is already installed, so the waiters of a block are answered in
    arrival order. The MSHR stays open until its last waiter has been answered,
    and until then the block is never chosen as a victim.
 #. The compare stage of the counter cache decides hit, data and MSHR join on
    the block as the operations ahead of it leave it, including an operation
    that wrote the block in the previous cycle.
-#. A fetch of a counter block or node that has been evicted waits until its
+#. A fetch of a counter line or node that has been evicted waits until its
    write-back has been acknowledged and no update walk, queued or running,
    still carries its MAC to its parent.
 #. Tree nodes are committed top down. A fetched node is installed in the node
-   cache, or used to approve a child, and a fetched counter block is accepted,
+   cache, or used to approve a child, and a fetched counter line is accepted,
    only after its own parent has been verified. Fetches and hashes may run in
    parallel.
 #. An update walk that writes entry c of node N, or an on-chip entry, also
@@ -1864,7 +2021,7 @@ failed attempt counts in ``STAT_DN_ERRORS``.
      - ``DATA_TAG``, 0, data line
      - yes
      - no
-   * - Counter block or node does not match its parent's entry
+   * - Counter line or node does not match its parent's entry
      - SLVERR to every request waiting on the walk
      - ``TREE_MAC``, parent level 1 to 6, child's metadata address
      - yes
@@ -1889,7 +2046,7 @@ failed attempt counts in ``STAT_DN_ERRORS``.
      - none
      - no
      - no
-   * - Downstream error on a counter block, MAC line or node fetched for a
+   * - Downstream error on a counter line, MAC line or node fetched for a
        read or a full write, with no update walk waiting on it
      - SLVERR to every waiting request, fill dropped
      - none
@@ -1897,8 +2054,8 @@ failed attempt counts in ``STAT_DN_ERRORS``.
      - no
    * - Downstream error on a protected data write, on the data read or MAC
        fill of a partial write, on a read or write of re-encryption, on any
-       write-back, on a node fetch that an update walk waits on, or on a
-       write of initialization
+       write-back, on a node fetch that an update walk waits on, on the fetch
+       of an edge page's counter line, or on a write of initialization
      - SLVERR to the request that waits on it, if any, once the retries are
        spent
      - ``DN_FATAL``, 0, line address of the failed transaction, once the
@@ -2038,7 +2195,7 @@ A quiesce runs in these steps:
    taken.
 #. It waits until every accepted transaction has been answered, and until
    any key load and re-encryption in progress has finished.
-#. It writes back every dirty counter block and waits for the write-backs
+#. It writes back every dirty counter line and waits for the write-backs
    already under way. Each write-back updates the tree up to the on-chip
    levels, which can dirty nodes, fetch others and evict some.
 #. It writes back every dirty node.
@@ -2047,7 +2204,7 @@ A quiesce runs in these steps:
 #. It lowers ``o_qaccept_n`` and sets ``STATUS.QUIESCED`` in the same cycle,
    and sets ``STATUS.CLEAN`` from the next cycle.
 
-Each step starts when the one before has ended. Every counter block write
+Each step starts when the one before has ended. Every counter line write
 is acknowledged before step 4 begins, and every node write before step 5
 begins. The order within a step is free. The write-backs count in the
 statistics like any other metadata traffic. DRAM then holds every counter
@@ -2097,7 +2254,7 @@ Retained state
 The following state keeps its value through a warm reset and is cleared by a
 cold reset:
 
-* the tree top (levels 6 and 7 and the root entries),
+* the tree top (level 6 and the root entries),
 * the tree key and its powers H to H^5,
 * the major high-water mark,
 * ``STATUS.TREE_VALID`` (subject to the clean rule), ``CLEAN``, ``LOCKED``

@@ -27,6 +27,13 @@ package ume_pkg;
   localparam int unsigned WIN_PAGES_W = PAGE_IDX_W + 1;
   localparam int unsigned WIN_LINE_W = PAGE_IDX_W + LINE_IN_PAGE_W;
 
+  // Compressed counters: one counter line holds pages 2g and 2g+1
+  localparam int unsigned PAGES_PER_CTR = 2;
+  localparam int unsigned CTR_IDX_W = PAGE_IDX_W - 1;
+  localparam int unsigned CTR_EXT_ENTRIES = 14;
+  localparam int unsigned CTR_HIGH_W = 6;
+  localparam int unsigned CTR_EXT_W = 1 + LINE_IN_PAGE_W + CTR_HIGH_W;
+
   // Cipher widths
   localparam int unsigned BLOCK_W = 128;
   localparam int unsigned KEY_W = 128;
@@ -41,17 +48,16 @@ package ume_pkg;
   localparam int unsigned TREE_ARITY = 8;
   localparam int unsigned TREE_DRAM_LEVELS = 5;
   localparam int unsigned TREE_LEVEL_W = 3;
-  localparam int unsigned L6_NODES = 16;
-  localparam int unsigned L7_NODES = 2;
-  localparam int unsigned ROOT_ENTRIES = 2;
-  localparam int unsigned NODE_IDX_W = PAGE_IDX_W - 3;
+  localparam int unsigned L6_NODES = 8;
+  localparam int unsigned ROOT_ENTRIES = 8;
+  localparam int unsigned NODE_IDX_W = CTR_IDX_W - 3;
 
   // Metadata layout, byte offsets from the metadata base
   localparam logic [ADDR_W-1:0] META_MAC_OFS = 40'h00_0000_0000;
   localparam logic [ADDR_W-1:0] META_CTR_OFS = 40'h00_8000_0000;
-  localparam logic [ADDR_W-1:0] META_NODE_OFS = 40'h00_9000_0000;
-  localparam int unsigned META_LEVEL_SHIFT = 25;
-  localparam logic [ADDR_W-1:0] META_SPAN = 40'h00_A000_0000;
+  localparam logic [ADDR_W-1:0] META_NODE_OFS = 40'h00_8800_0000;
+  localparam int unsigned META_LEVEL_SHIFT = 24;
+  localparam logic [ADDR_W-1:0] META_SPAN = 40'h00_8E00_0000;
 
   // Unit sizes, reduced for proofs and models
   localparam int unsigned RD_ENTRIES = 32;
@@ -84,13 +90,32 @@ package ume_pkg;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
   typedef logic [PAGE_IDX_W-1:0] page_idx_t;
   typedef logic [TREE_LEVEL_W-1:0] level_t;
+  typedef logic [CTR_IDX_W-1:0] ctr_idx_t;
+  typedef logic [CTR_HIGH_W-1:0] ctr_high_t;
+  typedef logic [LINES_PER_PAGE-1:0][MINOR_W-1:0] page_minors_t;
 
+  // Page entry of a counter line, bits 131:0 for page 2g and 263:132 for 2g+1
   typedef struct packed {
-    logic [LINES_PER_PAGE-1:0][MINOR_W-1:0] minor;
-    logic [2:0] reserved;
+    logic [LINES_PER_PAGE-1:0] written;
+    minor_t base;
     key_id_t key_id;
     major_t major;
-  } ctr_block_t;
+  } ctr_page_t;
+
+  // Extension entry, free while its high field is zero
+  typedef struct packed {
+    logic page;
+    logic [LINE_IN_PAGE_W-1:0] line;
+    ctr_high_t high;
+  } ctr_ext_t;
+
+  localparam int unsigned CTR_USED_W = PAGES_PER_CTR * $bits(ctr_page_t) + CTR_EXT_ENTRIES * CTR_EXT_W;
+
+  typedef struct packed {
+    logic [LINE_BITS-CTR_USED_W-1:0] zero;
+    ctr_ext_t [CTR_EXT_ENTRIES-1:0] ext;
+    ctr_page_t [PAGES_PER_CTR-1:0] entry;
+  } ctr_line_t;
 
   typedef struct packed {
     logic [TREE_ARITY-1:0][MAC_W-1:0] entry;
@@ -118,7 +143,7 @@ package ume_pkg;
   localparam logic [31:0] ID_VALUE = 32'h554D_4501;
 
   // Statistics counters, one register each from REG_STAT_BASE
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     STAT_RD_LINES,
     STAT_WR_LINES,
     STAT_PASS_LINES,
@@ -132,7 +157,10 @@ package ume_pkg;
     STAT_META_WR_LINES,
     STAT_REFUSED,
     STAT_DN_ERRORS,
-    STAT_OVERFLOWS,
+    STAT_OVF_LIMIT,
+    STAT_OVF_FULL,
+    STAT_REBASES,
+    STAT_UNEVEN,
     STAT_COUNT
   } stat_e;
 
@@ -325,8 +353,8 @@ package ume_pkg;
   typedef struct packed {
     logic [JOB_W-1:0] tag;
     walk_op_e op;
-    page_idx_t page;
-    ctr_block_t block;
+    ctr_idx_t index;
+    ctr_line_t block;
   } walk_req_t;
 
   typedef struct packed {
@@ -339,12 +367,19 @@ package ume_pkg;
   // Initialization to walker: a finished child MAC to carry up the tree
   typedef struct packed {
     level_t level;
-    page_idx_t index;
+    ctr_idx_t index;
     mac_t mac;
   } init_walk_t;
 
+  // Initialization to counter cache: rewrite one page entry of an edge line
+  typedef struct packed {
+    page_idx_t page;
+    key_id_t key_id;
+    major_t major;
+  } ctr_edge_t;
+
   // Region of an initialization command, per tree level from 0 (counter
-  // blocks) to 7: the items wholly inside lie in [lo, hi)
+  // lines) to 7: the items wholly inside lie in [lo, hi)
   typedef struct packed {
     logic [7:0][WIN_PAGES_W-1:0] lo;
     logic [7:0][WIN_PAGES_W-1:0] hi;
@@ -398,7 +433,9 @@ package ume_pkg;
   // Counter cache to re-encryption
   typedef struct packed {
     page_idx_t page;
-    ctr_block_t old_block;
+    key_id_t key_id;
+    major_t old_major;
+    page_minors_t old_minor;
     major_t new_major;
   } reenc_req_t;
 
@@ -440,14 +477,36 @@ package ume_pkg;
     return page_base(meta_base) + META_MAC_OFS + offset;
   endfunction
 
-  function automatic logic [ADDR_W-1:0] ctr_block_addr(input logic [PAGE_ADDR_W-1:0] meta_base,
-                                                       input page_idx_t page);
+  function automatic logic [ADDR_W-1:0] ctr_line_addr(input logic [PAGE_ADDR_W-1:0] meta_base,
+                                                      input ctr_idx_t index);
     logic [ADDR_W-1:0] offset;
-    offset = ADDR_W'(page) << LINE_OFS_W;
+    offset = ADDR_W'(index) << LINE_OFS_W;
     return page_base(meta_base) + META_CTR_OFS + offset;
   endfunction
 
-  // Level 1 to 7, index within the level
+  function automatic ctr_idx_t ctr_index(input page_idx_t page);
+    return ctr_idx_t'(page >> 1);
+  endfunction
+
+  // Delta of line i of one page of a counter line: {high of its entry, written bit}
+  function automatic minor_t ctr_delta(input ctr_line_t ctr, input logic page_sel,
+                                       input logic [LINE_IN_PAGE_W-1:0] line);
+    ctr_high_t high;
+    high = '0;
+    for (int j = 0; j < CTR_EXT_ENTRIES; j++) begin
+      if ((ctr.ext[j].high != '0) && (ctr.ext[j].page == page_sel) && (ctr.ext[j].line == line)) begin
+        high = ctr.ext[j].high;
+      end
+    end
+    return {high, ctr.entry[page_sel].written[line]};
+  endfunction
+
+  function automatic minor_t ctr_minor(input ctr_line_t ctr, input logic page_sel,
+                                       input logic [LINE_IN_PAGE_W-1:0] line);
+    return ctr.entry[page_sel].base + ctr_delta(ctr, page_sel, line);
+  endfunction
+
+  // Level 1 to 6, index within the level
   function automatic logic [ADDR_W-1:0] node_addr(input logic [PAGE_ADDR_W-1:0] meta_base,
                                                   input level_t level,
                                                   input logic [NODE_IDX_W-1:0] index);

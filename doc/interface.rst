@@ -495,6 +495,17 @@ re-encryption of the page's other 63 lines (see `Counters and keys`_). The
 written line is encrypted under the new major with minor 0. The other page of
 the line is not changed.
 
+Increments take effect in the order in which the counter cache takes them.
+For increments of one line this is their acceptance order (see
+`Same-line order`_). Between lines whose writes are in flight at the same time
+the order is free, and it decides which free entry a line takes and, for the
+entries-full cause, which of those writes overflows. Every minor is the same
+in every order, because the minor of a line always equals the number of its
+writes since its page's major last changed, so a read returns the same data
+whatever the order. The testbench must accept every such order, or write the
+lines one at a time where it checks a counter line's bits or which write
+overflows.
+
 Whole-page write passes keep a page flat: each pass rebases once, at its last
 write. A page that is only written in whole passes overflows at the first write
 of its 128th pass, as a minor of 7 bits would. A line written 127 times more

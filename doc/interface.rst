@@ -499,10 +499,10 @@ Increments take effect in the order in which the counter cache takes them.
 For increments of one line this is their acceptance order (see
 `Same-line order`_). Between lines whose writes are in flight at the same time
 the order is free, and it decides which free entry a line takes and, for the
-entries-full cause, which of those writes overflows. Every minor is the same
-in every order, because the minor of a line always equals the number of its
-writes since its page's major last changed, so a read returns the same data
-whatever the order. The testbench must accept every such order, or write the
+entries-full cause, which of those writes overflows. Short of such an
+overflow, every minor is the same in every order, because the minor of a line
+equals the number of its writes since its page's major last changed, and a
+read returns the same data whatever the order. The testbench must accept every such order, or write the
 lines one at a time where it checks a counter line's bits or which write
 overflows.
 

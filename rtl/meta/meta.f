@@ -4,6 +4,7 @@ rtl/meta/ume_meta_wbuf.sv
 rtl/meta/ume_meta_lru.sv
 rtl/meta/ume_meta_inv_sweep.sv
 rtl/meta/ume_meta_flush_sweep.sv
+rtl/meta/ume_ctr_update.sv
 rtl/meta/ume_meta_exec.sv
 rtl/meta/ume_meta_install.sv
 rtl/meta/ume_ctr_busy.sv

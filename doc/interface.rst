@@ -1662,7 +1662,7 @@ lines reach the tracker, however late. As seen at the ports:
 A refused write line's beats are accepted and dropped, and its counter is not
 changed. The refusal is needed because an increment made after the command's
 wait would fetch the region's old counter line after the command has dropped
-it, and its write-back would later overwrite the new block.
+it, and its write-back would later overwrite the new line.
 
 The command does not wait for two kinds of request accepted before
 ``STATUS.INIT_BUSY`` rose, because each may itself wait for W beats or for the
@@ -1841,12 +1841,12 @@ outcomes.
    fetches them again. The tracker applies this before it accepts the next
    counter response for that page.
 #. A request whose counter line has an open MSHR joins that MSHR, even when
-   the block is already installed, so the waiters of a block are answered in
+   the line is already installed, so the waiters of a line are answered in
    arrival order. The MSHR stays open until its last waiter has been answered,
-   and until then the block is never chosen as a victim.
+   and until then the line is never chosen as a victim.
 #. The compare stage of the counter cache decides hit, data and MSHR join on
-   the block as the operations ahead of it leave it, including an operation
-   that wrote the block in the previous cycle.
+   the line as the operations ahead of it leave it, including an operation
+   that wrote the line in the previous cycle.
 #. A fetch of a counter line or node that has been evicted waits until its
    write-back has been acknowledged and no update walk, queued or running,
    still carries its MAC to its parent.
@@ -1881,9 +1881,9 @@ filled first, the lowest-numbered one.
      - Victim when the set is full
    * - Counter
      - 64 x 8
-     - ``p mod 64`` for page p
-     - The least recently used way whose block has no waiters left to answer
-       and whose page is not under re-encryption.
+     - ``g mod 64`` for counter line g
+     - The least recently used way whose line has no waiters left to answer
+       and neither of whose pages is under re-encryption.
    * - MAC
      - 32 x 8
      - ``(w >> 3) mod 32`` for window line w
@@ -1896,9 +1896,9 @@ filled first, the lowest-numbered one.
 
 The node cache folds the level into the set, so the nodes of one set differ
 from level to level. Level-2 node 0, for example, is in set 2 together with
-level-1 nodes 3, 35, 67 and so on (pages 24 to 31 plus multiples of 256) and
+level-1 nodes 3, 35, 67 and so on (pages 48 to 63 plus multiples of 512) and
 level-3 node 1. Once set 2 is full, any eight fills of it evict every node it
-held, so reading line 0 of eight pages 24 + 256m whose level-1 nodes are not
+held, so reading line 0 of eight pages 48 + 512m whose level-1 nodes are not
 cached evicts level-2 node 0. Fills of other sets never do.
 
 Every answer and every install counts as a use for LRU. The counter cache keeps
@@ -1939,7 +1939,7 @@ the commit engine waits for at most F write-backs. A flush also takes places,
 and the bound holds for walks that do not overlap a flush.
 
 A node check waits in the cycle in which an update walk writes a node in the
-node cache, and while an update walk waits to write level 6 or 7. The second
+node cache, and while an update walk waits to write level 6. The second
 wait lasts one cycle plus one for each root write that goes first. The
 waiting write and those root writes each take a slot other than the verify
 walk's, so one check waits at most (walk slots - 1) cycles.
@@ -1954,10 +1954,11 @@ write, one tree MAC and, when the parent is not cached, one verified fetch
 bounded by V, after a wait of at most (``DN_RETRIES`` + 1) x W for the
 parent's own write-back. The walker hashes one updated node at a time, so with
 U update walks in the walker the last one finishes within
-7 x U x (P + 5 + H + V + (``DN_RETRIES`` + 1) x W) + U - 1 cycles, which is
-280R + 1400W + 112H + 28959 at the built sizes with all eight slots taken.
-The last term is one cycle for the root write of each other walk, because a
-write of level 6 or 7 that waits while a root write goes first also holds back
+6 x U x (P + 5 + H + V + (``DN_RETRIES`` + 1) x W) + U - 1 cycles, which is
+240R + 1200W + 96H + 24823 at the built sizes with all eight slots taken. The
+six steps are levels 1 to 5 and level 6. The last term is one cycle for the
+root write of each other walk, because a write of level 6 that waits while a
+root write goes first also holds back
 the node-cache writes of the update walks. A flush issues one node-cache
 command per line (256) and then waits for the write-back of at most 256 dirty
 nodes, each within (``DN_RETRIES`` + 1) x W of reaching the master port.
@@ -2219,7 +2220,7 @@ Each step starts when the one before has ended. Every counter line write
 is acknowledged before step 4 begins, and every node write before step 5
 begins. The order within a step is free. The write-backs count in the
 statistics like any other metadata traffic. DRAM then holds every counter
-block, node and MAC line, and they agree with the on-chip tree.
+line, node and MAC line, and they agree with the on-chip tree.
 
 When the engine is locked at the end of step 2, steps 3 to 5 are skipped. A
 lock that arrives during step 3 or 4 ends the write-backs after that step,
@@ -2495,7 +2496,7 @@ The GHASH pass of a line reads beat 0 from its bank and takes beat 1 straight
 from the capture register, which keeps the beat 1 bank at one read per line.
 Cache tag arrays see one read per lookup, which is one per line.
 
-For writes, the counter cache data macro holding the block sees one read and
+For writes, the counter cache data macro holding the line sees one read and
 one write per line, and the write line buffer banks one write and two reads
 (GHASH and downstream). A partial write line also writes its old line into two
 16 x 256 banks and its old pads into four 16 x 128 banks. The old line banks

@@ -44,6 +44,9 @@ module ume_walker_bound_props
   localparam longint unsigned TRIES = DN_RETRIES + 1;
   localparam longint unsigned FILL_WAITS = (MSHRS + WB_DEPTH - 1) / WB_DEPTH;
 
+  // An update walk writes one entry in each DRAM level and in level 6 before the root
+  localparam longint unsigned UPDATE_STEPS = TREE_DRAM_LEVELS + 1;
+
   // DRAM times stated by the testbench, zero while it states none
   longint unsigned stated_read = 0;
   longint unsigned stated_write = 0;
@@ -198,7 +201,8 @@ module ume_walker_bound_props
     verify_time = 5 * (PICK + 5) + TRIES * bound_read + hash_time + 8 * MSHRS + 5 * (SLOTS - 1) +
         12 + FILL_WAITS * TRIES * bound_write;
     verify_bound = 2 * verify_time + TRIES * bound_write;
-    update_bound = 7 * SLOTS * (PICK + 5 + hash_time + verify_time + TRIES * bound_write) + SLOTS - 1;
+    update_bound = UPDATE_STEPS * SLOTS * (PICK + 5 + hash_time + verify_time + TRIES * bound_write) +
+        SLOTS - 1;
   end
 
   // Walks open by tag, timed until the lock

@@ -80,6 +80,18 @@ module hwm_formal
     past_value_r <= any_hwm_value;
   end
 
+  // Highest of the held mark and every major raised in the last cycle
+  major_t highest;
+
+  always_comb begin
+    highest = past_hwm_r;
+    for (int m = 0; m < 2; m++) begin
+      if (past_valid_r[m] && (past_value_r[m] > highest)) begin
+        highest = past_value_r[m];
+      end
+    end
+  end
+
   // The mark never falls outside a cold reset, and takes every raised major
   always_ff @(posedge clk) begin
     if (cold_rst_n && past_live_r) begin
@@ -90,6 +102,13 @@ module hwm_formal
       if (past_valid_r[1]) begin
         assert (hwm >= past_value_r[1]);
       end
+    end
+  end
+
+  // A major is taken only where it is higher than the mark and every other one
+  always_ff @(posedge clk) begin
+    if (cold_rst_n && past_live_r) begin
+      assert (hwm == highest);
     end
   end
 

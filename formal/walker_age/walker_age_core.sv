@@ -9,8 +9,8 @@ module walker_age_core
     input logic rst_n,
     input logic any_walk_valid,
     input logic any_walk_tag,
-    input logic [3:0] any_walk_page,
-    input ctr_block_t any_walk_block,
+    input logic [3:0] any_walk_index,
+    input ctr_line_t any_walk_block,
     input tree_node_t any_top_node,
     input logic [PAGE_ADDR_W-1:0] any_meta_base,
     input logic [DATA_W-1:0] any_dn_data,
@@ -64,7 +64,7 @@ module walker_age_core
   assign walk_req = '{
           tag: JOB_W'(any_walk_tag),
           op: AGE_UPDATE ? WALK_UPDATE : WALK_VERIFY,
-          page: page_idx_t'(any_walk_page),
+          index: ctr_idx_t'(any_walk_index),
           block: any_walk_block
       };
 

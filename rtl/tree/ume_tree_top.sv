@@ -55,11 +55,8 @@ module ume_tree_top
 
   localparam level_t LEVEL_ROOT = 3'd0;
   localparam level_t LEVEL_6 = 3'd6;
-  localparam level_t LEVEL_7 = 3'd7;
-  localparam int unsigned L7_IDX_W = $clog2(L7_NODES);
 
   tree_node_t [L6_NODES-1:0] level6_r;
-  tree_node_t [L7_NODES-1:0] level7_r;
   mac_t [ROOT_ENTRIES-1:0] root_r;
   major_t hwm_r;
   logic tree_valid_r;
@@ -73,7 +70,6 @@ module ume_tree_top
     o_rd_node = '0;
     case (i_rd_level)
       LEVEL_6: o_rd_node = level6_r[i_rd_index];
-      LEVEL_7: o_rd_node = level7_r[L7_IDX_W'(i_rd_index)];
       default: begin
         for (int r = 0; r < ROOT_ENTRIES; r++) begin
           o_rd_node.entry[r] = mac_to_lanes(root_r[r]);
@@ -89,7 +85,6 @@ module ume_tree_top
     if (i_init_valid) begin
       case (i_init_level)
         LEVEL_6: level6_r[i_init_index] <= i_init_node;
-        LEVEL_7: level7_r[L7_IDX_W'(i_init_index)] <= i_init_node;
         LEVEL_ROOT: begin
           for (int r = 0; r < ROOT_ENTRIES; r++) begin
             root_r[r] <= lanes_to_mac(i_init_node.entry[r]);
@@ -101,8 +96,7 @@ module ume_tree_top
     if (i_wr_valid) begin
       case (i_wr_level)
         LEVEL_6: level6_r[i_wr_index].entry[i_wr_entry] <= mac_to_lanes(i_wr_mac);
-        LEVEL_7: level7_r[L7_IDX_W'(i_wr_index)].entry[i_wr_entry] <= mac_to_lanes(i_wr_mac);
-        LEVEL_ROOT: root_r[i_wr_entry[0]] <= i_wr_mac;
+        LEVEL_ROOT: root_r[i_wr_entry] <= i_wr_mac;
         default: ;
       endcase
     end
@@ -236,12 +230,21 @@ module ume_tree_top
 
   property p_walker_level;
     @(posedge i_clk) disable iff (!i_cold_rst_n)
-      i_wr_valid |-> (i_wr_level inside {LEVEL_ROOT, LEVEL_6, LEVEL_7});
+      i_wr_valid |-> (i_wr_level inside {LEVEL_ROOT, LEVEL_6});
   endproperty
   a_walker_level :
   assert property (p_walker_level);
 
   a_mark_take_onehot :
   assert property (@(posedge i_clk) disable iff (!i_cold_rst_n) $onehot0(mark_take));
+
+  a_mark_take_higher :
+  assert property (@(posedge i_clk) disable iff (!i_cold_rst_n) (mark_take != '0) |-> (hwm_nxt > hwm_r));
+
+  // Sizes
+  initial begin
+    if (ROOT_ENTRIES != L6_NODES) $error("the root must hold one entry per level-6 node");
+    if (ROOT_ENTRIES != TREE_ARITY) $error("root entries are addressed like node entries");
+  end
 
 endmodule

@@ -43,7 +43,7 @@ module ume_walk_drop
     o_init_busy = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       if ((i_slot[s].state != SLOT_IDLE) && (i_slot[s].op != WALK_FLUSH) && span_inside(
-              i_span, i_slot[s].level, i_slot[s].index
+              i_span, i_slot[s].level, page_idx_t'(i_slot[s].index)
           )) begin
         span_busy = 1'b1;
       end

@@ -75,7 +75,7 @@ module ume_walk_entries
     // Expected MACs that an update rewrote
     input logic      [1:0] i_overwrite_valid,
     input level_t    [1:0] i_overwrite_level,
-    input page_idx_t [1:0] i_overwrite_index,
+    input ctr_idx_t  [1:0] i_overwrite_index,
     input mac_t      [1:0] i_overwrite_mac,
     input logic            i_overwrite_hold,
 

@@ -67,7 +67,7 @@ package ume_walk_pkg;
     walk_op_e op;
     logic [JOB_W-1:0] tag;
     level_t level;
-    page_idx_t index;
+    ctr_idx_t index;
     logic hash_busy;
     logic mac_valid;
     mac_t mac;

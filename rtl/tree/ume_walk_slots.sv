@@ -26,7 +26,7 @@ module ume_walk_slots
     output logic       o_init_ready,
     input  init_walk_t i_init_walk,
 
-    // Counter blocks and updated nodes for the hash engine
+    // Counter lines and updated nodes for the hash engine
     output logic              o_block_valid,
     input  logic              i_block_ready,
     output logic  [JOB_W-1:0] o_block_job,
@@ -74,7 +74,7 @@ module ume_walk_slots
     // Expected MACs that an update rewrote
     output logic      [1:0] o_overwrite_valid,
     output level_t    [1:0] o_overwrite_level,
-    output page_idx_t [1:0] o_overwrite_index,
+    output ctr_idx_t  [1:0] o_overwrite_index,
     output mac_t      [1:0] o_overwrite_mac,
     output logic            o_overwrite_hold,
 
@@ -106,7 +106,7 @@ module ume_walk_slots
 );
 
   localparam level_t TOP_LEVEL = level_t'(LEVELS);
-  localparam level_t LEVEL_LAST = TOP_LEVEL + 3'd2;
+  localparam level_t LEVEL_LAST = TOP_LEVEL + 3'd1;
   localparam level_t LEVEL_ROOT = 3'd0;
 
   slot_t [SLOTS-1:0] slot_r, slot_nxt;
@@ -157,7 +157,7 @@ module ume_walk_slots
     for (int s = 0; s < SLOTS; s++) begin
       if ((slot_r[s].op == WALK_UPDATE) &&
           (slot_r[s].state inside {SLOT_UP_HASH, SLOT_UP_WRITE, SLOT_UP_WRITE_WAIT, SLOT_UP_FETCH}) &&
-          (slot_r[s].level == i_lookup_level) && (slot_r[s].index == page_idx_t'(i_lookup_index))) begin
+          (slot_r[s].level == i_lookup_level) && (slot_r[s].index == ctr_idx_t'(i_lookup_index))) begin
         o_lookup_held = 1'b1;
       end
     end
@@ -206,7 +206,7 @@ module ume_walk_slots
   logic top_pick;
   logic top_root;
   level_t top_slot_level;
-  page_idx_t top_slot_index;
+  ctr_idx_t top_slot_index;
   mac_t top_slot_mac;
 
   always_comb begin
@@ -243,7 +243,7 @@ module ume_walk_slots
     if (top_pick) begin
       o_top_level = top_root ? LEVEL_ROOT : top_slot_level + 1'b1;
       o_top_index = TOP_IDX_W'(top_slot_index >> 3);
-      o_top_entry = top_root ? {2'b00, top_slot_index[0]} : top_slot_index[2:0];
+      o_top_entry = top_slot_index[2:0];
       o_top_mac   = top_slot_mac;
     end
   end
@@ -254,19 +254,18 @@ module ume_walk_slots
   assign o_overwrite_hold = o_overwrite_valid[0] ||
       ((|top_below_root) && !update_valid_r && !update_reserved_r);
 
-  // Keep the on-chip node addresses ready, because an update walk that climbs
-  // to level 6 or 7 has no time left for the metadata base add.
-  line_addr_t level6_line_r, level7_line_r;
+  // Keep the on-chip node address ready, because an update walk that climbs
+  // to level 6 has no time left for the metadata base add.
+  line_addr_t level6_line_r;
 
   always_ff @(posedge i_clk) begin
-    level6_line_r <= line_addr_t'(node_addr(i_meta_base, TOP_LEVEL + 3'd1, '0) >> LINE_OFS_W);
-    level7_line_r <= line_addr_t'(node_addr(i_meta_base, LEVEL_LAST, '0) >> LINE_OFS_W);
+    level6_line_r <= line_addr_t'(node_addr(i_meta_base, LEVEL_LAST, '0) >> LINE_OFS_W);
   end
 
   always_comb begin
     logic [1:0] kill_valid;
     level_t [1:0] kill_level;
-    page_idx_t [1:0] kill_index;
+    ctr_idx_t [1:0] kill_index;
     logic [1:0][SLOTS-1:0] kill_self;
     logic [SLOT_W-1:0] top_id;
     logic [SLOT_W-1:0] slot_id;
@@ -338,7 +337,7 @@ module ume_walk_slots
       slot_nxt[slot_id].token = 1'b0;
       slot_nxt[slot_id].level = i_lookup_level;
       slot_nxt[slot_id].line_addr = i_lookup_line_addr;
-      slot_nxt[slot_id].index = page_idx_t'(i_lookup_index);
+      slot_nxt[slot_id].index = ctr_idx_t'(i_lookup_index);
       slot_nxt[slot_id].state = SLOT_UP_HASH;
       slot_nxt[slot_id].hash_busy = 1'b1;
       slot_nxt[slot_id].mac_valid = 1'b0;
@@ -348,7 +347,7 @@ module ume_walk_slots
       end
       kill_valid[0] = 1'b1;
       kill_level[0] = i_lookup_level;
-      kill_index[0] = page_idx_t'(i_lookup_index);
+      kill_index[0] = ctr_idx_t'(i_lookup_index);
       kill_self[0] = SLOTS'(1) << slot_id;
       o_overwrite_valid[0] = 1'b1;
       o_overwrite_level[0] = slot_r[slot_id].level;
@@ -375,8 +374,7 @@ module ume_walk_slots
         slot_nxt[s].state = SLOT_DONE;
       end else if (top_grant[s]) begin
         slot_nxt[s].level = slot_r[s].level + 1'b1;
-        slot_nxt[s].line_addr = ((slot_r[s].level == TOP_LEVEL) ? level6_line_r : level7_line_r) |
-            line_addr_t'(TOP_IDX_W'(slot_r[s].index >> 3));
+        slot_nxt[s].line_addr = level6_line_r | line_addr_t'(TOP_IDX_W'(slot_r[s].index >> 3));
         slot_nxt[s].index = slot_r[s].index >> 3;
         slot_nxt[s].state = SLOT_UP_HASH;
         slot_nxt[s].hash_busy = 1'b1;
@@ -433,7 +431,7 @@ module ume_walk_slots
       end
     end
 
-    // Overwrite expected MACs of counter blocks whose entry an update rewrote
+    // Overwrite expected MACs of counter lines whose entry an update rewrote
     for (int k = 0; k < 2; k++) begin
       for (int s = 0; s < SLOTS; s++) begin
         if (o_overwrite_valid[k] && (o_overwrite_level[k] == 3'd0) && (slot_r[s].state == SLOT_CHECK) &&
@@ -443,7 +441,7 @@ module ume_walk_slots
       end
     end
 
-    // Check counter blocks and retire slots
+    // Check counter lines and retire slots
     for (int s = 0; s < SLOTS; s++) begin
       overwrite_hit = 1'b0;
       for (int k = 0; k < 2; k++) begin
@@ -522,9 +520,9 @@ module ume_walk_slots
       slot_nxt[slot_id] = '0;
       slot_nxt[slot_id].op = i_walk_req.op;
       slot_nxt[slot_id].tag = i_walk_req.tag;
-      slot_nxt[slot_id].index = i_walk_req.page;
+      slot_nxt[slot_id].index = i_walk_req.index;
       slot_nxt[slot_id].line_addr =
-          line_addr_t'(ctr_block_addr(i_meta_base, i_walk_req.page) >> LINE_OFS_W);
+          line_addr_t'(ctr_line_addr(i_meta_base, i_walk_req.index) >> LINE_OFS_W);
       case (i_walk_req.op)
         WALK_VERIFY: begin
           slot_nxt[slot_id].state = SLOT_LOOKUP;

@@ -107,7 +107,7 @@ module ume_walker
   logic [LEVELS:0] verify_ok_r;
   logic acquired_r, acquired_nxt;
 
-  // Lines waiting for the hash engine: walk blocks, updated nodes, fetched nodes
+  // Lines waiting for the hash engine: counter lines, updated nodes, fetched nodes
   logic block_valid;
   logic [JOB_W-1:0] block_job;
   line_t block_line;
@@ -306,8 +306,8 @@ module ume_walker
   end
 
   // Address of a node that misses, kept with its entry
-  // The level and index only reach bit 27 of the node offset, so the add is
-  // split into 22 low bits and a precomputed choice of the bits above.
+  // The level and index only reach bit 26 of the node offset, so the add is
+  // split into 21 low bits and a precomputed choice of the bits above.
   localparam int unsigned LOW_W = META_LEVEL_SHIFT + TREE_LEVEL_W - LINE_OFS_W;
   localparam logic [ADDR_W-1:0] LEVEL_ONE = ADDR_W'(1) << META_LEVEL_SHIFT;
 
@@ -444,7 +444,7 @@ module ume_walker
   logic [NODE_IDX_W-1:0] top_read_index;
   logic [1:0] overwrite_valid;
   level_t [1:0] overwrite_level;
-  page_idx_t [1:0] overwrite_index;
+  ctr_idx_t [1:0] overwrite_index;
   mac_t [1:0] overwrite_mac;
   logic overwrite_hold;
 

@@ -84,7 +84,6 @@ module tb_tree_top;
 
   // Reference copy of the on-chip levels
   tree_node_t ref_level6[L6_NODES];
-  tree_node_t ref_level7[L7_NODES];
   mac_t ref_root[ROOT_ENTRIES];
 
   function automatic logic [63:0] lanes(input mac_t mac);
@@ -109,7 +108,6 @@ module tb_tree_top;
     @(posedge clk);
     init_valid <= 1'b0;
     if (level == 6) ref_level6[index] = node;
-    else if (level == 7) ref_level7[index] = node;
     else for (int r = 0; r < ROOT_ENTRIES; r++) ref_root[r] = {<<8{node.entry[r]}};
   endtask
 
@@ -123,8 +121,7 @@ module tb_tree_top;
     @(posedge clk);
     wr_valid <= 1'b0;
     if (level == 6) ref_level6[index].entry[entry] = lanes(mac);
-    else if (level == 7) ref_level7[index].entry[entry] = lanes(mac);
-    else ref_root[entry%2] = mac;
+    else ref_root[entry] = mac;
   endtask
 
   task automatic check_levels(input string what);
@@ -133,12 +130,6 @@ module tb_tree_top;
       rd_index <= TOP_IDX_W'(i);
       @(posedge clk);
       check($sformatf("%s: level 6 node %0d", what, i), rd_node === ref_level6[i]);
-    end
-    for (int i = 0; i < L7_NODES; i++) begin
-      rd_level <= 3'd7;
-      rd_index <= TOP_IDX_W'(i);
-      @(posedge clk);
-      check($sformatf("%s: level 7 node %0d", what, i), rd_node === ref_level7[i]);
     end
     rd_level <= 3'd0;
     @(posedge clk);
@@ -161,6 +152,15 @@ module tb_tree_top;
     hwm_valid <= '1;
     hwm_value[0] <= first;
     hwm_value[1] <= second;
+    @(posedge clk);
+    hwm_valid <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic raise_one(input int source, input major_t value);
+    @(posedge clk);
+    hwm_valid[source] <= 1'b1;
+    hwm_value[source] <= value;
     @(posedge clk);
     hwm_valid <= '0;
     @(posedge clk);
@@ -192,22 +192,15 @@ module tb_tree_top;
       for (int e = 0; e < TREE_ARITY; e++) node.entry[e] = {$urandom, $urandom};
       init_write(6, i, node);
     end
-    for (int i = 0; i < L7_NODES; i++) begin
-      for (int e = 0; e < TREE_ARITY; e++) node.entry[e] = {$urandom, $urandom};
-      init_write(7, i, node);
-    end
-    node = '0;
-    node.entry[0] = {$urandom, $urandom};
-    node.entry[1] = {$urandom, $urandom};
+    for (int r = 0; r < ROOT_ENTRIES; r++) node.entry[r] = {$urandom, $urandom};
     init_write(0, 0, node);
     check_levels("after initialization");
 
     $display("tb_tree_top: walker entry writes");
     for (int k = 0; k < 40; k++) begin
       int level;
-      level = $urandom_range(2) == 0 ? 0 : 5 + $urandom_range(1, 2);
-      entry_write(level, (level == 6) ? $urandom_range(L6_NODES - 1) : $urandom_range(L7_NODES - 1),
-                  (level == 0) ? $urandom_range(1) : $urandom_range(7), {$urandom, $urandom});
+      level = $urandom_range(1) == 0 ? 0 : 6;
+      entry_write(level, $urandom_range(L6_NODES - 1), $urandom_range(7), {$urandom, $urandom});
     end
     check_levels("after entry writes");
 
@@ -217,18 +210,18 @@ module tb_tree_top;
     node = '1;
     init_valid <= 1'b1;
     init_level <= 3'd6;
-    init_index <= 4'd9;
+    init_index <= 3'd5;
     init_node <= node;
     wr_valid <= 1'b1;
     wr_level <= 3'd6;
-    wr_index <= 4'd9;
+    wr_index <= 3'd5;
     wr_entry <= 3'd2;
     wr_mac <= 64'h0123_4567_89ab_cdef;
     @(posedge clk);
     init_valid <= 1'b0;
     wr_valid   <= 1'b0;
-    ref_level6[9] = node;
-    ref_level6[9].entry[2] = lanes(64'h0123_4567_89ab_cdef);
+    ref_level6[5] = node;
+    ref_level6[5].entry[2] = lanes(64'h0123_4567_89ab_cdef);
     check_levels("after a same-cycle write");
 
     $display("tb_tree_top: high-water mark");
@@ -251,6 +244,28 @@ module tb_tree_top;
     check("high-water mark takes two equal marks", hwm == 55'd1800);
     raise_two(55'd5, 55'd1799);
     check("high-water mark keeps the maximum over two marks", hwm == 55'd1800);
+
+    // Every source alone: a lower major leaves the mark, a higher one raises it
+    for (int m = 0; m < MARKS; m++) begin
+      major_t held;
+      held = hwm;
+      raise_one(m, held - 55'd1);
+      check($sformatf("source %0d below the mark leaves it", m), hwm == held);
+      raise_one(m, 55'd0);
+      check($sformatf("source %0d at zero leaves the mark", m), hwm == held);
+      raise_one(m, held);
+      check($sformatf("source %0d equal to the mark leaves it", m), hwm == held);
+      raise_one(m, held + 55'd7);
+      check($sformatf("source %0d above the mark raises it", m), hwm == held + 55'd7);
+    end
+
+    // A lower major beside a higher one, from either source
+    raise_two(55'd1900, 55'd2);
+    check("higher first mark beside a low second", hwm == 55'd1900);
+    raise_two(55'd3, 55'd1950);
+    check("higher second mark beside a low first", hwm == 55'd1950);
+    raise_two(55'd1940, 55'd1945);
+    check("two marks below the held one leave it", hwm == 55'd1950);
 
     $display("tb_tree_top: flags");
     pulse_flags(1'b1, 1'b1, 1'b0);
@@ -305,7 +320,7 @@ module tb_tree_top;
     rst_n <= 1'b1;
     @(posedge clk);
     check("warm reset without clean drops tree-valid", !tree_valid);
-    check("warm reset keeps lock, log and mark", locked && log_valid && hwm == 55'd1800);
+    check("warm reset keeps lock, log and mark", locked && log_valid && hwm == 55'd1950);
     check_levels("after warm reset");
     pulse_flags(1'b1, 1'b1, 1'b0);
     @(posedge clk);

@@ -13,6 +13,7 @@ module tb_walker_env
 );
 
   localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
+  localparam int unsigned ON_CHIP_LEVEL = TREE_DRAM_LEVELS + 1;
   localparam int unsigned MAX_WALK_CYCLES = 4000;
   localparam int unsigned MAX_TEST_CYCLES = 100000;
   localparam int unsigned MAX_ERRORS = 20;
@@ -192,15 +193,17 @@ module tb_walker_env
   // Expected images from the generator
   key_t tree_key;
   logic [WIN_PAGES_W-1:0] win_pages;
+  int ctr_lines;
+  int far_lines[$];
   line_t base_ctr[int];
   line_t final_ctr[int];
   line_t base_node[int];
   line_t final_node[int];
   logic [ADDR_W-1:0] ctr_addr[int];
   logic [ADDR_W-1:0] node_address[int];
-  mac_t base_root[2];
-  mac_t final_root[2];
-  int update_page[$];
+  mac_t base_root[ROOT_ENTRIES];
+  mac_t final_root[ROOT_ENTRIES];
+  int update_index[$];
   line_t update_line[$];
 
   function automatic int node_key(input int level, input int index);
@@ -211,7 +214,7 @@ module tb_walker_env
     int file;
     string kind;
     string comment;
-    int page, level, index;
+    int ctr_index, level, index;
     logic [ADDR_W-1:0] addr;
     line_t line;
     mac_t mac;
@@ -223,12 +226,12 @@ module tb_walker_env
         file, "%s", kind
     ) == 1) begin
       case (kind)
-        "K": void'($fscanf(file, "%h %h %h", tree_key, base, win_pages));
+        "K": void'($fscanf(file, "%h %h %h %h", tree_key, base, win_pages, ctr_lines));
         "C": begin
-          void'($fscanf(file, "%h %h %h", page, addr, line));
-          ctr_addr[page] = addr;
-          if (is_final) final_ctr[page] = line;
-          else base_ctr[page] = line;
+          void'($fscanf(file, "%h %h %h", ctr_index, addr, line));
+          ctr_addr[ctr_index] = addr;
+          if (is_final) final_ctr[ctr_index] = line;
+          else base_ctr[ctr_index] = line;
         end
         "N": begin
           void'($fscanf(file, "%d %h %h %h", level, index, addr, line));
@@ -252,15 +255,15 @@ module tb_walker_env
     int file;
     string kind;
     string comment;
-    int page;
+    int ctr_index;
     line_t line;
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
     void'($fgets(comment, file));
     while ($fscanf(
-        file, "%s %h %h", kind, page, line
+        file, "%s %h %h", kind, ctr_index, line
     ) == 3) begin
-      update_page.push_back(page);
+      update_index.push_back(ctr_index);
       update_line.push_back(line);
     end
     $fclose(file);
@@ -294,7 +297,7 @@ module tb_walker_env
 
   // Hold update MACs of on-chip levels so that a root write and an update
   // write below it become ready in one cycle. Root MACs are held, then the
-  // level 5 and 6 MACs of higher slots and the MACs of node entries.
+  // level-5 MACs of higher slots and the MACs of node entries.
   bit meet_mode = 1'b0;
   int meet_released = 0;
   longint unsigned meet_since = 0;
@@ -318,11 +321,11 @@ module tb_walker_env
     if (job[JOB_W-1-:2] == 2'b00) begin
       slot = int'(job[JOB_W-3:0]);
       if (u_walker.slot_r[slot].op != WALK_UPDATE) return;
-      if (u_walker.slot_r[slot].level == 3'd7) begin
+      if (u_walker.slot_r[slot].level == 3'(ON_CHIP_LEVEL)) begin
         item.meet = 1'b1;
         item.root = 1'b1;
         item.slot = slot;
-      end else if ((u_walker.slot_r[slot].level inside {3'd5, 3'd6}) && root_held_below(slot)) begin
+      end else if ((u_walker.slot_r[slot].level == 3'(TREE_DRAM_LEVELS)) && root_held_below(slot)) begin
         item.meet = 1'b1;
         item.slot = slot;
       end
@@ -633,7 +636,7 @@ module tb_walker_env
         for (int e = 0; e < MSHRS; e++) begin
           if (u_walker.entry_r[e].valid && u_walker.entry_r[e].parent == 3'd4 &&
               u_walker.entry_r[e].level == u_walker.overwrite_level[k] &&
-              u_walker.entry_r[e].index == 19'(u_walker.overwrite_index[k])) begin
+              u_walker.entry_r[e].index == NODE_IDX_W'(u_walker.overwrite_index[k])) begin
             overwrites++;
           end
         end
@@ -665,7 +668,7 @@ module tb_walker_env
     end
   end
 
-  // Node checks held while an update write of level 6 or 7 waits for the
+  // Node checks held while an update write of level 6 waits for the
   // on-chip port, and root writes that go first. The specification allows
   // one cycle plus one for each root write that goes first, at most
   // (walk slots - 1) cycles.
@@ -713,7 +716,7 @@ module tb_walker_env
   bit issuing = 1'b0;
 
   // Threads share the request port, so take turns
-  task automatic issue(input walk_op_e op, input int page, input line_t block, output int tag);
+  task automatic issue(input walk_op_e op, input int ctr_index, input line_t block, output int tag);
     while (issuing) @(posedge clk);
     issuing = 1'b1;
     tag = next_tag;
@@ -724,8 +727,8 @@ module tb_walker_env
     walk_req <= '{
         tag: JOB_W'(tag),
         op: op,
-        page: page_idx_t'(page),
-        block: ctr_block_t'(block)
+        index: ctr_idx_t'(ctr_index),
+        block: ctr_line_t'(block)
     };
     do @(posedge clk); while (!walk_req_ready);
     issued_at[tag] = cycle;
@@ -802,8 +805,8 @@ module tb_walker_env
     end
   endtask
 
-  function automatic line_addr_t ctr_line(input int page);
-    return line_addr_t'(ctr_addr[page] >> LINE_OFS_W);
+  function automatic line_addr_t ctr_line(input int ctr_index);
+    return line_addr_t'(ctr_addr[ctr_index] >> LINE_OFS_W);
   endfunction
 
   function automatic line_addr_t node_line(input int level, input int index);
@@ -812,8 +815,8 @@ module tb_walker_env
 
   task automatic load_dram(input bit use_final);
     mem.delete();
-    for (int page = 0; page < int'(win_pages); page++) begin
-      mem[ctr_line(page)] = use_final ? final_ctr[page] : base_ctr[page];
+    foreach (base_ctr[ctr_index]) begin
+      mem[ctr_line(ctr_index)] = use_final ? final_ctr[ctr_index] : base_ctr[ctr_index];
     end
     foreach (base_node[key]) begin
       if (key / (1 << 20) <= TREE_DRAM_LEVELS) begin
@@ -823,18 +826,16 @@ module tb_walker_env
   endtask
 
   task automatic load_top(input bit use_final);
-    for (int level = 6; level <= 7; level++) begin
-      for (int index = 0; index < ((level == 6) ? L6_NODES : L7_NODES); index++) begin
-        @(posedge clk);
-        init_valid <= 1'b1;
-        init_level <= level_t'(level);
-        init_index <= TOP_IDX_W'(index);
-        if (base_node.exists(node_key(level, index))) begin
-          init_node <= use_final ? final_node[node_key(level, index)] :
-              base_node[node_key(level, index)];
-        end else begin
-          init_node <= '0;
-        end
+    for (int index = 0; index < L6_NODES; index++) begin
+      @(posedge clk);
+      init_valid <= 1'b1;
+      init_level <= level_t'(ON_CHIP_LEVEL);
+      init_index <= TOP_IDX_W'(index);
+      if (base_node.exists(node_key(ON_CHIP_LEVEL, index))) begin
+        init_node <= use_final ? final_node[node_key(ON_CHIP_LEVEL, index)] :
+            base_node[node_key(ON_CHIP_LEVEL, index)];
+      end else begin
+        init_node <= '0;
       end
     end
     @(posedge clk);
@@ -900,40 +901,67 @@ module tb_walker_env
     ) >> (BLOCK_W - MAC_W));
   endfunction
 
-  // Initialization of a region as the engine does it: drop the region's
-  // nodes, write new counter blocks and inside nodes, then send the MACs of
-  // children whose parent straddles the edge. A page just outside and a page
-  // inside are updated first, so a dirty straddling node and a dirty inside
-  // node are in the cache when the drop comes.
+  // Page entry of an initialized page, written to one half of a counter line
+  function automatic line_t init_entry(input line_t line, input int sel, input major_t major,
+                                       input key_id_t key_id);
+    ctr_line_t ctr;
+    ctr = ctr_line_t'(line);
+    ctr.entry[sel] = '{written: '0, base: '0, key_id: key_id, major: major};
+    for (int j = 0; j < CTR_EXT_ENTRIES; j++) begin
+      if (ctr.ext[j].high != '0 && ctr.ext[j].page == 1'(sel)) ctr.ext[j] = '0;
+    end
+    return line_t'(ctr);
+  endfunction
+
+  // Initialization of a region of pages as the engine does it: drop the
+  // region's nodes, write new counter lines and inside nodes, then send the
+  // MACs of children whose parent straddles the edge. The line before the
+  // first inside line and the first inside line are updated first, so a
+  // dirty straddling node and a dirty inside node are in the cache when the
+  // drop comes. An edge line, which holds a region page and a page outside
+  // the region, gets its new page entry and an update walk as the counter
+  // cache's eviction would send.
+  int region_count = 0;
+
   task automatic init_region(input int first, input int count);
     int end_page;
     int tag;
     int tags[$];
-    line_t content[int];
+    int edges[$];
     mac_t macs[int];
     mac_t next_macs[int];
     int walks;
+    major_t major;
+    int lo;
+    int hi;
     longint unsigned start;
     end_page = first + count;
-    $display("%s: initialization walks over pages %0d to %0d", NAME, first, end_page - 1);
+    region_count++;
+    major = major_t'(1000 + region_count);
 
-    // Dirty a straddling node and an inside node
-    if (first > 0) begin
-      final_ctr[first-1] = final_ctr[first-1] ^ (line_t'(1) << 200);
-      issue(WALK_UPDATE, first - 1, final_ctr[first-1], tag);
-      expect_result("update beside the region", tag, 1'b0);
-    end
-    issue(WALK_UPDATE, first, final_ctr[first], tag);
-    expect_result("update inside the region", tag, 1'b0);
-
-    // Drop the region's nodes
+    // Items inside the region, a level-k item covering 2 * 8^k pages
     for (int level = 0; level < 8; level++) begin
-      int step;
-      step = 1 << (3 * level);
+      longint step;
+      step = longint'(2) << (3 * level);
       span.lo[level] = WIN_PAGES_W'((first + step - 1) / step);
       span.hi[level] = WIN_PAGES_W'((end_page == int'(win_pages)) ? (end_page + step - 1) / step :
                                     end_page / step);
     end
+    $display("%s: initialization walks over pages %0d to %0d, counter lines %0d to %0d inside",
+             NAME, first, end_page - 1, int'(span.lo[0]), int'(span.hi[0]) - 1);
+
+    // Dirty a straddling node and an inside node
+    lo = int'(span.lo[0]);
+    hi = int'(span.hi[0]);
+    if (lo > 0) begin
+      final_ctr[lo-1] = final_ctr[lo-1] ^ (line_t'(1) << 200);
+      issue(WALK_UPDATE, lo - 1, final_ctr[lo-1], tag);
+      expect_result("update beside the region", tag, 1'b0);
+    end
+    issue(WALK_UPDATE, lo, final_ctr[lo], tag);
+    expect_result("update inside the region", tag, 1'b0);
+
+    // Drop the region's nodes
     clear_counts();
     @(posedge clk);
     inval <= 1'b1;
@@ -954,14 +982,31 @@ module tb_walker_env
       end
     end
 
-    // New counter blocks, inside nodes built bottom up
-    for (int page = first; page < end_page; page++) begin
-      final_ctr[page] = final_ctr[page] ^ (line_t'(page + 1) << 100);
-      mem[ctr_line(page)] = final_ctr[page];
-      macs[page] = tree_mac(final_ctr[page], ctr_addr[page]);
+    // New page entries of edge lines
+    if (first % 2 == 1) edges.push_back(first / 2);
+    if (end_page % 2 == 1 && end_page < int'(win_pages)) edges.push_back(end_page / 2);
+    foreach (edges[i]) begin
+      for (int sel = 0; sel < 2; sel++) begin
+        if (2 * edges[i] + sel >= first && 2 * edges[i] + sel < end_page) begin
+          final_ctr[edges[i]] = init_entry(final_ctr[edges[i]], sel, major,
+                                           key_id_t'(2 * edges[i] + sel));
+        end
+      end
+    end
+
+    // New counter lines, inside nodes built bottom up
+    for (int index = lo; index < hi; index++) begin
+      final_ctr[index] = '0;
+      for (int sel = 0; sel < 2; sel++) begin
+        if (2 * index + sel < int'(win_pages)) begin
+          final_ctr[index] = init_entry(final_ctr[index], sel, major, key_id_t'(2 * index + sel));
+        end
+      end
+      mem[ctr_line(index)] = final_ctr[index];
+      macs[index] = tree_mac(final_ctr[index], ctr_addr[index]);
     end
     walks = 0;
-    for (int level = 1; level <= 7; level++) begin
+    for (int level = 1; level <= ON_CHIP_LEVEL; level++) begin
       next_macs.delete();
       for (int index = int'(span.lo[level]); index < int'(span.hi[level]); index++) begin
         line_t node;
@@ -969,7 +1014,17 @@ module tb_walker_env
         for (int c = 0; c < 8; c++) begin
           if (macs.exists(8 * index + c)) node[64*c+:64] = mac_to_lanes(macs[8*index+c]);
         end
-        if (level <= TREE_DRAM_LEVELS) mem[node_line(level, index)] = node;
+        if (level <= TREE_DRAM_LEVELS) begin
+          mem[node_line(level, index)] = node;
+        end else begin
+          @(posedge clk);
+          init_valid <= 1'b1;
+          init_level <= level_t'(level);
+          init_index <= TOP_IDX_W'(index);
+          init_node  <= node;
+          @(posedge clk);
+          init_valid <= 1'b0;
+        end
         next_macs[index] = tree_mac(node, node_address[node_key(level, index)]);
       end
       foreach (macs[index]) begin
@@ -978,7 +1033,7 @@ module tb_walker_env
           init_walk_valid <= 1'b1;
           init_walk <= '{
               level: level_t'(level - 1),
-              index: page_idx_t'(index),
+              index: ctr_idx_t'(index),
               mac: macs[index]
           };
           do @(posedge clk); while (!init_walk_ready);
@@ -988,6 +1043,16 @@ module tb_walker_env
       end
       macs = next_macs;
     end
+
+    // Carry inside level-6 nodes into their root entries
+    foreach (macs[index]) begin
+      @(posedge clk);
+      init_walk_valid <= 1'b1;
+      init_walk <= '{level: level_t'(ON_CHIP_LEVEL), index: ctr_idx_t'(index), mac: macs[index]};
+      do @(posedge clk); while (!init_walk_ready);
+      init_walk_valid <= 1'b0;
+      walks++;
+    end
     start = cycle;
     do @(posedge clk); while (init_busy && cycle - start < MAX_WALK_CYCLES);
     if (init_busy) begin
@@ -996,12 +1061,20 @@ module tb_walker_env
     end
     $display("%s: %0d initialization walks, region drop and walks done", NAME, walks);
 
+    // Write back the edge lines
+    foreach (edges[i]) begin
+      mem[ctr_line(edges[i])] = final_ctr[edges[i]];
+      issue(WALK_UPDATE, edges[i], final_ctr[edges[i]], tag);
+      expect_result("update of an edge line", tag, 1'b0);
+    end
+    if (edges.size() != 0) $display("%s: %0d edge lines updated", NAME, edges.size());
+
     // Region and neighbours verify warm, then cold after a flush
     for (int pass = 0; pass < 2; pass++) begin
       tags.delete();
-      for (int page = first - 1; page <= end_page; page++) begin
-        if (page >= 0 && page < int'(win_pages)) begin
-          issue(WALK_VERIFY, page, final_ctr[page], tag);
+      for (int index = lo - 1; index <= hi; index++) begin
+        if (final_ctr.exists(index)) begin
+          issue(WALK_VERIFY, index, final_ctr[index], tag);
           tags.push_back(tag);
         end
       end
@@ -1019,10 +1092,10 @@ module tb_walker_env
   initial begin
     int tag;
     int tags[$];
-    int page;
+    int ctr_index;
     line_t block;
     line_t current[int];
-    int busy_page[int];
+    int busy_index[int];
     int verify_tag;
     int first_tag;
     int old_tags;
@@ -1035,8 +1108,9 @@ module tb_walker_env
     load_image("dv/tests/cases/tree_final.hex", 1'b1);
     load_updates("dv/tests/cases/tree_updates.hex");
     tree_h = aes128_encrypt(tree_key, '0);
-    $display("%s: %0d pages, %0d nodes, %0d updates loaded", NAME, win_pages, base_node.size(),
-             update_page.size());
+    foreach (base_ctr[index]) if (index >= ctr_lines) far_lines.push_back(index);
+    $display("%s: %0d pages, %0d counter lines from 0 and %0d far ones, %0d nodes, %0d updates loaded",
+             NAME, win_pages, ctr_lines, far_lines.size(), base_node.size(), update_index.size());
 
     // State the DRAM's times to the bound checker: the model's longest
     // latency, the one delayed fetch below, and room for ready stalls and
@@ -1052,7 +1126,7 @@ module tb_walker_env
     load_dram(1'b0);
     load_top(1'b0);
 
-    // Verify a cold page up to the on-chip level
+    // Verify a cold counter line up to the on-chip level
     $display("%s: verify walk to the on-chip level", NAME);
     clear_counts();
     latency_min = 60;
@@ -1086,6 +1160,27 @@ module tb_walker_env
       $error("cached verify: %0d DRAM reads", total_reads());
     end
     check_clock_drop("cached verify");
+
+    // Verify a far line, whose chain ends at level-6 node 3 and root entry 3,
+    // then its sibling from the cached level-1 node
+    $display("%s: verify walks under another level-6 node", NAME);
+    clear_counts();
+    issue(WALK_VERIFY, far_lines[0], base_ctr[far_lines[0]], tag);
+    expect_result("far verify", tag, 1'b0);
+    for (int level = 1; level <= TREE_DRAM_LEVELS; level++) begin
+      if (read_count(node_line(level, far_lines[0] >> (3 * level))) != 1) begin
+        errors++;
+        $error("far verify: level %0d node read %0d times", level, read_count(
+               node_line(level, far_lines[0] >> (3 * level))));
+      end
+    end
+    issue(WALK_VERIFY, far_lines[1], base_ctr[far_lines[1]], tag);
+    expect_result("far cached verify", tag, 1'b0);
+    if (total_reads() != TREE_DRAM_LEVELS) begin
+      errors++;
+      $error("far verify: %0d DRAM reads, expected %0d", total_reads(), TREE_DRAM_LEVELS);
+    end
+    check_clock_drop("far verify");
 
     // Parallel walks merge on shared ancestors
     $display("%s: parallel walks merge", NAME);
@@ -1137,6 +1232,22 @@ module tb_walker_env
     end
     mem[node_line(2, 5)] = base_node[node_key(2, 5)];
     check_clock_drop("tampered node");
+
+    // Tampered level-5 node, caught against level-6 node 6
+    $display("%s: tampered level-5 node under level-6 node 6", NAME);
+    walker_reset();
+    ctr_index = far_lines[2];
+    mem[node_line(5, ctr_index >> 15)][300] = !mem[node_line(5, ctr_index >> 15)][300];
+    issue(WALK_VERIFY, ctr_index, base_ctr[ctr_index], tag);
+    expect_result("tampered level-5 node", tag, 1'b1, 3'd6);
+    expect_error("tampered level-5 node", CAUSE_TREE_MAC, 3'd6,
+                 node_address[node_key(5, ctr_index >> 15)]);
+    while (err_seen.size() != 0) begin
+      expect_error("tampered level-5 node again", CAUSE_TREE_MAC, 3'd6,
+                   node_address[node_key(5, ctr_index >> 15)]);
+    end
+    mem[node_line(5, ctr_index >> 15)] = base_node[node_key(5, ctr_index >> 15)];
+    check_clock_drop("tampered level-5 node");
 
     // Downstream read errors: one retried, one persistent
     $display("%s: downstream read errors", NAME);
@@ -1244,8 +1355,8 @@ module tb_walker_env
     fork
       begin
         for (int i = 0; i < 24; i++) begin
-          page = (37 + 53 * i) % int'(win_pages);
-          issue((i % 3 == 2) ? WALK_UPDATE : WALK_VERIFY, page, base_ctr[page], tag);
+          ctr_index = (37 + 53 * i) % ctr_lines;
+          issue((i % 3 == 2) ? WALK_UPDATE : WALK_VERIFY, ctr_index, base_ctr[ctr_index], tag);
           tags.push_back(tag);
           ops.push_back((i % 3 == 2) ? WALK_UPDATE : WALK_VERIFY);
         end
@@ -1296,7 +1407,7 @@ module tb_walker_env
     for (int i = 0; i < old_tags; i++) results.delete((first_tag + i) % 256);
 
     // Present a walk in the first cycle after reset
-    page = 250;
+    ctr_index = 250;
     tag = next_tag;
     next_tag = (next_tag + 1) % 256;
     rst_n <= 1'b1;
@@ -1304,8 +1415,8 @@ module tb_walker_env
     walk_req <= '{
         tag: JOB_W'(tag),
         op: WALK_VERIFY,
-        page: page_idx_t'(page),
-        block: ctr_block_t'(base_ctr[page])
+        index: ctr_idx_t'(ctr_index),
+        block: ctr_line_t'(base_ctr[ctr_index])
     };
     do @(posedge clk); while (!walk_req_ready);
     issued_at[tag] = cycle;
@@ -1315,8 +1426,8 @@ module tb_walker_env
     // Carry on with normal traffic
     tags.delete();
     for (int i = 0; i < 6; i++) begin
-      page = (101 + 67 * i) % int'(win_pages);
-      issue((i % 2 == 1) ? WALK_UPDATE : WALK_VERIFY, page, base_ctr[page], tag);
+      ctr_index = (101 + 67 * i) % ctr_lines;
+      issue((i % 2 == 1) ? WALK_UPDATE : WALK_VERIFY, ctr_index, base_ctr[ctr_index], tag);
       tags.push_back(tag);
     end
     foreach (tags[i]) expect_result("walk after reset", tags[i], 1'b0);
@@ -1339,17 +1450,17 @@ module tb_walker_env
     // the new block against the old (N, c). The verify walk's MAC is held in
     // the AES model until the update has written N.
     $display("%s: update overwrites the expected MAC of a waiting verify walk", NAME);
-    page = 212;
-    issue(WALK_VERIFY, page ^ 1, base_ctr[page^1], tag);
+    ctr_index = 212;
+    issue(WALK_VERIFY, ctr_index ^ 1, base_ctr[ctr_index^1], tag);
     expect_result("overwrite setup", tag, 1'b0);
     wait_idle("overwrite setup");
-    block = base_ctr[page];
+    block = base_ctr[ctr_index];
     block[300] = !block[300];
     slot_overwrites = 0;
     aes_hold_next = 1'b1;
-    issue(WALK_VERIFY, page, block, verify_tag);
+    issue(WALK_VERIFY, ctr_index, block, verify_tag);
     repeat (40) @(posedge clk);
-    issue(WALK_UPDATE, page, block, tag);
+    issue(WALK_UPDATE, ctr_index, block, tag);
     expect_result("overwriting update", tag, 1'b0);
     foreach (aes_queue[i]) aes_queue[i].held = 1'b0;
     expect_result("verify against the overwritten MAC", verify_tag, 1'b0);
@@ -1360,11 +1471,11 @@ module tb_walker_env
     issue(WALK_FLUSH, 0, '0, tag);
     expect_result("flush after the overwrite", tag, 1'b0);
     walker_reset();
-    issue(WALK_VERIFY, page, block, tag);
+    issue(WALK_VERIFY, ctr_index, block, tag);
     expect_result("cold verify of the new block", tag, 1'b0);
-    issue(WALK_VERIFY, page, base_ctr[page], tag);
+    issue(WALK_VERIFY, ctr_index, base_ctr[ctr_index], tag);
     expect_result("cold verify of the old block", tag, 1'b1, 3'd1);
-    expect_error("old block", CAUSE_TREE_MAC, 3'd1, ctr_addr[page]);
+    expect_error("old block", CAUSE_TREE_MAC, 3'd1, ctr_addr[ctr_index]);
     if (err_seen.size() != 0) begin
       errors++;
       $error("overwrite: error event %s level %0d addr %h", err_seen[0].cause.name(),
@@ -1385,39 +1496,39 @@ module tb_walker_env
     load_top(1'b0);
     err_seen.delete();
     results.delete();
-    foreach (base_ctr[page_key]) current[page_key] = base_ctr[page_key];
-    busy_page.delete();
+    foreach (base_ctr[index_key]) current[index_key] = base_ctr[index_key];
+    busy_index.delete();
     tags.delete();
     fork
       begin
-        for (int u = 0; u < update_page.size(); u++) begin
+        for (int u = 0; u < update_index.size(); u++) begin
           int waited;
-          int page;
-          page   = update_page[u];
+          int ctr_index;
+          ctr_index   = update_index[u];
           waited = 0;
-          while (busy_page.exists(
-              page
+          while (busy_index.exists(
+              ctr_index
           ) && waited < MAX_WALK_CYCLES) begin
             @(posedge clk);
             waited++;
           end
-          busy_page[page] = 1;
-          mem[ctr_line(page)] = update_line[u];
-          issue(WALK_UPDATE, page, update_line[u], tag);
+          busy_index[ctr_index] = 1;
+          mem[ctr_line(ctr_index)] = update_line[u];
+          issue(WALK_UPDATE, ctr_index, update_line[u], tag);
           fork
             automatic int update_tag = tag;
-            automatic int updated_page = page;
+            automatic int updated_index = ctr_index;
             automatic line_t new_block = update_line[u];
             begin
               int verify_tag;
               wait_result(update_tag);
-              current[updated_page] = new_block;
+              current[updated_index] = new_block;
               // Refetch the evicted block at once, as a counter cache miss would
               if ($urandom_range(1)) begin
-                issue(WALK_VERIFY, updated_page, new_block, verify_tag);
+                issue(WALK_VERIFY, updated_index, new_block, verify_tag);
                 expect_result("refetch after update", verify_tag, 1'b0);
               end
-              busy_page.delete(updated_page);
+              busy_index.delete(updated_index);
             end
           join_none
           repeat ($urandom_range(0, 12)) @(posedge clk);
@@ -1426,19 +1537,19 @@ module tb_walker_env
       begin
         for (int v = 0; v < 60; v++) begin
           int verify_tag;
-          int page;
-          // Verify a sibling of a page under update, or any page
-          page = $urandom_range(1) ? (update_page[$urandom_range(update_page.size()-1)] ^ 1) :
-              $urandom_range(win_pages - 1);
-          if (!busy_page.exists(page)) begin
-            busy_page[page] = 1;
-            issue(WALK_VERIFY, page, current[page], verify_tag);
+          int ctr_index;
+          // Verify a sibling of a counter line under update, or any line
+          ctr_index = $urandom_range(1) ? (update_index[$urandom_range(update_index.size()-1)] ^ 1) :
+              $urandom_range(ctr_lines - 1);
+          if (!busy_index.exists(ctr_index)) begin
+            busy_index[ctr_index] = 1;
+            issue(WALK_VERIFY, ctr_index, current[ctr_index], verify_tag);
             fork
               automatic int racing_tag = verify_tag;
-              automatic int racing_page = page;
+              automatic int racing_index = ctr_index;
               begin
                 expect_result("racing verify", racing_tag, 1'b0);
-                busy_page.delete(racing_page);
+                busy_index.delete(racing_index);
               end
             join_none
           end
@@ -1456,26 +1567,26 @@ module tb_walker_env
 
     mixed_phase = 1'b0;
 
-    // A root write goes first while an update write of level 6 or 7 waits,
-    // with a node check ready. The updates carry the pages' current blocks,
+    // A root write goes first while an update write of level 6 waits,
+    // with a node check ready. The updates carry the lines' current content,
     // so the tree keeps its content.
     $display("%s: root write first while a lower on-chip update write waits", NAME);
     meet_mode = 1'b1;
     for (int attempt = 0; attempt < 12 && roots_first_on_check == 0; attempt++) begin
-      int first_page;
-      int second_page;
-      int check_page;
+      int first_index;
+      int second_index;
+      int check_index;
       int first_tag;
       int second_tag;
       int check_tag;
       int waited;
-      first_page  = update_page[(2*attempt)%update_page.size()];
-      second_page = update_page[(2*attempt+1)%update_page.size()];
-      check_page  = (first_page + 61 * (attempt + 1)) % win_pages;
-      if (second_page == first_page || check_page == first_page || check_page == second_page) begin
+      first_index  = update_index[(2*attempt)%update_index.size()];
+      second_index = update_index[(2*attempt+1)%update_index.size()];
+      check_index  = (first_index + 61 * (attempt + 1)) % ctr_lines;
+      if (second_index == first_index || check_index == first_index || check_index == second_index) begin
         continue;
       end
-      issue(WALK_UPDATE, first_page, current[first_page], first_tag);
+      issue(WALK_UPDATE, first_index, current[first_index], first_tag);
       waited = 0;
       while (!root_held_below(
           WALK_SLOTS
@@ -1483,17 +1594,17 @@ module tb_walker_env
         @(posedge clk);
         waited++;
       end
-      issue(WALK_UPDATE, second_page, current[second_page], second_tag);
-      issue(WALK_VERIFY, check_page, current[check_page], check_tag);
+      issue(WALK_UPDATE, second_index, current[second_index], second_tag);
+      issue(WALK_VERIFY, check_index, current[check_index], check_tag);
       expect_result("first update", first_tag, 1'b0);
       expect_result("second update", second_tag, 1'b0);
       expect_result("check under the on-chip writes", check_tag, 1'b0);
       $display("%s: attempt %0d, %0d root writes first, %0d with a node check ready", NAME,
                attempt, roots_first, roots_first_on_check);
       foreach (err_seen[i]) begin
-        $display("%s: attempt %0d error %s level %0d addr %h (pages %0d %0d check %0d)", NAME,
+        $display("%s: attempt %0d error %s level %0d addr %h (lines %0d %0d check %0d)", NAME,
                  attempt, err_seen[i].cause.name(), err_seen[i].level, err_seen[i].addr,
-                 first_page, second_page, check_page);
+                 first_index, second_index, check_index);
       end
       err_seen.delete();
     end
@@ -1525,15 +1636,13 @@ module tb_walker_env
         end
       end
     end
-    for (int level = 6; level <= 7; level++) begin
-      for (int index = 0; index < ((level == 6) ? L6_NODES : L7_NODES); index++) begin
-        tree_node_t expected;
-        expected = final_node.exists(node_key(level, index)) ? final_node[node_key(level, index)] :
-            '0;
-        if ((level == 6 ? u_top.level6_r[index] : u_top.level7_r[index]) !== expected) begin
-          errors++;
-          $error("after flush: on-chip level %0d node %0d differs", level, index);
-        end
+    for (int index = 0; index < L6_NODES; index++) begin
+      tree_node_t expected;
+      expected = final_node.exists(node_key(ON_CHIP_LEVEL, index)) ?
+          final_node[node_key(ON_CHIP_LEVEL, index)] : '0;
+      if (u_top.level6_r[index] !== expected) begin
+        errors++;
+        $error("after flush: on-chip level 6 node %0d differs", index);
       end
     end
     for (int r = 0; r < ROOT_ENTRIES; r++) begin
@@ -1543,21 +1652,22 @@ module tb_walker_env
       end
     end
 
-    // Every updated page verifies from DRAM with a cold cache
-    $display("%s: cold verify of updated pages", NAME);
+    // Every updated counter line verifies from DRAM with a cold cache
+    $display("%s: cold verify of updated counter lines", NAME);
     walker_reset();
     tags.delete();
     for (int u = 0; u < 12; u++) begin
-      issue(WALK_VERIFY, update_page[u], final_ctr[update_page[u]], tag);
+      issue(WALK_VERIFY, update_index[u], final_ctr[update_index[u]], tag);
       tags.push_back(tag);
     end
     foreach (tags[i]) expect_result("verify after flush", tags[i], 1'b0);
 
-    // Initialization walks: one page, a region across level-1 and level-2
-    // node boundaries, and the last pages of the window
-    init_region(200, 1);
-    init_region(118, 22);
-    init_region(500, 12);
+    // Initialization walks: one counter line, a region across level-1 and
+    // level-2 node boundaries with an edge line at each end, and the last
+    // pages of the window, whose last line has one page
+    init_region(400, 2);
+    init_region(237, 44);
+    init_region(int'(win_pages) - 23, 23);
     if (err_seen.size() != 0) begin
       errors++;
       $error("initialization walks: error event %s", err_seen[0].cause.name());
@@ -1590,7 +1700,7 @@ module tb_walker_env
         "%s: %0d dirty node evictions, %0d fetches held behind a write-back, %0d cycles of fills waiting for a write-back place (longest %0d)",
         NAME, dirty_evictions, write_back_holds, fill_waits, longest_fill_wait);
     $display(
-        "%s: %0d root writes first while a level 6 or 7 write waits (%0d with a node check ready), longest hold %0d cycles, longest node check hold %0d cycles, bound %0d",
+        "%s: %0d root writes first while a level-6 write waits (%0d with a node check ready), longest hold %0d cycles, longest node check hold %0d cycles, bound %0d",
         NAME, roots_first, roots_first_on_check, longest_top_hold, longest_check_hold,
         WALK_SLOTS - 1);
     $display("%s: %0d errors in %0d cycles", NAME, errors, cycle);

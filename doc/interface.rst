@@ -498,17 +498,24 @@ the line is not changed.
 Increments take effect in the order in which the counter cache takes them.
 For increments of one line this is their acceptance order (see
 `Same-line order`_). Between lines whose writes are in flight at the same time
-the order is free, and it decides which free entry a line takes and, for the
-entries-full cause, which of those writes overflows. Short of such an
-overflow, every minor is the same in every order, because the minor of a line
-equals the number of its writes since its page's major last changed, and a
-read returns the same data whatever the order. The testbench must accept every such order, or write the
-lines one at a time where it checks a counter line's bits or which write
-overflows.
+the order is free. It decides which free entry a line takes, whether an entry
+is taken and freed again by a rebase (and so the ``UNEVEN`` count), and, when
+the page overflows, which of those writes fall before the overflow and which
+after it, and for the entries-full cause which write overflows. While the page
+does not overflow, every minor is the same in every order, because the minor
+of a line equals the number of its writes since its page's major last changed.
+A read returns the data that same-line order gives whatever the order. The
+rewrite of an edge page by initialization and the increments of the other page
+of its line are also taken in free order. The testbench must accept every such
+order, or write the lines one at a time where it checks a counter line's bits,
+a statistic or which write overflows.
 
 Whole-page write passes keep a page flat: each pass rebases once, at its last
 write. A page that is only written in whole passes overflows at the first write
-of its 128th pass, as a minor of 7 bits would. A line written 127 times more
+of its 128th pass, as a minor of 7 bits would. That pass leaves every line but
+the first one write ahead, and later passes in the same line order rebase at
+the write of that line. A pass that takes the lagging line last instead makes
+14 lines take entries and overflows by the entries-full cause at the 15th. A line written 127 times more
 than its page's coldest line holds an entry with ``high`` 63 and overflows at
 its next write, the same count. Only a counter line that needs a 15th entry
 overflows earlier.
@@ -530,8 +537,8 @@ Example, for page 2g of a line with every field zero:
      - ``written[3]`` = 1, ext[0] unchanged, minor 3.
    * - Lines 0 to 63 except 3, once each
      - Each line's delta becomes 1. At the last of these writes the page
-       rebases: ``base`` = 1, every ``written`` bit is 0 but bit 3, ext[0]
-       keeps ``high`` 1, and line 3 has delta 2 and minor 3.
+       rebases: ``base`` = 1, every ``written`` bit is 0, ext[0] keeps
+       ``high`` 1, and line 3 has delta 2 and minor 3.
    * - Line 3
      - Delta 3, ``written[3]`` = 1.
    * - Lines 0 to 63 except 3, once each

@@ -334,6 +334,11 @@ module ume_top
   logic [WIN_PAGES_W-1:0] ctr_inv_pages;
   page_idx_t mac_inv_first_page;
   logic [WIN_PAGES_W-1:0] mac_inv_pages;
+  logic edge_valid;
+  logic edge_ready;
+  ctr_edge_t edge_req;
+  logic edge_done;
+  logic edge_fail;
 
   // Counter cache side ports
   logic [MARK_SOURCES-1:0] hwm_valid;
@@ -385,7 +390,10 @@ module ume_top
   // Statistics, interrupts and power
   logic ctr_stat_hit;
   logic ctr_stat_miss;
-  logic ctr_stat_overflow;
+  logic ctr_stat_ovf_limit;
+  logic ctr_stat_ovf_full;
+  logic ctr_stat_rebase;
+  logic ctr_stat_uneven;
   logic mac_stat_hit;
   logic mac_stat_miss;
   logic node_stat_hit;
@@ -652,9 +660,17 @@ module ume_top
       .i_inv_first_page (ctr_inv_first_page),
       .i_inv_pages      (ctr_inv_pages),
       .o_inv_done       (ctr_inv_done),
+      .i_edge_valid     (edge_valid),
+      .o_edge_ready     (edge_ready),
+      .i_edge           (edge_req),
+      .o_edge_done      (edge_done),
+      .o_edge_fail      (edge_fail),
       .o_stat_hit       (ctr_stat_hit),
       .o_stat_miss      (ctr_stat_miss),
-      .o_stat_overflow  (ctr_stat_overflow),
+      .o_stat_ovf_limit (ctr_stat_ovf_limit),
+      .o_stat_ovf_full  (ctr_stat_ovf_full),
+      .o_stat_rebase    (ctr_stat_rebase),
+      .o_stat_uneven    (ctr_stat_uneven),
       .o_changed        (ctr_changed),
       .o_err_valid      (err_valid[ERR_CTR]),
       .o_err            (err[ERR_CTR])
@@ -963,6 +979,11 @@ module ume_top
       .i_mac_drop_done (mac_inv_done),
       .o_node_drop     (init_node_drop),
       .i_node_drop_done(node_drop_done),
+      .o_edge_valid    (edge_valid),
+      .i_edge_ready    (edge_ready),
+      .o_edge          (edge_req),
+      .i_edge_done     (edge_done),
+      .i_edge_fail     (edge_fail),
       .o_walk_valid    (init_walk_valid),
       .i_walk_ready    (init_walk_ready),
       .o_walk          (init_walk),
@@ -998,7 +1019,7 @@ module ume_top
   );
 
   // Overflowing line for the re-encryption engine
-  // The counter cache hands over the old block without the line that
+  // The counter cache hands over the old counters without the line that
   // overflowed, so the line is taken from the overflow response by its tag.
   ume_reenc_line u_reenc_line (
       .i_clk             (i_clk),
@@ -1373,7 +1394,10 @@ module ume_top
       .i_trk_refuse_valid   (trk_refuse_valid),
       .i_ctr_stat_hit       (ctr_stat_hit),
       .i_ctr_stat_miss      (ctr_stat_miss),
-      .i_ctr_stat_overflow  (ctr_stat_overflow),
+      .i_ctr_stat_ovf_limit (ctr_stat_ovf_limit),
+      .i_ctr_stat_ovf_full  (ctr_stat_ovf_full),
+      .i_ctr_stat_rebase    (ctr_stat_rebase),
+      .i_ctr_stat_uneven    (ctr_stat_uneven),
       .i_mac_stat_hit       (mac_stat_hit),
       .i_mac_stat_miss      (mac_stat_miss),
       .i_node_stat_hit      (node_stat_hit),
@@ -1399,5 +1423,14 @@ module ume_top
       aes_clk_en,
       ghash_clk_en
   };
+
+  // Edge pages between initialization and the counter cache
+  a_edge_hold :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      edge_valid && !edge_ready |=> edge_valid && $stable(
+      edge_req
+  ));
+  a_edge_fail_with_done :
+  assert property (@(posedge i_clk) disable iff (!rst_n) edge_fail |-> edge_done);
 
 endmodule

@@ -132,16 +132,22 @@
 #define UME_STAT_META_WR_LINES           10u
 #define UME_STAT_REFUSED                 11u
 #define UME_STAT_DN_ERRORS               12u
-#define UME_STAT_OVERFLOWS               13u
-#define UME_STAT_COUNT                   14u
+#define UME_STAT_OVF_LIMIT               13u
+#define UME_STAT_OVF_FULL                14u
+#define UME_STAT_REBASES                 15u
+#define UME_STAT_UNEVEN                  16u
+#define UME_STAT_COUNT                   17u
 #define UME_REG_STAT(s)                  (UME_REG_STAT_BASE + 4u * (s))
 
 /* Metadata layout, byte offsets from the metadata base */
 #define UME_META_MAC_OFS                 0x0000000000ull
 #define UME_META_CTR_OFS                 0x0080000000ull
-#define UME_META_NODE_OFS                0x0090000000ull
-#define UME_META_LEVEL_SHIFT             25u
-#define UME_META_SPAN                    0x00A0000000ull
+#define UME_META_NODE_OFS                0x0088000000ull
+#define UME_META_LEVEL_SHIFT             24u
+#define UME_META_SPAN                    0x008E000000ull
+
+/* Counter line g holds pages 2g and 2g+1 */
+#define UME_CTR_LINE_PAGE_SHIFT          1u
 
 #define UME_PAGE_SHIFT                   12u
 #define UME_LINE_SHIFT                   6u

@@ -51,9 +51,10 @@ module ume_reenc_props
   page_idx_t page_r;
   logic [PAGE_ADDR_W-1:0] page_addr_r;
   line_idx_t skip_r;
+  key_id_t key_id_r;
   major_t old_major_r;
   major_t new_major_r;
-  logic [LINES_PER_PAGE-1:0][MINOR_W-1:0] minors_r;
+  page_minors_t minors_r;
   logic [LINES_PER_PAGE-1:0] stored_r;
   line_idx_t tag_line_r[TAGS];
 
@@ -89,9 +90,10 @@ module ume_reenc_props
         page_r <= i_req.page;
         page_addr_r <= i_cfg.win_base + PAGE_ADDR_W'(i_req.page);
         skip_r <= i_req_line;
-        old_major_r <= i_req.old_block.major;
+        key_id_r <= i_req.key_id;
+        old_major_r <= i_req.old_major;
         new_major_r <= i_req.new_major;
-        minors_r <= i_req.old_block.minor;
+        minors_r <= i_req.old_minor;
       end else begin
         if (i_locked || o_err_valid || (i_mac_rsp_valid && i_mac_rsp.error)) begin
           stopped_r <= 1'b1;
@@ -302,6 +304,13 @@ module ume_reenc_props
       !(i_mac_rsp_valid && i_mac_rsp.error)
       |-> o_done_page == page_r && stored_r == others)
   else $error("reenc props: done before every other line was stored");
+
+  // Pads and hashes use the page's own key slot
+  a_page_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (aes_fire |-> !o_aes_req.key.tree && o_aes_req.key.slot == key_id_r) and
+      (gh_fire |-> !o_gh_req.key.tree && o_gh_req.key.slot == key_id_r))
+  else $error("reenc props: cipher request under a key other than the page's");
 
   // Pads use the old counter of the line or the new major with minor zero
   a_pad_counter :

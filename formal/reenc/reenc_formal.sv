@@ -6,7 +6,9 @@ module reenc_formal
     input logic clk,
     input logic any_req_valid,
     input page_idx_t any_page,
-    input ctr_block_t any_old_block,
+    input key_id_t any_key_id,
+    input major_t any_old_major,
+    input page_minors_t any_old_minor,
     input major_t any_new_major,
     input logic [LINE_IN_PAGE_W-1:0] any_skip,
     input logic [LINE_IN_PAGE_W-1:0] any_watch,
@@ -116,8 +118,14 @@ module reenc_formal
 
   // Offer a page only with a new major above its old one, as the counter
   // cache does
-  assign req_valid = any_req_valid && (any_new_major > any_old_block.major);
-  assign req = '{page: any_page, old_block: any_old_block, new_major: any_new_major};
+  assign req_valid = any_req_valid && (any_new_major > any_old_major);
+  assign req = '{
+          page: any_page,
+          key_id: any_key_id,
+          old_major: any_old_major,
+          old_minor: any_old_minor,
+          new_major: any_new_major
+      };
 
   ume_reenc_small u_reenc (
       .i_clk          (clk),
@@ -256,6 +264,7 @@ module reenc_formal
   logic [PAGE_ADDR_W-1:0] page_addr_r;
   page_idx_t page_r;
   line_idx_t skip_r;
+  key_id_t key_id_r;
   major_t old_major_r;
   major_t new_major_r;
   minor_t watch_minor_r;
@@ -328,9 +337,10 @@ module reenc_formal
         page_r <= any_page;
         page_addr_r <= cfg.win_base + PAGE_ADDR_W'(any_page);
         skip_r <= any_skip;
-        old_major_r <= any_old_block.major;
+        key_id_r <= any_key_id;
+        old_major_r <= any_old_major;
         new_major_r <= any_new_major;
-        watch_minor_r <= any_old_block.minor[watch_r];
+        watch_minor_r <= any_old_minor[watch_r];
         stopped_r <= locked_r;
         read_count_r <= '0;
         beats_r <= '0;
@@ -417,6 +427,14 @@ module reenc_formal
         if (aes_iv[IV_FIELD_W-PAGE_ADDR_W-1-:LINE_IN_PAGE_W] == watch_r) begin
           assert (aes_iv == iv_old || aes_iv == iv_new);
         end
+      end
+
+      // Pads and hashes use the page's own key slot
+      if (aes_fire) begin
+        assert (!aes_req.key.tree && aes_req.key.slot == key_id_r);
+      end
+      if (gh_fire) begin
+        assert (!gh_req.key.tree && gh_req.key.slot == key_id_r);
       end
 
       // Read each line once

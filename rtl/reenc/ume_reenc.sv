@@ -12,7 +12,7 @@ module ume_reenc
     input cfg_t i_cfg,
     input logic i_locked,
 
-    // Old block from the counter cache
+    // Overflowing page from the counter cache
     input  logic                            i_req_valid,
     output logic                            o_req_ready,
     input  reenc_req_t                      i_req,
@@ -104,7 +104,7 @@ module ume_reenc
   key_id_t key_id_r;
   major_t old_major_r;
   major_t new_major_r;
-  logic [LINES_PER_PAGE-1:0][MINOR_W-1:0] minors_r;
+  page_minors_t minors_r;
   line_idx_t skip_line_r;
   logic [NEXT_W-1:0] next_line_r;
   logic stop_r;
@@ -121,10 +121,10 @@ module ume_reenc
     if (accept) begin
       page_r <= i_req.page;
       page_addr_r <= i_cfg.win_base + PAGE_ADDR_W'(i_req.page);
-      key_id_r <= i_req.old_block.key_id;
-      old_major_r <= i_req.old_block.major;
+      key_id_r <= i_req.key_id;
+      old_major_r <= i_req.old_major;
       new_major_r <= i_req.new_major;
-      minors_r <= i_req.old_block.minor;
+      minors_r <= i_req.old_minor;
       skip_line_r <= i_req_line;
     end
   end
@@ -528,7 +528,7 @@ module ume_reenc
       o_slot_busy[key_id_r] = 1'b1;
     end
     if (i_req_valid) begin
-      o_slot_busy[i_req.old_block.key_id] = 1'b1;
+      o_slot_busy[i_req.key_id] = 1'b1;
     end
   end
 
@@ -536,8 +536,7 @@ module ume_reenc
   logic unused_inputs;
 
   assign unused_inputs = ^{i_cfg.meta_base, i_cfg.arb_data_weight, i_cfg.arb_meta_weight,
-                           i_cfg.arb_meta_credits, i_req.old_block.reserved,
-                           i_mac_rsp.src};
+                           i_cfg.arb_meta_credits, i_mac_rsp.src};
 
   // -------------------------------------------------------------------------
   // Assertions

@@ -190,7 +190,10 @@ module ume_top_glue
     input  logic                                     i_trk_refuse_valid,
     input  logic                                     i_ctr_stat_hit,
     input  logic                                     i_ctr_stat_miss,
-    input  logic                                     i_ctr_stat_overflow,
+    input  logic                                     i_ctr_stat_ovf_limit,
+    input  logic                                     i_ctr_stat_ovf_full,
+    input  logic                                     i_ctr_stat_rebase,
+    input  logic                                     i_ctr_stat_uneven,
     input  logic                                     i_mac_stat_hit,
     input  logic                                     i_mac_stat_miss,
     input  logic                                     i_node_stat_hit,
@@ -322,7 +325,7 @@ module ume_top_glue
   // Put the quiesce flush ahead of the counter cache's walks
   assign o_walk_req_valid = i_q_node_flush_valid || i_cache_walk_valid;
   assign o_walk_req = i_q_node_flush_valid ?
-      '{tag: '0, op: WALK_FLUSH, page: '0, block: '0}
+      '{tag: '0, op: WALK_FLUSH, index: '0, block: '0}
       : i_cache_walk;
   assign o_cache_walk_ready = i_walk_req_ready && !i_q_node_flush_valid;
   assign o_node_flush_done = i_walk_rsp_valid && i_walk_rsp_ready && (i_walk_rsp_op == WALK_FLUSH);
@@ -412,7 +415,10 @@ module ume_top_glue
     o_stat_event[STAT_REFUSED] = STAT_INC_W'(i_rd_refuse_valid) + STAT_INC_W'(i_wr_refuse_valid) +
         STAT_INC_W'(i_trk_refuse_valid);
     o_stat_event[STAT_DN_ERRORS] = i_dn_stat_errors;
-    o_stat_event[STAT_OVERFLOWS] = STAT_INC_W'(i_ctr_stat_overflow);
+    o_stat_event[STAT_OVF_LIMIT] = STAT_INC_W'(i_ctr_stat_ovf_limit);
+    o_stat_event[STAT_OVF_FULL] = STAT_INC_W'(i_ctr_stat_ovf_full);
+    o_stat_event[STAT_REBASES] = STAT_INC_W'(i_ctr_stat_rebase);
+    o_stat_event[STAT_UNEVEN] = STAT_INC_W'(i_ctr_stat_uneven);
   end
 
   // One source of cache drops at a time

@@ -502,10 +502,9 @@ module tb_reenc_env #(
     hold_left = HOLD_CYCLES + $urandom_range(HOLD_CYCLES);
     hold_page = case_page;
     req.page = case_page;
-    req.old_block.major = case_old_major;
-    req.old_block.key_id = case_key_id;
-    req.old_block.reserved = '0;
-    for (int line = 0; line < LINES_PER_PAGE; line++) req.old_block.minor[line] = case_minor[line];
+    req.key_id = case_key_id;
+    req.old_major = case_old_major;
+    for (int line = 0; line < LINES_PER_PAGE; line++) req.old_minor[line] = case_minor[line];
     req.new_major = case_new_major;
     req_line = LINE_IN_PAGE_W'(case_skip);
   endtask
@@ -908,5 +907,15 @@ module tb_reenc_two_slots;
       .SECOND_CASE("reenc_a"),
       .SLOTS(2),
       .DN_ERR_PCT(10)
+  ) env ();
+endmodule
+
+// A page that overflowed for want of a free entry, with minors short of 127, then a second page
+module tb_reenc_full;
+  tb_reenc_env #(
+      .NAME("reenc_full"),
+      .FIRST_CASE("reenc_d"),
+      .SECOND_CASE("reenc_a"),
+      .STALL_PCT(20)
   ) env ();
 endmodule

@@ -9,6 +9,7 @@
 `define COV_FRONT `COV_DUT.u_front_end
 `define COV_TRACKER `COV_DUT.u_tracker
 `define COV_CTR `COV_DUT.u_ctr_cache
+`define COV_EXEC `COV_CTR.u_exec.g_counter
 `define COV_WALKER `COV_DUT.u_walker
 `define COV_ARB `COV_DUT.u_aes_pool.u_arb
 
@@ -55,6 +56,11 @@ module tb_cover;
   bit owed_retry_order;
   bit reenc_discard;
   bit second_overflow_wait;
+  bit ctr_uneven;
+  bit ctr_flat_rebase;
+  int unsigned ctr_overflow_cause;
+  bit ctr_entries_full;
+  int unsigned init_edge;
   bit key_hold;
   int unsigned refuse_reason;
   int unsigned error_cause;
@@ -83,6 +89,11 @@ module tb_cover;
     cp_owed_retry_order: coverpoint owed_retry_order {bins hit = {1};}
     cp_reenc_discard: coverpoint reenc_discard {bins hit = {1};}
     cp_second_overflow_wait: coverpoint second_overflow_wait {bins hit = {1};}
+    cp_ctr_uneven: coverpoint ctr_uneven {bins hit = {1};}
+    cp_ctr_flat_rebase: coverpoint ctr_flat_rebase {bins hit = {1};}
+    cp_ctr_overflow_cause: coverpoint ctr_overflow_cause {bins limit = {1}; bins full = {2};}
+    cp_ctr_entries_full: coverpoint ctr_entries_full {bins hit = {1};}
+    cp_init_edge: coverpoint init_edge {bins sent = {1}; bins done = {2}; bins failed = {3};}
     cp_key_hold: coverpoint key_hold {bins hit = {1};}
     cp_refuse_reason: coverpoint refuse_reason {
       bins locked = {REFUSE_LOCKED};
@@ -172,6 +183,11 @@ module tb_cover;
     owed_retry_order = 0;
     reenc_discard = 0;
     second_overflow_wait = 0;
+    ctr_uneven = 0;
+    ctr_flat_rebase = 0;
+    ctr_overflow_cause = 0;
+    ctr_entries_full = 0;
+    init_edge = 0;
     key_hold = 0;
     refuse_reason = 0;
     error_cause = 0;
@@ -318,7 +334,7 @@ module tb_cover;
     // Counter cache
     ctr_merge = `COV_CTR.lk_do_merge;
     dirty_ctr_evict = `COV_CTR.wb_alloc;
-    second_overflow_wait = `COV_CTR.u_exec.ex_ovf_stall;
+    second_overflow_wait = `COV_EXEC.ex_stall;
     busy_retry = `COV_DUT.ctr_rsp_valid && `COV_DUT.ctr_rsp_ready &&
         (`COV_DUT.ctr_rsp.status == CTR_ST_BUSY);
     owed_retry_order = `COV_CTR.u_busy.i_go && `COV_CTR.u_busy.o_hit &&
@@ -326,7 +342,22 @@ module tb_cover;
     mac_partial_wb = `COV_DUT.dn_req_valid[DN_SRC_MAC] && `COV_DUT.dn_req_ready[DN_SRC_MAC] &&
         (`COV_DUT.dn_req[DN_SRC_MAC].cls == DN_META_WR) && !(&`COV_DUT.dn_req[DN_SRC_MAC].strb);
 
-    // A fetch held behind the write-back of its own block
+    // Counter line formats and overflow causes, from the statistics pulses and
+    // from the steps that the update stage applies
+    ctr_uneven = `COV_CTR.o_stat_uneven;
+    ctr_flat_rebase = `COV_CTR.u_exec.ex_go && `COV_EXEC.apply && `COV_EXEC.u_update.o_flat;
+    if (`COV_CTR.o_stat_ovf_limit) ctr_overflow_cause = 1;
+    else if (`COV_CTR.o_stat_ovf_full) ctr_overflow_cause = 2;
+    ctr_entries_full = `COV_CTR.u_exec.ex_go && `COV_EXEC.apply;
+    for (int j = 0; j < CTR_EXT_ENTRIES; j++) begin
+      if (`COV_EXEC.ext_high_in[j] == '0) ctr_entries_full = 0;
+    end
+
+    // Edge pages sent by initialization and their answers
+    if (`COV_DUT.edge_done) init_edge = `COV_DUT.edge_fail ? 3 : 2;
+    else if (`COV_DUT.edge_valid && `COV_DUT.edge_ready) init_edge = 1;
+
+    // A fetch held behind the write-back of its own line
     for (int m = 0; m < $size(`COV_CTR.u_fill.state_r); m++) begin
       // State 1 is M_WAIT_WB
       if (`COV_CTR.u_fill.state_r[m] == 1 && `COV_CTR.u_fill.wb_blocked[m]) refetch_wait = 1;
@@ -362,7 +393,7 @@ module tb_cover;
         for (int e = 0; e < $size(`COV_WALKER.entry_r); e++) begin
           if (`COV_WALKER.entry_r[e].valid && `COV_WALKER.entry_r[e].parent == 4 &&
               `COV_WALKER.entry_r[e].level == `COV_WALKER.overwrite_level[k] &&
-              page_idx_t'(`COV_WALKER.entry_r[e].index) == `COV_WALKER.overwrite_index[k]) begin
+              ctr_idx_t'(`COV_WALKER.entry_r[e].index) == `COV_WALKER.overwrite_index[k]) begin
             expected_overwrite = 1;
           end
         end

@@ -10,3 +10,6 @@ lint_off -rule UNOPTFLAT -file "*rtl/ume_top.sv" -match "*top_rd_*"
 // The counter picker reads only the tag and status of an answer. Its own list
 // of unused answer fields predates the old major, which the writes take.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/front/ume_tracker_ctr.sv" -match "*'i_rsp'*"
+// The counter-line helpers take a whole line and read its page entries and
+// extension, never the zero field above them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ume_pkg.sv" -match "*'ctr'\[511:446\]*"

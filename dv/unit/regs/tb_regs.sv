@@ -230,7 +230,7 @@ module tb_regs;
     logic [31:0] value;
     static
     logic [APB_ADDR_W-1:0]
-    unmapped[6] = '{12'h01C, 12'h02C, 12'h04C, 12'h07C, 12'h0B8, 12'hFFC};
+    unmapped[7] = '{12'h01C, 12'h02C, 12'h04C, 12'h07C, 12'h0C4, 12'h0FC, 12'hFFC};
     static
     logic [APB_ADDR_W-1:0]
     read_only[5] = '{REG_ID, REG_STATUS, REG_ERR_INFO, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI};
@@ -551,19 +551,38 @@ module tb_regs;
 
     // Clear a counter while events arrive in setup, access and the cycle after
     fork
-      write_reg(stat_addr(STAT_OVERFLOWS), 32'h0);
+      write_reg(stat_addr(STAT_OVF_LIMIT), 32'h0);
       begin
         @(negedge clk);
-        stat_event[STAT_OVERFLOWS] = 2'd1;
+        stat_event[STAT_OVF_LIMIT] = 2'd1;
         @(negedge clk);
-        stat_event[STAT_OVERFLOWS] = 2'd2;
+        stat_event[STAT_OVF_LIMIT] = 2'd2;
         @(negedge clk);
-        stat_event[STAT_OVERFLOWS] = 2'd3;
+        stat_event[STAT_OVF_LIMIT] = 2'd3;
         @(negedge clk);
         stat_event = '0;
       end
     join
-    check_reg(stat_addr(STAT_OVERFLOWS), 32'd3);
+    check_reg(stat_addr(STAT_OVF_LIMIT), 32'd3);
+
+    // Find the counter statistics at their documented offsets
+    $display("tb_regs: counter statistics at 0x0B4 to 0x0C0");
+    if (STATS != 17) fail($sformatf("%0d statistics, expected 17", STATS));
+    for (int s = 0; s < STATS; s++) write_reg(stat_addr(s), 32'h0);
+    pulse_stats(STAT_OVF_LIMIT, 1);
+    pulse_stats(STAT_OVF_FULL, 2);
+    pulse_stats(STAT_REBASES, 3);
+    pulse_stats(STAT_UNEVEN, 4);
+    repeat (2) @(negedge clk);
+    check_reg(12'h0B0, 32'd0);
+    check_reg(12'h0B4, 32'd1);
+    check_reg(12'h0B8, 32'd2);
+    check_reg(12'h0BC, 32'd3);
+    check_reg(12'h0C0, 32'd4);
+    write_reg(12'h0C0, 32'h0);
+    check_reg(12'h0C0, 32'd0);
+    check_reg(12'h0BC, 32'd3);
+    check_reg(12'h0C4, 32'h0, 1'b1);
 
     $display("tb_regs: quiesced status");
     quiesced = 1'b1;

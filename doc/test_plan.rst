@@ -1603,6 +1603,25 @@ one retry.
    * - ``cp_idle_gated``
      - All three clock-gate enables are low together.
      - hit
+   * - ``cp_ctr_uneven``
+     - A page in the flat format takes its first extension entry.
+     - planned
+   * - ``cp_ctr_flat_rebase``
+     - A rebase frees the last extension entry of a page, so that it returns
+       to the flat format.
+     - planned
+   * - ``cp_ctr_overflow_cause``
+     - A page overflows by the minor-limit cause, and a page overflows by the
+       entries-full cause.
+     - planned
+   * - ``cp_ctr_entries_full``
+     - An increment is applied while all 14 extension entries of its counter
+       line are used.
+     - planned
+   * - ``cp_init_edge``
+     - Initialization sends an edge page to the counter cache, the rewrite is
+       done, and an edge fetch fails.
+     - planned
 
 The missed cover points are listed in ``dv/cov/known_issues.txt`` with their
 reasons, so ``make coverage`` reports them without failing. An update that

@@ -22,7 +22,13 @@ module ume_ctr_cache_props
     input logic i_inv_valid,
     input logic o_inv_ready,
     input page_idx_t i_inv_first_page,
-    input logic [WIN_PAGES_W-1:0] i_inv_pages
+    input logic [WIN_PAGES_W-1:0] i_inv_pages,
+
+    input logic i_edge_valid,
+    input logic o_edge_ready,
+    input ctr_edge_t i_edge,
+    input logic o_edge_done,
+    input logic o_edge_fail
 );
 
   localparam int unsigned TAGS = 2 ** TRK_TAG_W;
@@ -96,6 +102,18 @@ module ume_ctr_cache_props
         hwm_r <= hwm_now;
       end
 
+      // Forget an edge page that initialization rewrites
+      if (i_edge_valid && o_edge_ready) begin
+        foreach (line_last[key]) begin
+          if (key[PAGE_IDX_W+LINE_IN_PAGE_W-1:LINE_IN_PAGE_W] == i_edge.page) begin
+            line_last.delete(key);
+          end
+        end
+        if (page_floor.exists(i_edge.page)) begin
+          page_floor.delete(i_edge.page);
+        end
+      end
+
       // Forget a region that is invalidated for initialization
       if (i_inv_valid && o_inv_ready) begin
         foreach (line_last[key]) begin
@@ -113,8 +131,31 @@ module ume_ctr_cache_props
     end
   end
 
-  // Answer only open tags, each once
+  // Answer only open tags, each once, and every edge request once
   logic [TAGS-1:0] open_r;
+  logic edge_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_open_r <= 1'b0;
+    end else if (i_edge_valid && o_edge_ready) begin
+      edge_open_r <= 1'b1;
+    end else if (o_edge_done) begin
+      edge_open_r <= 1'b0;
+    end
+  end
+
+  a_edge_done_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_edge_done |-> edge_open_r)
+  else $error("counter cache props: edge answer with no open edge request");
+
+  a_edge_one_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_open_r |-> !o_edge_ready)
+  else $error("counter cache props: second edge request taken while one is open");
+
+  a_edge_fail_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_edge_fail |-> o_edge_done)
+  else $error("counter cache props: edge failure without its answer");
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,12 +180,13 @@ module ume_ctr_cache_props
       rsp_ok && rsp_req.op == CTR_OP_INC && rsp_known |-> rsp_counter > rsp_last)
   else $error("counter cache props: increment did not raise the counter of its line");
 
-  // A minor steps by one, an overflow bumps the major and clears the minor
+  // A minor steps by one, and an overflow, at the minor limit or with every
+  // extension entry taken, bumps the major and clears the minor
   a_inc_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_ok && rsp_req.op == CTR_OP_INC
-      |-> (o_rsp.overflow ? (o_rsp.minor_old == '1 && o_rsp.minor_new == '0)
-                          : (o_rsp.minor_new == o_rsp.minor_old + 1'b1)))
+      |-> (o_rsp.overflow ? (o_rsp.minor_new == '0)
+                          : (o_rsp.minor_old != '1 && o_rsp.minor_new == o_rsp.minor_old + 1'b1)))
   else $error("counter cache props: increment stepped the minor wrongly");
 
   // Only an overflow moves the major, and by one
@@ -165,11 +207,16 @@ module ume_ctr_cache_props
       rsp_ok && rsp_req.op == CTR_OP_READ && rsp_known |-> rsp_counter == rsp_last)
   else $error("counter cache props: read returned a counter other than the last");
 
-  // Re-encryption gets the next major
+  // Re-encryption gets the next major, with every field known
   a_reenc_major :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reenc_valid |-> o_reenc.new_major == o_reenc.old_block.major + 1'b1)
+      o_reenc_valid |-> o_reenc.new_major == o_reenc.old_major + 1'b1)
   else $error("counter cache props: re-encryption major is not the next one");
+
+  a_reenc_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reenc_valid |-> !$isunknown(o_reenc))
+  else $error("counter cache props: re-encryption request with unknown bits");
 
   // The high-water mark covers every major an overflow hands out
   a_hwm_covers :
@@ -197,5 +244,10 @@ bind ume_ctr_cache ume_ctr_cache_props u_props (
     .i_inv_valid     (i_inv_valid),
     .o_inv_ready     (o_inv_ready),
     .i_inv_first_page(i_inv_first_page),
-    .i_inv_pages     (i_inv_pages)
+    .i_inv_pages     (i_inv_pages),
+    .i_edge_valid    (i_edge_valid),
+    .o_edge_ready    (o_edge_ready),
+    .i_edge          (i_edge),
+    .o_edge_done     (o_edge_done),
+    .o_edge_fail     (o_edge_fail)
 );

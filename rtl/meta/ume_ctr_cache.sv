@@ -58,10 +58,20 @@ module ume_ctr_cache
     input  logic      [WIN_PAGES_W-1:0] i_inv_pages,
     output logic                        o_inv_done,
 
+    // Edge pages of initialization
+    input  logic      i_edge_valid,
+    output logic      o_edge_ready,
+    input  ctr_edge_t i_edge,
+    output logic      o_edge_done,
+    output logic      o_edge_fail,
+
     // Statistics and errors
     output logic     o_stat_hit,
     output logic     o_stat_miss,
-    output logic     o_stat_overflow,
+    output logic     o_stat_ovf_limit,
+    output logic     o_stat_ovf_full,
+    output logic     o_stat_rebase,
+    output logic     o_stat_uneven,
     output logic     o_changed,
     output logic     o_err_valid,
     output err_evt_t o_err
@@ -69,7 +79,7 @@ module ume_ctr_cache
 
   localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
-  localparam int unsigned TAGB_W = PAGE_IDX_W - SET_W;
+  localparam int unsigned TAGB_W = CTR_IDX_W - SET_W;
   localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned COUNT_W = $clog2(WAITERS + 1);
   localparam int unsigned RECS = BUSY_PAGES + 1;
@@ -78,6 +88,12 @@ module ume_ctr_cache
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [SET_W+WAY_W-1:0] ram_addr_t;
 
+  // A tracker request, or the rewrite of an edge page, which carries its key ID
+  // in the request and its major in the edge register
+  typedef struct packed {
+    logic edge_page;
+    ctr_req_t req;
+  } op_t;
 
   // Take nothing on any port during reset or in the cycle after it
   logic live_r;
@@ -93,11 +109,11 @@ module ume_ctr_cache
 
   assign live = live_r && i_rst_n;
 
-  // Only the metadata base is used here
+  // Only the metadata base and the window size are used here
   logic unused_cfg;
 
-  assign unused_cfg = ^{i_cfg.win_base, i_cfg.win_pages, i_cfg.arb_data_weight,
-                        i_cfg.arb_meta_weight, i_cfg.arb_meta_credits};
+  assign unused_cfg = ^{i_cfg.win_base, i_cfg.arb_data_weight, i_cfg.arb_meta_weight,
+                        i_cfg.arb_meta_credits};
 
   // Tag array in flops
   logic [SETS-1:0][WAYS-1:0][TAGB_W-1:0] tag_r;
@@ -107,10 +123,11 @@ module ume_ctr_cache
 
   // MSHR view
   logic [MSHRS-1:0] mshr_valid;
-  page_idx_t [MSHRS-1:0] mshr_page;
+  ctr_idx_t [MSHRS-1:0] mshr_line;
   logic [MSHRS-1:0][WAY_W-1:0] mshr_way;
   logic [MSHRS-1:0] mshr_replay;
   logic [MSHRS-1:0] mshr_error;
+  logic [MSHRS-1:0] mshr_retry;
   logic [MSHRS-1:0][COUNT_W-1:0] mshr_count;
   logic mshr_free_any;
   logic [MSHR_W-1:0] mshr_free_idx;
@@ -141,11 +158,23 @@ module ume_ctr_cache
   set_t inv_hit_set;
   logic [WAYS-1:0] inv_hit_r;
 
-  assign ex_free = !ex_valid || ex_go;
+  // Edge page register, one request at a time
+  typedef enum logic [1:0] {
+    EDGE_IDLE,
+    EDGE_QUEUE,
+    EDGE_WAIT
+  } edge_state_e;
+
+  edge_state_e edge_state_r;
+  ctr_edge_t edge_r;
+  logic edge_done;
+  logic edge_fail;
 
   // Lookup stage: tag compare and decision in one cycle
   logic lk_valid;
-  ctr_req_t lk_req;
+  logic lk_edge;
+  op_t lk_op;
+  ctr_idx_t lk_index;
   set_t lk_set;
   logic [WAYS-1:0] lk_hit_vec;
   logic lk_hit;
@@ -159,28 +188,49 @@ module ume_ctr_cache
   logic lk_do_miss;
   logic wait_free_any;
 
-  // Input queue of two, so the ready is a register
+  // Input queue of two, so the ready is a register. An edge page enters it in a
+  // cycle in which the tracker port is held, so the lookup reads the queue head
+  // straight from its register.
   logic inq_full;
+  logic edge_push;
+  op_t inq_op;
+
+  assign edge_push = (edge_state_r == EDGE_QUEUE) && !inq_full && live;
+
+  always_comb begin
+    inq_op.edge_page = edge_push;
+    inq_op.req = i_req;
+    if (edge_push) begin
+      inq_op.req.tag = '0;
+      inq_op.req.op = CTR_OP_READ;
+      inq_op.req.page = edge_r.page;
+      inq_op.req.line = '0;
+      inq_op.req.key_id = edge_r.key_id;
+    end
+  end
 
   ume_meta_queue #(
-      .WIDTH($bits(ctr_req_t))
+      .WIDTH($bits(op_t))
   ) u_inq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_req_valid && o_req_ready),
-      .i_data (i_req),
+      .i_push ((i_req_valid && o_req_ready) || edge_push),
+      .i_data (inq_op),
       .o_full (inq_full),
       .i_pop  (lk_go),
       .o_valid(lk_valid),
-      .o_data (lk_req)
+      .o_data (lk_op)
   );
 
-  assign o_req_ready = !inq_full && live;
-  assign lk_set = lk_req.page[SET_W-1:0];
+  assign o_req_ready = !inq_full && live && (edge_state_r != EDGE_QUEUE);
+  assign lk_edge = lk_op.edge_page;
+
+  assign lk_index = ctr_index(lk_op.req.page);
+  assign lk_set = lk_index[SET_W-1:0];
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      lk_hit_vec[w] = valid_r[lk_set][w] && (tag_r[lk_set][w] == lk_req.page[PAGE_IDX_W-1:SET_W]);
+      lk_hit_vec[w] = valid_r[lk_set][w] && (tag_r[lk_set][w] == lk_index[CTR_IDX_W-1:SET_W]);
     end
     lk_hit = |lk_hit_vec;
     lk_way = '0;
@@ -188,7 +238,7 @@ module ume_ctr_cache
       if (lk_hit_vec[w]) lk_way = WAY_W'(w);
     end
     for (int m = 0; m < MSHRS; m++) begin
-      lk_mshr_vec[m] = mshr_valid[m] && (mshr_page[m] == lk_req.page);
+      lk_mshr_vec[m] = mshr_valid[m] && (mshr_line[m] == lk_index);
     end
     lk_mshr_hit = |lk_mshr_vec;
     lk_mshr_idx = '0;
@@ -197,12 +247,14 @@ module ume_ctr_cache
     end
   end
 
-  // A request behind an open MSHR joins its list, so its block answers in arrival order
+  // A request behind an open MSHR joins its list, so its line answers in arrival order.
+  // An edge page waits for a fill that failed without retries to drain, and then
+  // fetches the line again with retries.
   always_comb begin
     lk_go = 1'b0;
     if (lk_valid && !inst_busy) begin
       if (lk_mshr_hit) begin
-        lk_go = wait_free_any;
+        lk_go = wait_free_any && !(lk_edge && mshr_error[lk_mshr_idx] && !mshr_retry[lk_mshr_idx]);
       end else if (lk_hit) begin
         lk_go = !rp_valid_r && !wr_pending && ex_free;
       end else begin
@@ -214,29 +266,81 @@ module ume_ctr_cache
     lk_do_miss  = lk_go && !lk_mshr_hit && !lk_hit;
   end
 
+  // Edge page requests
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_state_r <= EDGE_IDLE;
+    end else begin
+      case (edge_state_r)
+        EDGE_IDLE: begin
+          if (i_edge_valid && o_edge_ready) begin
+            edge_state_r <= EDGE_QUEUE;
+          end
+        end
+        EDGE_QUEUE: begin
+          if (edge_push) begin
+            edge_state_r <= EDGE_WAIT;
+          end
+        end
+        EDGE_WAIT: begin
+          if (edge_done) begin
+            edge_state_r <= EDGE_IDLE;
+          end
+        end
+        default: edge_state_r <= EDGE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_edge_valid && o_edge_ready) begin
+      edge_r <= i_edge;
+    end
+  end
+
+  assign o_edge_ready = live && (edge_state_r == EDGE_IDLE);
+  assign o_edge_done = edge_done;
+  assign o_edge_fail = edge_fail;
+
   // Replay register: waiters of a filled or failed MSHR, oldest first
-  ctr_req_t rp_req_r;
+  op_t rp_op_r;
   logic rp_err_r;
   logic [MSHR_W-1:0] rp_mshr_r;
   way_t rp_way_r;
+  set_t rp_set;
   logic rp_load;
   logic [MSHR_W-1:0] rp_pick;
   logic rp_pick_any;
-  ctr_req_t rp_head;
+  logic [MSHR_W-1:0] rp_ptr_r;
+  op_t rp_head;
 
+  // Start after the MSHR replayed last. Both pages of a line wait on one MSHR, and
+  // a fixed order let newer fills in lower MSHRs hold back an older line's second
+  // waiter, and its pin, for as long as misses kept coming.
   always_comb begin
     rp_pick_any = 1'b0;
     rp_pick = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
+    for (int k = MSHRS - 1; k >= 0; k--) begin
+      logic [MSHR_W-1:0] m;
+      m = rp_ptr_r + MSHR_W'(k);
       if (mshr_replay[m] && mshr_count[m] != '0) begin
         rp_pick_any = 1'b1;
-        rp_pick = MSHR_W'(m);
+        rp_pick = m;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rp_ptr_r <= '0;
+    end else if (rp_load) begin
+      rp_ptr_r <= rp_pick + 1'b1;
     end
   end
 
   assign rp_load = !rp_valid_r && rp_pick_any && !inst_busy;
   assign rp_go   = rp_valid_r && !inst_busy && ex_free && (rp_err_r || !wr_pending);
+  assign rp_set  = rp_op_r.req.page[SET_W:1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -250,8 +354,7 @@ module ume_ctr_cache
 
   always_ff @(posedge i_clk) begin
     if (rp_load) begin
-      rp_req_r <= rp_head;
-      rp_req_r.page <= mshr_page[rp_pick];
+      rp_op_r <= rp_head;
       rp_err_r <= mshr_error[rp_pick];
       rp_mshr_r <= rp_pick;
       rp_way_r <= mshr_way[rp_pick];
@@ -264,7 +367,7 @@ module ume_ctr_cache
   assign rp_release = rp_go && (mshr_count[rp_mshr_r] == '0)
                       && !(lk_do_merge && lk_mshr_idx == rp_mshr_r);
 
-  // Data RAM, one block per set and way
+  // Data RAM, one line per set and way
   logic ram_en;
   logic ram_we;
   ram_addr_t ram_addr;
@@ -292,7 +395,7 @@ module ume_ctr_cache
       ram_addr = {inst_set, inst_way};
     end else if (rp_go && !rp_err_r) begin
       ram_en   = 1'b1;
-      ram_addr = {rp_req_r.page[SET_W-1:0], rp_way_r};
+      ram_addr = {rp_set, rp_way_r};
     end else if (lk_do_hit) begin
       ram_en = 1'b1;
     end
@@ -310,8 +413,8 @@ module ume_ctr_cache
       .o_rdata(ram_rdata)
   );
 
-  // Execute stage: key check, busy check, increment and answer
-  ctr_req_t ex_req;
+  // Execute: read stage, then key check, busy check, step and answer
+  op_t ex_op;
   page_idx_t ex_page;
   logic [TRK_TAG_W-1:0] ex_tag;
   logic ex_err;
@@ -329,51 +432,65 @@ module ume_ctr_cache
       .SETS   (SETS),
       .WAYS   (WAYS)
   ) u_exec (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rp_req     (rp_req_r),
-      .i_rp_go      (rp_go),
-      .i_rp_err     (rp_err_r),
-      .i_rp_set     (rp_req_r.page[SET_W-1:0]),
-      .i_rp_way     (rp_way_r),
-      .i_lk_hit     (lk_do_hit),
-      .i_lk_req     (lk_req),
-      .i_lk_set     (lk_set),
-      .i_lk_way     (lk_way),
-      .i_ram_rdata  (ram_rdata),
-      .i_installed  (inst_write),
-      .o_wr_pending (wr_pending),
-      .o_wr_addr    (wr_addr),
-      .o_wr_data    (wr_data),
-      .i_rec_hit    (ex_rec_hit),
-      .i_rec_turn   (ex_turn),
-      .o_valid      (ex_valid),
-      .o_go         (ex_go),
-      .o_inc        (ex_inc),
-      .o_overflow   (ex_overflow),
-      .o_err        (ex_err),
-      .o_req        (ex_req),
-      .o_set        (ex_set),
-      .o_way        (ex_way),
-      .o_rsp_valid  (o_rsp_valid),
-      .i_rsp_ready  (i_rsp_ready),
-      .o_rsp        (o_rsp),
-      .o_reenc_valid(o_reenc_valid),
-      .i_reenc_ready(i_reenc_ready),
-      .o_reenc      (o_reenc),
-      .o_hwm_valid  (o_hwm_valid),
-      .o_hwm_major  (o_hwm_major)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rp_req        (rp_op_r),
+      .i_rp_go         (rp_go),
+      .i_rp_err        (rp_err_r),
+      .i_rp_set        (rp_set),
+      .i_rp_way        (rp_way_r),
+      .i_lk_hit        (lk_do_hit),
+      .i_lk_req        (lk_op),
+      .i_lk_set        (lk_set),
+      .i_lk_way        (lk_way),
+      .i_ram_rdata     (ram_rdata),
+      .i_installed     (inst_write),
+      .o_wr_pending    (wr_pending),
+      .o_wr_addr       (wr_addr),
+      .o_wr_data       (wr_data),
+      .i_rec_hit       (ex_rec_hit),
+      .i_rec_turn      (ex_turn),
+      .o_free          (ex_free),
+      .o_valid         (ex_valid),
+      .o_go            (ex_go),
+      .o_inc           (ex_inc),
+      .o_overflow      (ex_overflow),
+      .o_err           (ex_err),
+      .o_req           (ex_op),
+      .o_set           (ex_set),
+      .o_way           (ex_way),
+      .o_rsp_valid     (o_rsp_valid),
+      .i_rsp_ready     (i_rsp_ready),
+      .o_rsp           (o_rsp),
+      .o_reenc_valid   (o_reenc_valid),
+      .i_reenc_ready   (i_reenc_ready),
+      .o_reenc         (o_reenc),
+      .o_hwm_valid     (o_hwm_valid),
+      .o_hwm_major     (o_hwm_major),
+      .i_edge_major    (edge_r.major),
+      .o_edge_done     (edge_done),
+      .o_edge_fail     (edge_fail),
+      .o_stat_ovf_limit(o_stat_ovf_limit),
+      .o_stat_ovf_full (o_stat_ovf_full),
+      .o_stat_rebase   (o_stat_rebase),
+      .o_stat_uneven   (o_stat_uneven)
   );
 
-  assign ex_page = ex_req.page;
-  assign ex_tag  = ex_req.tag;
+  assign ex_page = ex_op.req.page;
+  assign ex_tag  = ex_op.req.tag;
 
-  logic unused_ex_req;
-  assign unused_ex_req = ^{ex_req.op, ex_req.line, ex_req.key_id};
+  logic unused_ex_op;
+  assign unused_ex_op = ^{ex_op.req.op, ex_op.req.line, ex_op.req.key_id};
 
-  function automatic logic in_range(input page_idx_t page, input page_idx_t first,
-                                    input logic [WIN_PAGES_W-1:0] last);
-    return (page >= first) && (WIN_PAGES_W'(page) < last);
+  // A counter line lies inside a region when each of its pages in the window does
+  function automatic logic line_inside(input ctr_idx_t index, input page_idx_t first,
+                                       input logic [WIN_PAGES_W-1:0] last,
+                                       input logic [WIN_PAGES_W-1:0] win_pages);
+    logic [WIN_PAGES_W-1:0] even;
+    logic [WIN_PAGES_W-1:0] odd;
+    even = {1'b0, index, 1'b0};
+    odd  = {1'b0, index, 1'b1};
+    return (even >= WIN_PAGES_W'(first)) && (even < last) && ((odd < last) || (odd >= win_pages));
   endfunction
 
   // Busy records: a request to a busy page, or one that is not the oldest owed retry,
@@ -381,7 +498,9 @@ module ume_ctr_cache
   // A failed fill answers busy too while a record is open, so that no owed retry is lost.
   // An overflow never waits for a record, because owed retries behind it would never
   // arrive. When the page records run out it takes the spill record, which then holds
-  // every page without a record of its own until its queue drains.
+  // every page without a record of its own until its queue drains. Records are kept
+  // per page, so the other page of a line is served while one is re-encrypted, and an
+  // edge rewrite passes them by.
   ume_ctr_busy #(
       .PAGES(BUSY_PAGES)
   ) u_busy (
@@ -391,7 +510,7 @@ module ume_ctr_cache
       .i_tag        (ex_tag),
       .o_hit        (ex_rec_hit),
       .o_turn       (ex_turn),
-      .i_go         (ex_go),
+      .i_go         (ex_go && !ex_op.edge_page),
       .i_overflow   (ex_overflow),
       .i_done       (i_reenc_done),
       .i_done_page  (i_reenc_done_page),
@@ -414,7 +533,9 @@ module ume_ctr_cache
   logic verify_ready;
   walk_req_t verify;
   logic [WB_ENTRIES-1:0] wb_entry_valid;
-  page_idx_t [WB_ENTRIES-1:0] wb_entry_page;
+  ctr_idx_t [WB_ENTRIES-1:0] wb_entry_index;
+  logic fill_fatal;
+  line_addr_t fill_fatal_line;
 
   ume_ctr_fill #(
       .MSHRS     (MSHRS),
@@ -425,14 +546,18 @@ module ume_ctr_cache
       .i_rst_n         (i_rst_n),
       .i_meta_base     (i_cfg.meta_base),
       .i_alloc         (lk_do_miss),
-      .i_alloc_page    (lk_req.page),
+      .i_alloc_line    (lk_index),
+      .i_alloc_retry   (lk_edge),
       .o_free_any      (mshr_free_any),
       .o_free_idx      (mshr_free_idx),
+      .i_merge_retry   (lk_do_merge && lk_edge),
+      .i_merge_idx     (lk_mshr_idx),
       .o_valid         (mshr_valid),
-      .o_page          (mshr_page),
+      .o_line          (mshr_line),
       .o_way           (mshr_way),
       .o_replay        (mshr_replay),
       .o_error         (mshr_error),
+      .o_retry         (mshr_retry),
       .o_install_any   (install_any),
       .o_install_pick  (install_pick),
       .i_install_skip  (inst_skip),
@@ -445,7 +570,7 @@ module ume_ctr_cache
       .i_release       (rp_release),
       .i_release_idx   (rp_mshr_r),
       .i_wb_valid      (wb_entry_valid),
-      .i_wb_page       (wb_entry_page),
+      .i_wb_line       (wb_entry_index),
       .o_fetch_valid   (fetch_valid),
       .i_fetch_ready   (fetch_ready),
       .o_fetch         (fetch),
@@ -455,7 +580,9 @@ module ume_ctr_cache
       .i_verify_ready  (verify_ready),
       .o_verify        (verify),
       .i_walk_rsp_valid(i_walk_rsp_valid),
-      .i_walk_rsp      (i_walk_rsp)
+      .i_walk_rsp      (i_walk_rsp),
+      .o_fatal         (fill_fatal),
+      .o_fatal_line    (fill_fatal_line)
   );
 
   // Write-back buffer
@@ -469,7 +596,9 @@ module ume_ctr_cache
   logic wb_walk_valid;
   logic wb_walk_ready;
   walk_req_t wb_walk;
-  page_idx_t inst_victim_page;
+  logic wb_err_valid;
+  err_evt_t wb_err;
+  ctr_idx_t inst_victim_index;
   line_addr_t inst_victim_addr;
 
   ume_meta_wbuf #(
@@ -481,12 +610,12 @@ module ume_ctr_cache
       .i_alloc_valid     (wb_alloc),
       .o_alloc_ready     (wb_alloc_ready),
       .i_alloc_line_addr (inst_victim_addr),
-      .i_alloc_page      (inst_victim_page),
+      .i_alloc_index     (inst_victim_index),
       .i_alloc_data      (ram_rdata),
       .i_alloc_word_valid('1),
       .o_entry_valid     (wb_entry_valid),
       .o_entry_line_addr (unused_wb_line_addr),
-      .o_entry_page      (wb_entry_page),
+      .o_entry_index     (wb_entry_index),
       .o_empty           (wb_empty),
       .o_dn_valid        (wb_dn_valid),
       .i_dn_ready        (wb_dn_ready),
@@ -498,9 +627,34 @@ module ume_ctr_cache
       .o_walk            (wb_walk),
       .i_walk_rsp_valid  (i_walk_rsp_valid),
       .i_walk_rsp        (i_walk_rsp),
-      .o_err_valid       (o_err_valid),
-      .o_err             (o_err)
+      .o_err_valid       (wb_err_valid),
+      .o_err             (wb_err)
   );
+
+  // Errors from fills and from the write-back buffer share one report port
+  logic fill_err_pending_r;
+  err_evt_t fill_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_err_pending_r <= 1'b0;
+    end else if (fill_fatal) begin
+      fill_err_pending_r <= 1'b1;
+    end else if (!wb_err_valid) begin
+      fill_err_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_fatal) begin
+      fill_err_r.cause <= CAUSE_DN_FATAL;
+      fill_err_r.level <= '0;
+      fill_err_r.addr  <= {fill_fatal_line, {LINE_OFS_W{1'b0}}};
+    end
+  end
+
+  assign o_err_valid = wb_err_valid || fill_err_pending_r;
+  assign o_err = wb_err_valid ? wb_err : fill_err_r;
 
   // Downstream port: the choice holds until the request is taken
   logic dn_sel_wb;
@@ -568,7 +722,7 @@ module ume_ctr_cache
       .i_rec_busy_page (rec_busy_page),
       .i_install_any   (install_any),
       .i_install_pick  (install_pick),
-      .i_mshr_item     (mshr_page),
+      .i_mshr_item     (mshr_line),
       .i_mshr_fetched  ('1),
       .i_read_gnt      (inst_read_gnt),
       .i_fill_data     (fill_data),
@@ -596,12 +750,12 @@ module ume_ctr_cache
       .o_evict_only    (inst_evict_only),
       .o_mshr          (inst_mshr),
       .o_data          (inst_data),
-      .o_victim_item   (inst_victim_page),
+      .o_victim_item   (inst_victim_index),
       .o_victim_addr   (inst_victim_addr),
       .o_wb_alloc      (wb_alloc)
   );
 
-  // Invalidate: drop blocks of a page range, one set per cycle, no write-back
+  // Invalidate: drop the lines inside a page range, one set per cycle, no write-back
   ume_meta_inv_sweep #(
       .SETS(SETS)
   ) u_inv_sweep (
@@ -623,10 +777,12 @@ module ume_ctr_cache
       .o_hit_set       (inv_hit_set)
   );
 
-  // Find the valid ways of a set that fall in the range, and drop them in the next cycle
+  // Find the valid ways of a set that lie inside the region, and drop them in the
+  // next cycle. A line that holds an edge page stays.
   always_ff @(posedge i_clk) begin
     for (int w = 0; w < WAYS; w++) begin
-      inv_hit_r[w] <= valid_r[inv_set][w] && in_range({tag_r[inv_set][w], inv_set}, inv_first, inv_end);
+      inv_hit_r[w] <= valid_r[inv_set][w]
+          && line_inside({tag_r[inv_set][w], inv_set}, inv_first, inv_end, i_cfg.win_pages);
     end
   end
 
@@ -649,7 +805,7 @@ module ume_ctr_cache
         pin_r[inst_set][inst_way]   <= 1'b1;
       end
       if (rp_release && !rp_err_r) begin
-        pin_r[rp_req_r.page[SET_W-1:0]][rp_way_r] <= 1'b0;
+        pin_r[rp_set][rp_way_r] <= 1'b0;
       end
       if (inv_hit_valid) begin
         for (int w = 0; w < WAYS; w++) begin
@@ -664,7 +820,7 @@ module ume_ctr_cache
 
   always_ff @(posedge i_clk) begin
     if (inst_write) begin
-      tag_r[inst_set][inst_way] <= mshr_page[inst_mshr][PAGE_IDX_W-1:SET_W];
+      tag_r[inst_set][inst_way] <= mshr_line[inst_mshr][CTR_IDX_W-1:SET_W];
     end
   end
 
@@ -672,14 +828,14 @@ module ume_ctr_cache
   ume_meta_waitlist #(
       .LISTS  (MSHRS),
       .ENTRIES(WAITERS),
-      .WIDTH  ($bits(ctr_req_t))
+      .WIDTH  ($bits(op_t))
   ) u_wait (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .o_free_any (wait_free_any),
       .i_push     (lk_do_merge || lk_do_miss),
       .i_push_list(lk_do_merge ? lk_mshr_idx : mshr_free_idx),
-      .i_push_data(lk_req),
+      .i_push_data(lk_op),
       .i_link_sel (lk_mshr_vec),
       .i_peek_list(rp_pick),
       .o_peek_data(rp_head),
@@ -688,29 +844,25 @@ module ume_ctr_cache
       .o_count    (mshr_count)
   );
 
-  // Statistics and metadata changes
+  // Statistics of tracker lookups and metadata changes
   logic stat_hit_r;
   logic stat_miss_r;
-  logic stat_overflow_r;
   logic changed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_hit_r <= 1'b0;
       stat_miss_r <= 1'b0;
-      stat_overflow_r <= 1'b0;
       changed_r <= 1'b0;
     end else begin
-      stat_hit_r <= lk_do_hit;
-      stat_miss_r <= lk_do_merge || lk_do_miss;
-      stat_overflow_r <= ex_go && ex_overflow;
+      stat_hit_r <= lk_do_hit && !lk_edge;
+      stat_miss_r <= (lk_do_merge || lk_do_miss) && !lk_edge;
       changed_r <= ex_go && ex_inc;
     end
   end
 
   assign o_stat_hit = stat_hit_r;
   assign o_stat_miss = stat_miss_r;
-  assign o_stat_overflow = stat_overflow_r;
   assign o_changed = changed_r;
 
   // Assertions
@@ -729,10 +881,18 @@ module ume_ctr_cache
   ) && $onehot0(
       lk_mshr_vec
   ))
-  else $error("ctr_cache: page cached or tracked twice");
+  else $error("ctr_cache: counter line cached or tracked twice");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_en && ram_we |-> !(rp_go && !rp_err_r) && !lk_do_hit)
   else $error("ctr_cache: data RAM read and write in one cycle");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) MSHRS == 2 ** MSHR_W)
+  else $error("ctr_cache: the replay pick needs a power-of-two MSHR count");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_done |-> edge_state_r == EDGE_WAIT)
+  else $error("ctr_cache: edge answer with no edge request open");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_fatal && wb_err_valid |=> fill_err_pending_r)
+  else $error("ctr_cache: fill error lost beside a write-back error");
 
 endmodule

@@ -6,6 +6,7 @@ module ume_ctr_fill
     parameter int unsigned MSHRS = CTR_MSHRS,
     parameter int unsigned WAYS = CTR_WAYS,
     parameter int unsigned WB_ENTRIES = 4,
+    parameter int unsigned RETRIES = DN_RETRIES,
     localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1,
     localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1
 ) (
@@ -13,18 +14,22 @@ module ume_ctr_fill
     input logic                   i_rst_n,
     input logic [PAGE_ADDR_W-1:0] i_meta_base,
 
-    // Allocation by the lookup stage
-    input  logic                   i_alloc,
-    input  page_idx_t              i_alloc_page,
-    output logic                   o_free_any,
-    output logic      [MSHR_W-1:0] o_free_idx,
+    // Allocation by the lookup stage, and fills that retry downstream errors
+    input  logic                  i_alloc,
+    input  ctr_idx_t              i_alloc_line,
+    input  logic                  i_alloc_retry,
+    output logic                  o_free_any,
+    output logic     [MSHR_W-1:0] o_free_idx,
+    input  logic                  i_merge_retry,
+    input  logic     [MSHR_W-1:0] i_merge_idx,
 
     // MSHR view
-    output logic      [MSHRS-1:0]            o_valid,
-    output page_idx_t [MSHRS-1:0]            o_page,
-    output logic      [MSHRS-1:0][WAY_W-1:0] o_way,
-    output logic      [MSHRS-1:0]            o_replay,
-    output logic      [MSHRS-1:0]            o_error,
+    output logic     [MSHRS-1:0]            o_valid,
+    output ctr_idx_t [MSHRS-1:0]            o_line,
+    output logic     [MSHRS-1:0][WAY_W-1:0] o_way,
+    output logic     [MSHRS-1:0]            o_replay,
+    output logic     [MSHRS-1:0]            o_error,
+    output logic     [MSHRS-1:0]            o_retry,
 
     // Installer: pick, fill buffer read, done
     output logic               o_install_any,
@@ -41,9 +46,9 @@ module ume_ctr_fill
     input logic              i_release,
     input logic [MSHR_W-1:0] i_release_idx,
 
-    // Write-back buffer entries hold back fetches of their page
-    input logic      [WB_ENTRIES-1:0] i_wb_valid,
-    input page_idx_t [WB_ENTRIES-1:0] i_wb_page,
+    // Write-back buffer entries hold back fetches of their line
+    input logic     [WB_ENTRIES-1:0] i_wb_valid,
+    input ctr_idx_t [WB_ENTRIES-1:0] i_wb_line,
 
     // Fetches and verify walks
     output logic      o_fetch_valid,
@@ -55,10 +60,15 @@ module ume_ctr_fill
     input  logic      i_verify_ready,
     output walk_req_t o_verify,
     input  logic      i_walk_rsp_valid,
-    input  walk_rsp_t i_walk_rsp
+    input  walk_rsp_t i_walk_rsp,
+
+    // Fill whose retries ran out
+    output logic       o_fatal,
+    output line_addr_t o_fatal_line
 );
 
   localparam int unsigned HALF_W = LINE_BITS / 2;
+  localparam int unsigned RETRY_W = $clog2(RETRIES + 1);
 
   typedef enum logic [3:0] {
     M_IDLE,
@@ -79,10 +89,12 @@ module ume_ctr_fill
   } fb_dest_e;
 
   mshr_state_e [MSHRS-1:0] state_r;
-  page_idx_t [MSHRS-1:0] page_r;
+  ctr_idx_t [MSHRS-1:0] line_r;
   logic [MSHRS-1:0][WAY_W-1:0] way_r;
   logic [MSHRS-1:0][1:0] beats_r;
   logic [MSHRS-1:0] err_r;
+  logic [MSHRS-1:0] retry_r;
+  logic [MSHRS-1:0][RETRY_W-1:0] retries_r;
 
   always_comb begin
     o_free_any = 1'b0;
@@ -98,13 +110,17 @@ module ume_ctr_fill
     end
   end
 
-  assign o_page = page_r;
-  assign o_way  = way_r;
+  assign o_line  = line_r;
+  assign o_way   = way_r;
+  assign o_retry = retry_r;
 
   // Fill buffer, one RAM per beat
   logic fill_rsp;
   logic fill_rsp_ok;
   logic fill_last;
+  logic fill_bad;
+  logic fill_retry;
+  logic fill_fatal;
   logic [MSHR_W-1:0] fill_idx;
   logic fb_read;
   logic [MSHR_W-1:0] fb_read_idx;
@@ -117,6 +133,12 @@ module ume_ctr_fill
   assign fill_rsp_ok = (i_dn_rsp.resp == RESP_OKAY) || (i_dn_rsp.resp == RESP_EXOKAY);
   assign fill_idx = MSHR_W'(i_dn_rsp.tag[MSHR_W-1:0]);
   assign fill_last = fill_rsp && beats_r[fill_idx][i_dn_rsp.beat^1'b1];
+  assign fill_bad = err_r[fill_idx] || !fill_rsp_ok;
+
+  // Retry only a fill that an edge rewrite waits on, counting one that joins in this cycle
+  assign fill_retry = retry_r[fill_idx] || (i_merge_retry && i_merge_idx == fill_idx);
+  assign fill_fatal = fill_last && fill_bad && fill_retry
+                      && (retries_r[fill_idx] == RETRY_W'(RETRIES));
 
   ume_ram_1p #(
       .DEPTH(MSHRS),
@@ -204,7 +226,7 @@ module ume_ctr_fill
     end
   end
 
-  // A fetch waits while the block still sits in the write-back buffer, which also
+  // A fetch waits while the line still sits in the write-back buffer, which also
   // covers its update walk, so a refetch never meets a parent holding the old MAC
   logic [MSHRS-1:0] wb_blocked;
 
@@ -212,7 +234,7 @@ module ume_ctr_fill
     for (int m = 0; m < MSHRS; m++) begin
       wb_blocked[m] = 1'b0;
       for (int e = 0; e < WB_ENTRIES; e++) begin
-        if (i_wb_valid[e] && i_wb_page[e] == page_r[m]) begin
+        if (i_wb_valid[e] && i_wb_line[e] == line_r[m]) begin
           wb_blocked[m] = 1'b1;
         end
       end
@@ -239,8 +261,8 @@ module ume_ctr_fill
     if (fetch_load) begin
       fetch_r.cls <= DN_META_RD;
       fetch_r.tag <= {1'b0, (JOB_W - 1)'(fetch_pick_r)};
-      fetch_r.line_addr <= line_addr_t'(ctr_block_addr(
-          i_meta_base, page_r[fetch_pick_r]
+      fetch_r.line_addr <= line_addr_t'(ctr_line_addr(
+          i_meta_base, line_r[fetch_pick_r]
       ) >> LINE_OFS_W);
       fetch_r.data <= '0;
       fetch_r.strb <= '0;
@@ -292,7 +314,7 @@ module ume_ctr_fill
     if (fb_dest_r == FB_VERIFY) begin
       verify_r.tag <= {1'b0, (JOB_W - 1)'(fb_dest_idx_r)};
       verify_r.op <= WALK_VERIFY;
-      verify_r.page <= page_r[fb_dest_idx_r];
+      verify_r.index <= line_r[fb_dest_idx_r];
       verify_r.block <= o_fill_data;
     end
   end
@@ -314,6 +336,7 @@ module ume_ctr_fill
       state_r <= '{default: M_IDLE};
       beats_r <= '0;
       err_r   <= '0;
+      retry_r <= '0;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         case (state_r[m])
@@ -332,9 +355,15 @@ module ume_ctr_fill
           M_READ: begin
             if (fill_rsp && fill_idx == MSHR_W'(m)) begin
               beats_r[m][i_dn_rsp.beat] <= 1'b1;
-              err_r[m] <= err_r[m] || !fill_rsp_ok;
+              err_r[m] <= fill_bad;
               if (fill_last) begin
-                state_r[m] <= (err_r[m] || !fill_rsp_ok) ? M_ERROR : M_VERIFY;
+                if (!fill_bad) begin
+                  state_r[m] <= M_VERIFY;
+                end else if (!fill_retry || fill_fatal) begin
+                  state_r[m] <= M_ERROR;
+                end else begin
+                  state_r[m] <= M_FETCH;
+                end
               end
             end
           end
@@ -357,11 +386,15 @@ module ume_ctr_fill
           end
         endcase
 
+        if (i_merge_retry && i_merge_idx == MSHR_W'(m)) begin
+          retry_r[m] <= 1'b1;
+        end
         if (i_release && i_release_idx == MSHR_W'(m)) begin
           state_r[m] <= M_IDLE;
         end
         if (i_alloc && o_free_idx == MSHR_W'(m)) begin
           state_r[m] <= M_WAIT_WB;
+          retry_r[m] <= i_alloc_retry;
         end
       end
     end
@@ -369,14 +402,39 @@ module ume_ctr_fill
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < MSHRS; m++) begin
+      if (fill_last && fill_idx == MSHR_W'(m)) begin
+        retries_r[m] <= (fill_bad && fill_retry && !fill_fatal) ? retries_r[m] + 1'b1 : '0;
+      end
       if (i_alloc && o_free_idx == MSHR_W'(m)) begin
-        page_r[m] <= i_alloc_page;
+        line_r[m] <= i_alloc_line;
+        retries_r[m] <= '0;
       end
       if (i_installed && i_inst_mshr == MSHR_W'(m)) begin
         way_r[m] <= i_installed_way;
       end
     end
   end
+
+  // Report a fill that ran out of retries, with its address a cycle later
+  logic fatal_r;
+  logic [MSHR_W-1:0] fatal_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fatal_r <= 1'b0;
+    end else begin
+      fatal_r <= fill_fatal;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_fatal) begin
+      fatal_idx_r <= fill_idx;
+    end
+  end
+
+  assign o_fatal = fatal_r;
+  assign o_fatal_line = line_addr_t'(ctr_line_addr(i_meta_base, line_r[fatal_idx_r]) >> LINE_OFS_W);
 
   // Assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_any_r |-> state_r[fetch_pick_r] == M_FETCH)
@@ -403,5 +461,8 @@ module ume_ctr_fill
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> o_replay[i_release_idx])
   else $error("ctr_fill: MSHR released before its fill ended");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_retry |-> o_valid[i_merge_idx] && !(o_error[i_merge_idx] && !retry_r[i_merge_idx]))
+  else $error("ctr_fill: retry joined a fill that already failed");
 
 endmodule

@@ -197,8 +197,6 @@ module ume_mac_cache
   set_t inv_hit_set;
   logic [WAYS-1:0] inv_hit_r;
 
-  assign ex_free = !ex_valid || ex_go;
-
   // Lookup stage
   mline_t lk_mline;
   logic [WORD_W-1:0] lk_word;
@@ -401,46 +399,55 @@ module ume_mac_cache
   reenc_req_t unused_reenc;
   logic unused_hwm_valid;
   major_t unused_hwm_major;
+  logic [5:0] unused_ctr_events;
 
   ume_meta_exec #(
       .COUNTER(1'b0),
       .SETS   (SETS),
       .WAYS   (WAYS)
   ) u_exec (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rp_req     (rp_entry_r),
-      .i_rp_go      (rp_go),
-      .i_rp_err     (rp_err_r),
-      .i_rp_set     (rp_set),
-      .i_rp_way     (rp_way_r),
-      .i_lk_hit     (lk_do_hit),
-      .i_lk_req     (lk_entry),
-      .i_lk_set     (lk_set),
-      .i_lk_way     (lk_way),
-      .i_ram_rdata  (ram_rdata),
-      .i_installed  (inst_write),
-      .o_wr_pending (wr_pending),
-      .o_wr_addr    (wr_addr),
-      .o_wr_data    (wr_data),
-      .i_rec_hit    (1'b0),
-      .i_rec_turn   (1'b0),
-      .o_valid      (ex_valid),
-      .o_go         (ex_go),
-      .o_inc        (ex_write),
-      .o_overflow   (unused_ex_overflow),
-      .o_err        (ex_err),
-      .o_req        (ex_entry),
-      .o_set        (ex_set),
-      .o_way        (ex_way),
-      .o_rsp_valid  (ex_rsp_valid),
-      .i_rsp_ready  ({i_re_rsp_ready, i_trk_rsp_ready}),
-      .o_rsp        (ex_rsp),
-      .o_reenc_valid(unused_reenc_valid),
-      .i_reenc_ready(1'b0),
-      .o_reenc      (unused_reenc),
-      .o_hwm_valid  (unused_hwm_valid),
-      .o_hwm_major  (unused_hwm_major)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rp_req        (rp_entry_r),
+      .i_rp_go         (rp_go),
+      .i_rp_err        (rp_err_r),
+      .i_rp_set        (rp_set),
+      .i_rp_way        (rp_way_r),
+      .i_lk_hit        (lk_do_hit),
+      .i_lk_req        (lk_entry),
+      .i_lk_set        (lk_set),
+      .i_lk_way        (lk_way),
+      .i_ram_rdata     (ram_rdata),
+      .i_installed     (inst_write),
+      .o_wr_pending    (wr_pending),
+      .o_wr_addr       (wr_addr),
+      .o_wr_data       (wr_data),
+      .i_rec_hit       (1'b0),
+      .i_rec_turn      (1'b0),
+      .o_free          (ex_free),
+      .o_valid         (ex_valid),
+      .o_go            (ex_go),
+      .o_inc           (ex_write),
+      .o_overflow      (unused_ex_overflow),
+      .o_err           (ex_err),
+      .o_req           (ex_entry),
+      .o_set           (ex_set),
+      .o_way           (ex_way),
+      .o_rsp_valid     (ex_rsp_valid),
+      .i_rsp_ready     ({i_re_rsp_ready, i_trk_rsp_ready}),
+      .o_rsp           (ex_rsp),
+      .o_reenc_valid   (unused_reenc_valid),
+      .i_reenc_ready   (1'b0),
+      .o_reenc         (unused_reenc),
+      .o_hwm_valid     (unused_hwm_valid),
+      .o_hwm_major     (unused_hwm_major),
+      .i_edge_major    ('0),
+      .o_edge_done     (unused_ctr_events[0]),
+      .o_edge_fail     (unused_ctr_events[1]),
+      .o_stat_ovf_limit(unused_ctr_events[2]),
+      .o_stat_ovf_full (unused_ctr_events[3]),
+      .o_stat_rebase   (unused_ctr_events[4]),
+      .o_stat_uneven   (unused_ctr_events[5])
   );
 
   assign ex_word = ex_entry.req.line[WORD_W-1:0];
@@ -519,7 +526,7 @@ module ume_mac_cache
   // back with the strobes of its valid tags alone, so eviction never reads DRAM.
   logic wb_alloc;
   logic wb_alloc_ready;
-  page_idx_t [WB_ENTRIES-1:0] unused_wb_page;
+  ctr_idx_t [WB_ENTRIES-1:0] unused_wb_index;
   logic wb_empty;
   logic wb_dn_valid;
   logic wb_dn_ready;
@@ -540,12 +547,12 @@ module ume_mac_cache
       .i_alloc_valid     (wb_alloc),
       .o_alloc_ready     (wb_alloc_ready),
       .i_alloc_line_addr (inst_victim_addr),
-      .i_alloc_page      ('0),
+      .i_alloc_index     ('0),
       .i_alloc_data      (ram_rdata),
       .i_alloc_word_valid(word_valid_r[inst_set][inst_way]),
       .o_entry_valid     (wb_entry_valid),
       .o_entry_line_addr (wb_entry_line_addr),
-      .o_entry_page      (unused_wb_page),
+      .o_entry_index     (unused_wb_index),
       .o_empty           (wb_empty),
       .o_dn_valid        (wb_dn_valid),
       .i_dn_ready        (wb_dn_ready),
@@ -797,7 +804,7 @@ module ume_mac_cache
 
   logic unused_walk;
 
-  assign unused_walk = ^{unused_wb_walk_valid, unused_wb_walk, unused_wb_page};
+  assign unused_walk = ^{unused_wb_walk_valid, unused_wb_walk, unused_wb_index};
 
   // Assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dn_valid && !i_dn_ready |=> o_dn_valid && $stable(

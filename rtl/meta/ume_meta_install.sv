@@ -10,7 +10,7 @@ module ume_meta_install
     parameter  int unsigned RECS    = 3,
     localparam int unsigned WORDS   = TREE_ARITY,
     localparam int unsigned WORD_W  = $clog2(WORDS),
-    localparam int unsigned ITEM_W  = COUNTER ? PAGE_IDX_W : WIN_LINE_W - WORD_W,
+    localparam int unsigned ITEM_W  = COUNTER ? CTR_IDX_W : WIN_LINE_W - WORD_W,
     localparam int unsigned SET_W   = (SETS > 1) ? $clog2(SETS) : 1,
     localparam int unsigned WAY_W   = (WAYS > 1) ? $clog2(WAYS) : 1,
     localparam int unsigned TAGB_W  = ITEM_W - SET_W,
@@ -32,7 +32,7 @@ module ume_meta_install
     input logic      [RECS-1:0] i_rec_busy,
     input page_idx_t [RECS-1:0] i_rec_busy_page,
 
-    // Filled MSHRs, indexed by page or MAC line
+    // Filled MSHRs, indexed by counter line or MAC line
     input logic                           i_install_any,
     input logic  [MSHR_W-1:0]             i_install_pick,
     input logic  [ MSHRS-1:0][ITEM_W-1:0] i_mshr_item,
@@ -123,7 +123,7 @@ module ume_meta_install
 
   // Pick the victim. A MAC line that is still present takes the merge in place.
   // Otherwise a free way is taken, else the least recently used way that is not
-  // pinned for replay and whose page is not under re-encryption.
+  // pinned for replay and neither of whose pages is under re-encryption.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       inst_present_vec[w] = !COUNTER && !inst_evict_only_r && i_valid[inst_set_r][w]
@@ -135,7 +135,7 @@ module ume_meta_install
         inst_cand[w] = !i_pin[inst_set_r][w];
         for (int r = 0; r < RECS; r++) begin
           if (COUNTER && i_rec_busy[r]
-              && i_rec_busy_page[r] == page_idx_t'({i_tag[inst_set_r][w], inst_set_r})) begin
+              && ITEM_W'(i_rec_busy_page[r] >> 1) == {i_tag[inst_set_r][w], inst_set_r}) begin
             inst_cand[w] = 1'b0;
           end
         end
@@ -281,7 +281,7 @@ module ume_meta_install
   assign victim_item = {victim_row[inst_way_r], inst_set_r};
 
   if (COUNTER) begin : g_ctr_addr
-    assign victim_byte_addr = ctr_block_addr(i_meta_base, page_idx_t'(victim_item));
+    assign victim_byte_addr = ctr_line_addr(i_meta_base, ctr_idx_t'(victim_item));
   end else begin : g_mac_addr
     assign victim_byte_addr = mac_line_addr(i_meta_base, {victim_item, {WORD_W{1'b0}}});
   end

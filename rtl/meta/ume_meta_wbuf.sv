@@ -16,14 +16,14 @@ module ume_meta_wbuf
     input  logic                   i_alloc_valid,
     output logic                   o_alloc_ready,
     input  line_addr_t             i_alloc_line_addr,
-    input  page_idx_t              i_alloc_page,
+    input  ctr_idx_t               i_alloc_index,
     input  line_t                  i_alloc_data,
     input  logic       [WORDS-1:0] i_alloc_word_valid,
 
     // Entries that hold back fetches of their line
     output logic       [ENTRIES-1:0] o_entry_valid,
     output line_addr_t [ENTRIES-1:0] o_entry_line_addr,
-    output page_idx_t  [ENTRIES-1:0] o_entry_page,
+    output ctr_idx_t   [ENTRIES-1:0] o_entry_index,
     output logic                     o_empty,
 
     // Downstream requests and responses
@@ -57,7 +57,7 @@ module ume_meta_wbuf
   // Entry state
   logic [ENTRIES-1:0] valid_r;
   line_addr_t [ENTRIES-1:0] line_addr_r;
-  page_idx_t [ENTRIES-1:0] page_r;
+  ctr_idx_t [ENTRIES-1:0] index_r;
   logic [ENTRIES-1:0][WORDS-1:0] word_valid_r;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_r;
   logic [ENTRIES-1:0] wr_busy_r;
@@ -101,7 +101,7 @@ module ume_meta_wbuf
   assign o_alloc_ready = free_any;
   assign o_entry_valid = valid_r;
   assign o_entry_line_addr = line_addr_r;
-  assign o_entry_page = page_r;
+  assign o_entry_index = index_r;
   assign o_empty = ~|valid_r;
 
   // Pick work for the RAM read port
@@ -277,7 +277,7 @@ module ume_meta_wbuf
   always_ff @(posedge i_clk) begin
     if (do_alloc) begin
       line_addr_r[free_idx] <= i_alloc_line_addr;
-      page_r[free_idx] <= i_alloc_page;
+      index_r[free_idx] <= i_alloc_index;
       word_valid_r[free_idx] <= i_alloc_word_valid;
       retries_r[free_idx] <= '0;
     end
@@ -334,7 +334,7 @@ module ume_meta_wbuf
     if (rd_dest_r == RD_WALK) begin
       walk_r.tag <= {1'b1, TAG_IDX_W'(rd_idx_r)};
       walk_r.op <= WALK_UPDATE;
-      walk_r.page <= page_r[rd_idx_r];
+      walk_r.index <= index_r[rd_idx_r];
       walk_r.block <= ram_rdata;
     end
   end

@@ -29,6 +29,10 @@ module tb_meta_dram
   // Sparse line image, loaded and read by the testbench
   line_t dram[line_addr_t];
 
+  // Reads of a line that the testbench wants to fail, one each, and reads answered
+  int fail_reads[line_addr_t];
+  int reads[line_addr_t];
+
   // The job being answered, for the testbench's books. Its answer starts on the
   // edge that signals taken, and a read's last beat is driven when finished signals.
   event taken;
@@ -105,6 +109,12 @@ module tb_meta_dram
           data = dram.exists(addr) ? dram[addr] : '0;
           done_bad = chance(RD_ERR_PCT) || (fail_read_valid[0] && addr == fail_read_line[0])
               || (fail_read_valid[1] && addr == fail_read_line[1]);
+          if (fail_reads.exists(addr) && fail_reads[addr] > 0) begin
+            fail_reads[addr]--;
+            done_bad = 1'b1;
+          end
+          if (reads.exists(addr)) reads[addr]++;
+          else reads[addr] = 1;
           ->taken;
           for (int beat = 0; beat < 2; beat++) begin
             dn_rsp.tag   = job.req.tag;

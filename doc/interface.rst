@@ -1343,8 +1343,9 @@ next one does not count it yet.
      - Passthrough lines, read or written.
    * - 0x08C, 0x090
      - ``CTR_HITS``, ``CTR_MISSES``
-     - Counter cache lookups that hit or missed. A lookup that joins an
-       outstanding fill is a miss.
+     - Counter cache lookups of tracker requests that hit or missed. A lookup
+       that joins an outstanding fill is a miss. Edge-page requests of
+       initialization are not counted.
    * - 0x094, 0x098
      - ``MAC_HITS``, ``MAC_MISSES``
      - The same for tag lookups in the MAC cache.
@@ -1479,7 +1480,9 @@ entry to ``{major M, key ID, base 0, written 0}``, clears every extension entry
 that names the edge page and marks the line dirty. The command waits for this
 before it writes any data line of the edge page. A downstream error on the
 fetch is retried as for an update walk (see the `Error table`_), and a fetch
-that fails its check locks the engine. Either ends the command with
+that fails its check locks the engine. A tracker request for the other page
+that joins such a fetch waits through its retries and is answered SLVERR if
+they are spent. Either ends the command with
 ``INIT_CMD.FAILED``. The other page of an edge line is served throughout, also
 while it is re-encrypted. A counter line whose other page lies outside the
 window is inside the region and is written whole, so a command over the whole
@@ -1598,7 +1601,10 @@ When re-encryption ends, every line of the page is stored under the new major
 and minor 0, except lines written since, which carry the minors of those
 writes. An overflow on a second page waits until the first page is done.
 Busy is kept per page: the other page of the counter line is served at its
-usual latency throughout, and its writes go on updating the shared line.
+usual latency throughout, and its writes go on updating the shared line. The
+exception is the spare busy record of `Metadata caches`_: while it is in use,
+a request to a page without a record of its own, which can be the other page,
+is answered busy and asks again, which costs latency only.
 
 Key reload with traffic
 ~~~~~~~~~~~~~~~~~~~~~~~

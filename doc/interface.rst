@@ -358,7 +358,7 @@ with ``META_BASE_HI``), and ``WIN_PAGES`` is the window size in pages. While
 ``WIN_PAGES`` is not zero, an address ``a`` is classified as follows:
 
 * metadata region, when ``META_BASE <= a < META_BASE + META_SPAN``
-  (``META_SPAN`` is 0xA000_0000 bytes, 2.5 GiB),
+  (``META_SPAN`` is 0x8E00_0000 bytes, 2,272 MiB),
 * protected, when ``WIN_BASE <= a < WIN_BASE + WIN_PAGES * 4096``,
 * passthrough otherwise.
 

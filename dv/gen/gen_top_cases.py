@@ -12,11 +12,13 @@ CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases")
 # Package constants
 LINE = 64
 PAGE = 4096
-META_SPAN = 0xA000_0000
+META_SPAN = 0x8E00_0000
 META_CTR_OFS = 0x8000_0000
-META_NODE_OFS = 0x9000_0000
-META_LEVEL_SHIFT = 25
+META_NODE_OFS = 0x8800_0000
+META_LEVEL_SHIFT = 24
 DRAM_LEVELS = 5
+EXT_ENTRIES = 14
+MINOR_MAX = 127
 ID_VALUE = 0x554D_4501
 
 REG_ID = 0x000
@@ -38,6 +40,11 @@ REG_INT_ENABLE = 0x044
 REG_ARB_SHARE = 0x048
 REG_STAT_BASE = 0x080
 REG_STAT_REFUSED = 0x0AC
+
+# Statistics counters, in stat_e order from OVF_LIMIT on
+STAT_COUNT = 17
+STAT_COUNTERS = ("OVF_LIMIT", "OVF_FULL", "REBASES", "UNEVEN")
+STAT_FIRST_COUNTER = STAT_COUNT - len(STAT_COUNTERS)
 
 ST_TREE_VALID = 1 << 0
 ST_LOCKED = 1 << 1
@@ -150,8 +157,61 @@ def beat_lanes(addr, size):
     return sum(1 << lane for lane in range(first, last))
 
 
+class CounterLine:
+    """Page entries [major, key_id, base, written] of pages 2g and 2g+1 and the shared
+    extension entries [page bit, line, high]."""
+
+    def __init__(self):
+        self.entry = [[0, 0, 0, 0], [0, 0, 0, 0]]
+        self.ext = [[0, 0, 0] for _ in range(EXT_ENTRIES)]
+
+    def slot(self, side, line):
+        for j, (page, number, high) in enumerate(self.ext):
+            if high and page == side and number == line:
+                return j
+        return None
+
+    def highs(self, side):
+        return {number: high for page, number, high in self.ext if high and page == side}
+
+    def delta(self, side, line):
+        return self.highs(side).get(line, 0) << 1 | (self.entry[side][3] >> line & 1)
+
+    def image(self):
+        value = 0
+        for side, (major, key_id, base, written) in enumerate(self.entry):
+            value |= (major | key_id << 55 | base << 61 | written << 68) << (132 * side)
+        for j, (page, number, high) in enumerate(self.ext):
+            value |= (high | number << 6 | page << 12) << (264 + 13 * j)
+        return value.to_bytes(64, "little")
+
+
+class Group:
+    """What happened to one counter line since the last barrier, for the order check."""
+
+    def __init__(self, line):
+        self.start = copy.deepcopy(line)
+        self.writes = {}
+        self.rebases = [0, 0]
+        self.overflowed = set()
+        self.edge = set()
+
+
 class Engine:
-    """Transaction-level model of the engine as seen at its ports."""
+    """Transaction-level model of the engine as seen at its ports.
+
+    Counters are kept as counter lines. Scenarios use:
+
+    - minor(page, line): the minor of one line.
+    - page_entry(page): (major, key_id, base, written mask) of a page.
+    - ext_entries(g): the 14 (page bit, line, high) entries of counter line g.
+    - ctr_line(g): the 64-byte image of counter line g, and ctr_known(g), which is False
+      while its entry positions depend on an order the specification leaves free.
+    - ctr_addr(g), node_addr(level, n) and node_index(level, page).
+    - stats: the counts of OVF_LIMIT, OVF_FULL, REBASES and UNEVEN, and stats_unknown,
+      the names whose count depends on a free order.
+    - barrier(): the bursts issued since the last barrier have all been answered.
+    """
 
     def __init__(self):
         self.dram = {}
@@ -179,12 +239,21 @@ class Engine:
         self.err = None
         self.err_reset = True
         self.int_status = 0
-        self.pages = {}
+        self.stats = {}
+        self.stats_unknown = set()
+        self.ctr = {}
+        self.shadow = {}
+        self.scrambled = set()
+        self.vague = set()
+        self.group = {}
+        self.touched = set()
         self.macs = {}
         self.written = set()
         self.stale_pages = {}
+        self.clear_stats()
 
     def warm_reset(self):
+        self.barrier()
         self.init_done = False
         self.init_refused = False
         self.init_page = 0
@@ -192,9 +261,15 @@ class Engine:
         self.init_key = 0
         self.keys = {}
         self.int_status = 0
+        self.clear_stats()
         if not self.clean:
             self.tree_valid = False
             self.clean = False
+
+    def clear_stats(self, name=None):
+        for counter in STAT_COUNTERS if name is None else (name,):
+            self.stats[counter] = 0
+            self.stats_unknown.discard(counter)
 
     # Address classes
     def in_meta(self, addr):
@@ -212,11 +287,17 @@ class Engine:
     def mac_line_addr(self, wline):
         return self.meta_base + (wline >> 3) * LINE
 
-    def ctr_addr(self, page):
-        return self.meta_base + META_CTR_OFS + page * LINE
+    def ctr_addr(self, g):
+        return self.meta_base + META_CTR_OFS + g * LINE
 
     def node_addr(self, level, index):
         return self.meta_base + META_NODE_OFS + ((level - 1) << META_LEVEL_SHIFT) + index * LINE
+
+    def node_index(self, level, page):
+        return page >> 1 >> 3 * level
+
+    def ctr_lines(self):
+        return (self.win_pages + 1) // 2
 
     # DRAM image as the model knows it
     def dram_line(self, addr):
@@ -243,8 +324,12 @@ class Engine:
     def quiesce(self):
         if self.locked:
             return
-        for addr, image in self.metadata_images().items():
-            self.dram_put(addr, image)
+        images, unknown = self.metadata_images()
+        for addr, image in images.items():
+            if addr in unknown:
+                self.forget(addr)
+            else:
+                self.dram_put(addr, image)
         self.clean = True
 
     def take_dram_error(self, write, addr):
@@ -255,14 +340,197 @@ class Engine:
         self.dram_errors[key] = (count - 1, resp)
         return resp
 
-    # Metadata images
-    def ctr_block(self, page):
-        major, key_id, minors = self.pages[page]
-        value = major | key_id << 55
-        for i, minor in enumerate(minors):
-            value |= minor << (64 + 7 * i)
-        return value.to_bytes(64, "little")
+    # Counters
+    def line_state(self, g):
+        if g not in self.ctr:
+            self.ctr[g] = CounterLine()
+        return self.ctr[g]
 
+    def minor(self, page, line):
+        counters = self.line_state(page >> 1)
+        return counters.entry[page & 1][2] + counters.delta(page & 1, line)
+
+    def page_entry(self, page):
+        return tuple(self.line_state(page >> 1).entry[page & 1])
+
+    def ext_entries(self, g):
+        return [tuple(entry) for entry in self.line_state(g).ext]
+
+    def ctr_known(self, g):
+        return g not in self.scrambled and not self.order_free(g)
+
+    def ctr_line(self, g, exact=True):
+        """The image of counter line g. With exact, a line whose entry positions the model
+        cannot know is an error."""
+        if exact and not self.ctr_known(g):
+            raise ValueError("counter line %x depends on a free order" % g)
+        return self.line_state(g).image()
+
+    def open_group(self, g):
+        if g not in self.group:
+            self.group[g] = Group(self.line_state(g))
+        self.touched.add(g)
+        return self.group[g]
+
+    def set_entry(self, page, major, key_id):
+        """A fresh page entry, with the page's extension entries freed."""
+        counters = self.line_state(page >> 1)
+        counters.entry[page & 1] = [major, key_id, 0, 0]
+        for entry in counters.ext:
+            if entry[2] and entry[0] == page & 1:
+                entry[:] = [0, 0, 0]
+        self.shadow[page] = [major, [0] * 64]
+        self.hwm = max(self.hwm, major)
+
+    def step(self, page, line):
+        """One increment of a line, or the overflow cause that stops it."""
+        g, side = page >> 1, page & 1
+        counters = self.line_state(g)
+        group = self.open_group(g)
+        group.writes[(side, line)] = group.writes.get((side, line), 0) + 1
+        entry = counters.entry[side]
+        slot = counters.slot(side, line)
+        delta = counters.delta(side, line)
+        if entry[2] + delta == MINOR_MAX:
+            return "OVF_LIMIT"
+        if delta & 1 and slot is None and all(high for _, _, high in counters.ext):
+            return "OVF_FULL"
+        self.shadow[page][1][line] += 1
+
+        # Step the delta, taking the lowest free entry when the line needs one
+        if not entry[3] >> line & 1:
+            entry[3] |= 1 << line
+        else:
+            entry[3] &= ~(1 << line)
+            if slot is None:
+                if not counters.highs(side):
+                    self.stats["UNEVEN"] += 1
+                slot = [high for _, _, high in counters.ext].index(0)
+                counters.ext[slot] = [side, line, 0]
+            counters.ext[slot][2] += 1
+
+        # Rebase once every delta is at least 1
+        highs = counters.highs(side)
+        if entry[3] | sum(1 << number for number in highs) == (1 << 64) - 1:
+            entry[2] += 1
+            entry[3] ^= (1 << 64) - 1
+            for slot_entry in counters.ext:
+                if slot_entry[2] and slot_entry[0] == side and entry[3] >> slot_entry[1] & 1:
+                    slot_entry[2] -= 1
+                    if slot_entry[2] == 0:
+                        slot_entry[:] = [0, 0, 0]
+            self.stats["REBASES"] += 1
+            group.rebases[side] += 1
+        return None
+
+    def bump(self, page):
+        """The counter side of an overflow: next major, base and written mask zero."""
+        major, key_id = self.page_entry(page)[:2]
+        self.open_group(page >> 1).overflowed.add(page & 1)
+        self.set_entry(page, major + 1, key_id)
+
+    # Order of increments between lines in flight together
+    def order_free(self, g):
+        """True when the entry positions of counter line g since the last barrier depend on
+        the order of increments of different lines, which the specification leaves free."""
+        group = self.group.get(g)
+        if group is None:
+            return False
+        return self.order_check(g, group)[0]
+
+    def order_check(self, g, group):
+        """Bound every line's delta over all orders of the group's increments. Gives whether the
+        positions may differ, the pages whose UNEVEN count may differ, and the pages whose
+        overflow met writes to their other lines."""
+        writers = len(group.writes) + len(group.edge)
+        if writers <= 1:
+            return False, set(), set()
+        start = group.start
+        takers, changers, candidates = [], [], 0
+        for side in (0, 1):
+            reset = side in group.overflowed or side in group.edge
+            rebases = group.rebases[side]
+            for line in range(64):
+                delta = start.delta(side, line)
+                writes = group.writes.get((side, line), 0)
+                high = delta + writes
+                low = 0 if reset else delta - rebases
+                if high >= 2:
+                    candidates += 1
+                if high >= 2 and low <= 1 and (writes or reset or rebases):
+                    changers.append((side, line))
+                    if writes and (delta < 2 or low <= 1):
+                        takers.append((side, line))
+        if candidates > EXT_ENTRIES:
+            raise ValueError("counter line %x may overflow by the entries-full cause in a free order; "
+                             "write its lines one at a time" % g)
+        free = [j for j, (_, _, high) in enumerate(start.ext) if not high]
+        scrambled = bool(takers)
+        if len(takers) == 1 and changers == takers:
+            slot = start.slot(*takers[0])
+            scrambled = slot is not None and bool(free) and slot > min(free)
+        uneven, vague = set(), set()
+        for side in (0, 1):
+            lines = [line for page, line in group.writes if page == side]
+            if len(lines) + (side in group.edge) < 2:
+                continue
+            reset = side in group.overflowed or side in group.edge
+            if any(page == side for page, _ in takers) and (reset or group.rebases[side]):
+                uneven.add(2 * g + side)
+            if side in group.overflowed and len(lines) >= 2:
+                vague.add(2 * g + side)
+        return scrambled, uneven, vague
+
+    def barrier(self):
+        """Every burst issued so far has been answered."""
+        for g, group in self.group.items():
+            scrambled, uneven, vague = self.order_check(g, group)
+            if scrambled or vague:
+                self.scrambled.add(g)
+            self.vague -= {2 * g + side for side in group.overflowed}
+            self.vague |= vague
+            if uneven or vague:
+                self.stats_unknown.add("UNEVEN")
+            if vague:
+                self.stats_unknown.update(STAT_COUNTERS)
+        self.group = {}
+        for g in list(self.scrambled):
+            pages = {2 * g, 2 * g + 1}
+            if not any(high for _, _, high in self.line_state(g).ext) and not pages & self.vague:
+                self.scrambled.discard(g)
+        self.check_counters()
+
+    def check_counters(self):
+        """Invariants of every counter line changed since the last check, and every minor
+        against a plain count of writes per line."""
+        for g in sorted(self.touched):
+            counters = self.line_state(g)
+            named = set()
+            for page, number, high in counters.ext:
+                if not high:
+                    assert (page, number, high) == (0, 0, 0), "free entry of line %x not zero" % g
+                    continue
+                assert (page, number) not in named, "two entries name one line in line %x" % g
+                named.add((page, number))
+                assert 2 * g + page < self.win_pages, "entry of line %x names a page outside" % g
+            for side in (0, 1):
+                page = 2 * g + side
+                major, key_id, base, written = counters.entry[side]
+                if page >= self.win_pages:
+                    assert counters.entry[side] == [0, 0, 0, 0], "page %x outside has an entry" % page
+                    continue
+                deltas = [counters.delta(side, line) for line in range(64)]
+                assert min(deltas) == 0, "page %x missed a rebase" % page
+                plain_major, minors = self.shadow[page]
+                assert major == plain_major, "page %x major %x, expected %x" % (page, major, plain_major)
+                for line, delta in enumerate(deltas):
+                    assert base + delta <= MINOR_MAX, "page %x line %d passes 127" % (page, line)
+                    assert base + delta == minors[line], "page %x line %d minor %d, expected %d" % (
+                        page, line, base + delta, minors[line])
+                    assert (delta >= 2) == ((side, line) in named), "page %x line %d entry" % (page, line)
+        self.touched = set()
+
+    # Metadata images
     def mac_line(self, index):
         out = b""
         for j in range(8):
@@ -270,38 +538,43 @@ class Engine:
         return out
 
     def tree_images(self):
-        """Every counter block and level-1 to level-5 node of the window."""
-        images = {}
-        children = {}
-        for page in range(self.win_pages):
-            addr = self.ctr_addr(page)
-            images[addr] = self.ctr_block(page)
-            children[page] = tree_mac(self.tree_key, addr, images[addr])
-        span = self.win_pages
+        """Every counter line and level-1 to level-5 node of the window, and the addresses
+        among them whose content depends on a free order."""
+        images, unknown = {}, set()
+        children, open_children = {}, set()
+        for g in range(self.ctr_lines()):
+            addr = self.ctr_addr(g)
+            images[addr] = self.ctr_line(g, exact=False)
+            children[g] = tree_mac(self.tree_key, addr, images[addr])
+            if not self.ctr_known(g):
+                unknown.add(addr)
+                open_children.add(g)
+        span = self.ctr_lines()
         for level in range(1, DRAM_LEVELS + 1):
             span = (span + 7) // 8
-            parents = {}
+            parents, open_parents = {}, set()
             for index in range(span):
                 node = b"".join(children.get(index * 8 + c, bytes(8)) for c in range(8))
                 addr = self.node_addr(level, index)
                 images[addr] = node
                 parents[index] = tree_mac(self.tree_key, addr, node)
-            children = parents
-        return images
+                if any(index * 8 + c in open_children for c in range(8)):
+                    unknown.add(addr)
+                    open_parents.add(index)
+            children, open_children = parents, open_parents
+        return images, unknown
 
     def metadata_images(self):
-        images = self.tree_images()
+        images, unknown = self.tree_images()
         for index in range((self.win_pages * 64 + 7) // 8):
             images[self.meta_base + index * LINE] = self.mac_line(index)
-        return images
+        return images, unknown
 
     def forget_metadata(self, page, wline):
-        self.forget(self.ctr_addr(page))
+        self.forget(self.ctr_addr(page >> 1))
         self.forget(self.mac_line_addr(wline))
-        index = page
         for level in range(1, DRAM_LEVELS + 1):
-            index >>= 3
-            self.forget(self.node_addr(level, index))
+            self.forget(self.node_addr(level, self.node_index(level, page)))
         self.clean = False
 
     # Initialization of a page-aligned region, the whole window by default
@@ -311,8 +584,25 @@ class Engine:
         self.hwm += 1
         major = self.hwm
         self.clean = False
-        for page in range(first, first + count):
-            self.pages[page] = [major, key_id, [0] * 64]
+        end = first + count
+
+        # Stream counter lines inside the region whole, and rewrite the entry of an edge page
+        for g in range(first >> 1, (end + 1) >> 1):
+            pages = [page for page in (2 * g, 2 * g + 1) if page < self.win_pages]
+            if all(first <= page < end for page in pages):
+                self.ctr[g] = CounterLine()
+                self.group.pop(g, None)
+                self.scrambled.discard(g)
+                self.touched.add(g)
+                for page in pages:
+                    self.set_entry(page, major, key_id)
+                    self.vague.discard(page)
+            else:
+                page = [page for page in pages if first <= page < end][0]
+                self.open_group(g).edge.add(page & 1)
+                self.set_entry(page, major, key_id)
+                self.vague.discard(page)
+        for page in range(first, end):
             self.stale_pages.pop(page, None)
             for i in range(64):
                 addr = self.win_base + page * PAGE + i * LINE
@@ -320,10 +610,11 @@ class Engine:
                 self.dram_put(addr, cipher)
                 self.written.discard(addr)
                 self.macs[page * 64 + i] = tag
-        end = first + count
-        for addr, image in self.metadata_images().items():
+        images, unknown = self.metadata_images()
+        for addr, image in images.items():
             low, high = self.covered_pages(addr)
             if first <= low and min(high, self.win_pages) <= end:
+                assert addr not in unknown
                 self.dram_put(addr, image)
             elif low < end and high > first:
                 self.forget(addr)
@@ -338,11 +629,11 @@ class Engine:
             page = (offset >> 6) * 8 // 64
             return page, page + 1
         if offset < META_NODE_OFS:
-            page = (offset - META_CTR_OFS) >> 6
-            return page, page + 1
+            g = (offset - META_CTR_OFS) >> 6
+            return 2 * g, 2 * g + 2
         level = ((offset - META_NODE_OFS) >> META_LEVEL_SHIFT) + 1
         index = ((offset - META_NODE_OFS) & ((1 << META_LEVEL_SHIFT) - 1)) >> 6
-        return index << (3 * level), (index + 1) << (3 * level)
+        return index << (3 * level + 1), (index + 1) << (3 * level + 1)
 
     def attempts(self, write, addr):
         """True when one of the 1 + DN_RETRIES attempts succeeds."""
@@ -355,15 +646,14 @@ class Engine:
 
     # Minor overflow, which re-encrypts the other 63 lines under the next major
     def overflow(self, page, written):
-        major, key_id, minors = self.pages[page]
+        major, key_id = self.page_entry(page)[:2]
         key = self.keys[key_id]
         plains = {}
         for i in range(64):
             if i != written:
                 plains[i] = self.plaintext(self.win_base + page * PAGE + i * LINE)
+        self.bump(page)
         major += 1
-        self.pages[page] = [major, key_id, [0] * 64]
-        self.hwm = max(self.hwm, major)
         for i, plain in plains.items():
             addr = self.win_base + page * PAGE + i * LINE
             if not (self.attempts(False, addr) and self.attempts(True, addr)):
@@ -377,19 +667,20 @@ class Engine:
 
     def plaintext(self, addr):
         page, i = self.page(addr), self.window_line(addr) % 64
-        major, key_id, minors = self.pages[page]
-        key, iv = self.keys[key_id], data_iv(addr, major, minors[i])
+        major, key_id = self.page_entry(page)[:2]
+        minor = self.minor(page, i)
+        key, iv = self.keys[key_id], data_iv(addr, major, minor)
         cipher = self.dram_line(addr)
         # Decrypt by encrypting again in counter mode, then check the tag by sealing the result
         plain = AESGCM(key).encrypt(iv, cipher, None)[:64]
-        if seal(key, addr, major, minors[i], plain)[1] != self.macs[self.window_line(addr)]:
+        if seal(key, addr, major, minor, plain)[1] != self.macs[self.window_line(addr)]:
             return None
         return plain
 
     def refused(self, addr, user):
         if self.locked or not self.tree_valid or user not in self.keys:
             return True
-        return self.pages[self.page(addr)][1] != user
+        return self.page_entry(self.page(addr))[1] != user
 
     # One line read, giving the response and the 64 bytes returned
     def read_line(self, addr, user, burst):
@@ -409,7 +700,7 @@ class Engine:
             return SLVERR, bytes(64)
 
         # Scenarios inject fill errors only on metadata that is not cached
-        fill = self.take_dram_error(False, self.ctr_addr(page))
+        fill = self.take_dram_error(False, self.ctr_addr(page >> 1))
         fill |= self.take_dram_error(False, self.mac_line_addr(self.window_line(addr)))
         resp = self.take_dram_error(False, addr)
         if resp != OKAY:
@@ -444,11 +735,11 @@ class Engine:
         if page in self.stale_pages:
             self.log(CAUSE_TREE_MAC, *self.stale_pages[page])
             return SLVERR
-        major, key_id, minors = self.pages[page]
+        major, key_id = self.page_entry(page)[:2]
         merged = bytearray(64)
 
         # A failed counter fill of a full write is answered without retry, like a read's
-        if strobes == (1 << 64) - 1 and self.take_dram_error(False, self.ctr_addr(page)) != OKAY:
+        if strobes == (1 << 64) - 1 and self.take_dram_error(False, self.ctr_addr(page >> 1)) != OKAY:
             return SLVERR
         if strobes != (1 << 64) - 1:
             # Scenarios inject MAC fill errors only where the MAC line is not cached
@@ -465,17 +756,16 @@ class Engine:
         i = wline % 64
         if not self.attempts(True, addr):
             return SLVERR
-        overflow = minors[i] == 127
-        if overflow:
+        cause = self.step(page, i)
+        if cause:
+            self.stats[cause] += 1
             major += 1
-        else:
-            minors[i] += 1
-        cipher, tag = seal(self.keys[key_id], addr, major, 0 if overflow else minors[i], bytes(merged))
+        cipher, tag = seal(self.keys[key_id], addr, major, 0 if cause else self.minor(page, i), bytes(merged))
         self.dram_put(addr, cipher)
         self.written.add(addr)
         self.macs[wline] = tag
         self.forget_metadata(page, wline)
-        if overflow:
+        if cause:
             self.overflow(page, i)
         return OKAY
 
@@ -502,9 +792,11 @@ class Scenario:
         self.op("sync")
         self.read_set.clear()
         self.write_set.clear()
+        self.model.barrier()
 
     def save(self):
         self.op("end")
+        self.model.barrier()
         path = os.path.join(CASES, "top_%s.txt" % self.name)
         with open(path, "w") as handle:
             handle.write("\n".join(self.lines) + "\n")
@@ -513,6 +805,9 @@ class Scenario:
     # Registers
     def apb_write(self, addr, data, error=0, strobes=0xF):
         self.op("apb_wr", addr, data, strobes, error)
+        index = (addr - REG_STAT_BASE) // 4
+        if not error and addr % 4 == 0 and STAT_FIRST_COUNTER <= index < STAT_COUNT:
+            self.model.clear_stats(STAT_COUNTERS[index - STAT_FIRST_COUNTER])
 
     def apb_read(self, addr, expected, mask=0xFFFF_FFFF, error=0):
         self.op("apb_rd", addr, mask, expected & mask, error)
@@ -531,8 +826,23 @@ class Scenario:
         """Every bit but REENC_BUSY, which may still be set after the last response."""
         self.apb_read(REG_STATUS, self.status(), 0xFFFF_FFFF & ~ST_REENC_BUSY)
 
+    def expected_stat(self, index, values):
+        """The value of statistics counter index: the model's for the counter-line counts, else
+        the given value or 0."""
+        if index < STAT_FIRST_COUNTER:
+            return values.get(index, 0)
+        name = STAT_COUNTERS[index - STAT_FIRST_COUNTER]
+        if name in self.model.stats_unknown:
+            raise ValueError("statistic %s depends on a free order" % name)
+        return values.get(index, self.model.stats[name])
+
+    def check_statistics(self, values=None):
+        """Every statistics counter, the traffic counts zero unless given."""
+        for index in range(STAT_COUNT):
+            self.apb_read(REG_STAT_BASE + 4 * index, self.expected_stat(index, values or {}))
+
     def check_registers(self, statistics=False):
-        """Every register against the model, statistics only where they must read 0."""
+        """Every register against the model, the statistics where their traffic counts must read 0."""
         m = self.model
         self.apb_read(REG_ID, ID_VALUE)
         self.check_status()
@@ -552,8 +862,7 @@ class Scenario:
         self.apb_read(REG_INT_ENABLE, m.int_enable)
         self.apb_read(REG_ARB_SHARE, m.arb_share)
         if statistics:
-            for index in range(14):
-                self.apb_read(REG_STAT_BASE + 4 * index, 0)
+            self.check_statistics()
 
     def check_error_log(self):
         """The logged error, or after a clear only VALID and the reserved bits."""
@@ -635,9 +944,9 @@ class Scenario:
 
     def expect_metadata(self, sample=None):
         m = self.model
-        images = m.metadata_images()
+        images, unknown = m.metadata_images()
         for addr in sorted(images):
-            if addr in m.unknown:
+            if addr in m.unknown or addr in unknown:
                 continue
             if sample and addr < m.meta_base + META_CTR_OFS and self.rng.random() > sample:
                 continue
@@ -1045,15 +1354,15 @@ def scenario_splice():
 
 
 def scenario_replay(name, seed, pages, node_levels):
-    """Replay a line with its MAC line, counter block and the lowest node levels."""
+    """Replay a line with its MAC line, counter line and the lowest node levels."""
     s = attack_setup(name, seed, pages)
     m = s.model
     s.op("watchdog", 100000)
     page = 37
     target = WIN_BASE + page * PAGE + 11 * LINE
-    replayed = [target, m.mac_line_addr(m.window_line(target)), m.ctr_addr(page)]
-    replayed += [m.node_addr(level, page >> (3 * level)) for level in range(1, node_levels + 1)]
-    s.note("snapshot of the line, its MAC line, its counter block and %d node levels" % node_levels)
+    replayed = [target, m.mac_line_addr(m.window_line(target)), m.ctr_addr(page >> 1)]
+    replayed += [m.node_addr(level, m.node_index(level, page)) for level in range(1, node_levels + 1)]
+    s.note("snapshot of the line, its MAC line, its counter line and %d node levels" % node_levels)
     old = {}
     for index, addr in enumerate(replayed):
         s.op("dram_snap", "old%d" % index, addr)
@@ -1062,12 +1371,14 @@ def scenario_replay(name, seed, pages, node_levels):
     s.sync()
     s.read_lines(target, 1, user=5)
     s.sync()
-    # Dirty the metadata of every other page, because a cache may keep dirty lines ahead of clean ones
-    s.note("one write in every other page pushes the replayed metadata out of the caches")
+    # Dirty the metadata of every other counter line, because a cache may keep dirty lines ahead
+    # of clean ones
+    s.note("one write in every page of the other counter lines pushes the replayed metadata out of the caches")
     s.quiet_timing()
     s.op("dram_watch", 0, replayed[-1], replayed[-1] + LINE)
-    s.stream(True, WIN_BASE, page, 2, 16, 5, False, 0x7E57, stride=PAGE)
-    s.stream(True, WIN_BASE + (page + 1) * PAGE, pages - page - 1, 2, 16, 5, False, 0x7E57, stride=PAGE)
+    pair = page & ~1
+    s.stream(True, WIN_BASE, pair, 2, 16, 5, False, 0x7E57, stride=PAGE)
+    s.stream(True, WIN_BASE + (pair + 2) * PAGE, pages - pair - 2, 2, 16, 5, False, 0x7E57, stride=PAGE)
     s.sync()
     s.op("dram_quiet", 400)
     s.note("the highest replayed line must have been written back, or the replay cannot reach the tree")
@@ -1248,7 +1559,7 @@ def finish_overflows(s):
     page against its overflow is free, so their DRAM images are not predicted."""
     m = s.model
     wait_reencryption(s)
-    overflowed = [number for number in range(m.win_pages) if m.pages[number][0] > 1]
+    overflowed = [number for number in range(m.win_pages) if m.page_entry(number)[0] > 1]
     s.note("pages %s overflowed and read back" % ", ".join(str(number) for number in overflowed))
     for number in overflowed:
         for line in range(64):
@@ -1281,7 +1592,7 @@ def scenario_latency():
     s = Scenario("read_latency", 1022)
     s.quiet_timing()
     s.bring_up(16, [5], 5)
-    s.note("warm pass so that every counter block and MAC line is cached")
+    s.note("warm pass so that every counter line and MAC line is cached")
     s.stream(False, WIN_BASE, 1024, 16, 8, 5, True, 0)
     s.sync()
     s.op("dram_quiet", 100)
@@ -1310,7 +1621,7 @@ def scenario_meta_traffic(write):
     if write:
         s.note("figure before the flush")
         s.op("count_check", 1, META_WRITE_PCT)
-        s.note("quiesce flushes every dirty counter block, node and MAC line")
+        s.note("quiesce flushes every dirty counter line, node and MAC line")
         s.op("quiesce", 1)
         s.model.quiesce()
         s.op("dram_quiet", 100)
@@ -1374,8 +1685,8 @@ def scenario_dn_read_error():
     s.dram_error(True, PASS_BASE + 0x100, SLVERR, 1)
     s.write_lines(PASS_BASE + 0x100, 1)
     s.sync()
-    s.note("failed counter block and MAC line fills answer SLVERR, and the next read fetches again")
-    s.dram_error(False, m.ctr_addr(3), SLVERR, 1)
+    s.note("failed counter line and MAC line fills answer SLVERR, and the next read fetches again")
+    s.dram_error(False, m.ctr_addr(3 >> 1), SLVERR, 1)
     s.read_lines(WIN_BASE + 3 * PAGE + 5 * LINE, 1, user=5)
     s.sync()
     s.read_lines(WIN_BASE + 3 * PAGE + 5 * LINE, 1, user=5)
@@ -1384,15 +1695,15 @@ def scenario_dn_read_error():
     s.sync()
     s.read_lines(WIN_BASE + 4 * PAGE + 17 * LINE, 1, user=5)
     s.sync()
-    s.note("a failed counter block fill of a full write answers SLVERR and changes nothing")
-    s.dram_error(False, m.ctr_addr(5), SLVERR, 1)
-    s.write_lines(WIN_BASE + 5 * PAGE + 2 * LINE, 1, user=5)
+    s.note("a failed counter line fill of a full write answers SLVERR and changes nothing")
+    s.dram_error(False, m.ctr_addr(6 >> 1), SLVERR, 1)
+    s.write_lines(WIN_BASE + 6 * PAGE + 2 * LINE, 1, user=5)
     s.sync()
-    s.read_lines(WIN_BASE + 5 * PAGE + 2 * LINE, 1, user=5)
+    s.read_lines(WIN_BASE + 6 * PAGE + 2 * LINE, 1, user=5)
     s.sync()
-    s.write_lines(WIN_BASE + 5 * PAGE + 2 * LINE, 1, user=5)
+    s.write_lines(WIN_BASE + 6 * PAGE + 2 * LINE, 1, user=5)
     s.sync()
-    s.read_lines(WIN_BASE + 5 * PAGE + 2 * LINE, 1, user=5)
+    s.read_lines(WIN_BASE + 6 * PAGE + 2 * LINE, 1, user=5)
     s.sync()
     s.op("idle", 8)
     s.check_status()
@@ -1433,7 +1744,7 @@ def scenario_dn_error_retry():
 def preload_minor(s, addrs, minor, user=5):
     """Write each line until its minor reaches the value, the lines in rotation."""
     m = s.model
-    current = m.pages[m.page(addrs[0])][2][m.window_line(addrs[0]) % 64]
+    current = m.minor(m.page(addrs[0]), m.window_line(addrs[0]) % 64)
     for _ in range(minor - current):
         for addr in addrs:
             s.write_lines(addr, 1, user=user, ordered=True)
@@ -1582,21 +1893,21 @@ def scenario_reenc_dn_error():
 
 
 def scenario_evict_refetch():
-    pages = 1024
+    pages = 2048
     s = Scenario("evict_refetch", 1036)
     s.stress()
     s.op("watchdog", 100000)
     s.bring_up(pages, [5], 5)
     m = s.model
-    s.note("dirty counter blocks below one level-1 node, whose node fetches are slow")
+    s.note("dirty counter lines below one level-1 node, whose node fetches are slow")
     targets = [WIN_BASE + page * PAGE + page * LINE for page in range(96, 104)]
     for addr in targets:
         s.write_lines(addr, 1, user=5)
     s.sync()
     for level in range(1, 4):
-        s.op("dram_delay", m.node_addr(level, 96 >> (3 * level)), 1500)
+        s.op("dram_delay", m.node_addr(level, m.node_index(level, 96)), 1500)
     s.note("one write in every other page pushes them out, then they are read at once")
-    s.op("dram_watch", 0, m.ctr_addr(96), m.ctr_addr(104))
+    s.op("dram_watch", 0, m.ctr_addr(96 >> 1), m.ctr_addr(104 >> 1))
     s.stream(True, WIN_BASE, 96, 2, 16, 5, False, 0x7E57, stride=PAGE)
     s.stream(True, WIN_BASE + 104 * PAGE, pages - 104, 2, 16, 5, False, 0x7E57, stride=PAGE)
 
@@ -1605,7 +1916,7 @@ def scenario_evict_refetch():
     for addr in targets:
         s.read_lines(addr, 1, user=5)
     s.sync()
-    s.note("the counter blocks must have been written back and fetched again")
+    s.note("the counter lines must have been written back and fetched again")
     s.op("dram_watch_least", 0, 1, 1)
     s.check_status()
     s.check_error_log()
@@ -1652,6 +1963,9 @@ def scenario_partial_write():
     s = attack_setup("partial_write", 1038)
     s.note("partial and narrow writes of protected lines")
     base = WIN_BASE + 10 * PAGE
+
+    # Write one line at a time, because the fifteenth line to take an extension entry overflows
+    # its page, and which write that is would otherwise depend on a free order
     for n in range(16):
         addr = base + n * LINE
         s.write_lines(addr, 1, user=5)
@@ -1659,6 +1973,7 @@ def scenario_partial_write():
         lanes = [s.rng.getrandbits(32), s.rng.getrandbits(32)]
         s.write(addr, beats, lanes, user=5, ordered=True)
         s.read_lines(addr, 1, user=5, ordered=True)
+        s.sync()
     for n in range(8):
         addr = base + (20 + n) * LINE + 4 * s.rng.randrange(16)
         s.write(addr, [s.rng.randbytes(32)], [beat_lanes(addr, 2)], size=2, user=5)
@@ -1708,7 +2023,7 @@ def scenario_reset_first_cycle():
     s.note("register values after the first reset")
     s.check_registers(statistics=True)
     s.note("unmapped offsets answer PSLVERR, read 0 and change nothing")
-    for offset in (0x01C, 0x02C, 0x04C, 0x07C, 0x0B8, 0xFFC):
+    for offset in (0x01C, 0x02C, 0x04C, 0x07C, REG_STAT_BASE + 4 * STAT_COUNT, 0xFFC):
         s.apb_read(offset, 0, error=1)
         s.apb_write(offset, 0xFFFF_FFFF, error=1)
     s.apb_read(REG_ID | 3, ID_VALUE)
@@ -1932,8 +2247,11 @@ def scenario_partial_merge():
     s = attack_setup("partial_merge", 1071, pages=48)
     m = s.model
     base = WIN_BASE + 2 * PAGE
-    s.note("old data in 32 lines")
+
+    # Fill the whole page, so that the merges, which write lines a second time, take no entries
+    s.note("old data in every line of the page")
     s.write_lines(base, 32, user=5)
+    s.write_lines(base + 32 * LINE, 32, user=5)
     s.sync()
     targets = []
 
@@ -2112,14 +2430,14 @@ def scenario_partial_overflow():
 
 
 def scenario_partial_tree_fail():
-    s = attack_setup("partial_tree_fail", 1078, pages=576)
+    s = attack_setup("partial_tree_fail", 1078, pages=1040)
     m = s.model
     s.op("watchdog", 100000)
     page = 8
     target = page_line(page, 21)
     wline = m.window_line(target)
-    replayed = [target, m.mac_line_addr(wline), m.ctr_addr(page)]
-    s.note("snapshot of a line, its MAC line and its counter block, then a write of the line")
+    replayed = [target, m.mac_line_addr(wline), m.ctr_addr(page >> 1)]
+    s.note("snapshot of a line, its MAC line and its counter line, then a write of the line")
     old = {}
     for index, addr in enumerate(replayed):
         s.op("dram_snap", "old%d" % index, addr)
@@ -2131,7 +2449,7 @@ def scenario_partial_tree_fail():
     watch(s, 0, replayed[2])
     watch(s, 1, replayed[1])
     for k in range(1, 9):
-        s.read_lines(page_line(page + 64 * k), 1, user=5)
+        s.read_lines(page_line(page + CTR_SET_PAGES * k), 1, user=5)
         s.read_lines(m.win_base + (wline + 256 * k) * LINE, 1, user=5)
     s.sync()
     s.op("dram_quiet", 400)
@@ -2142,7 +2460,7 @@ def scenario_partial_tree_fail():
     for index, addr in enumerate(replayed):
         s.op("dram_restore", "old%d" % index, addr)
         m.dram_put(addr, old[addr])
-    m.stale_pages[page] = (1, m.ctr_addr(page))
+    m.stale_pages[page] = (1, m.ctr_addr(page >> 1))
     watch(s, 0, target)
     s.write(target + 0x20, [s.rng.randbytes(32)], [0x00FF_F000], user=5)
     s.sync()
@@ -2164,19 +2482,20 @@ def scenario_overtake_cold_walk():
     slow, fast = 1, 2
     s.note("data in page 0 and its metadata cached")
     s.write_lines(WIN_BASE, 32, user=5)
+    s.write_lines(WIN_BASE + 32 * LINE, 32, user=5)
     s.sync()
     s.read_lines(WIN_BASE, 32, user=5)
     s.sync()
     s.op("dram_quiet", 100)
     cold = (300, 400)
     for page in cold:
-        s.op("dram_delay", m.ctr_addr(page), 1500)
+        s.op("dram_delay", m.ctr_addr(page >> 1), 1500)
         for level in (1, 2):
-            s.op("dram_delay", m.node_addr(level, page >> (3 * level)), 1500)
-    s.op("dram_watch", 0, m.node_addr(2, cold[0] >> 6), m.node_addr(2, cold[0] >> 6) + LINE)
-    s.op("dram_watch", 1, m.node_addr(2, cold[1] >> 6), m.node_addr(2, cold[1] >> 6) + LINE)
+            s.op("dram_delay", m.node_addr(level, m.node_index(level, page)), 1500)
+    watch(s, 0, m.node_addr(2, m.node_index(2, cold[0])))
+    watch(s, 1, m.node_addr(2, m.node_index(2, cold[1])))
 
-    s.note("ID %d reads a page whose counter block and level-1 and level-2 nodes are cold, "
+    s.note("ID %d reads a page whose counter line and level-1 and level-2 nodes are cold, "
            "ID %d reads cached lines" % (slow, fast))
     s.op("overtake_begin")
     s.read_lines(page_line(cold[0], 7), 1, user=5, ident=slow)
@@ -2188,7 +2507,7 @@ def scenario_overtake_cold_walk():
     s.op("overtake_end", slow, fast)
     s.op("dram_watch_least", 0, 1, 0)
 
-    s.note("ID %d writes a page with a cold counter block and tree, ID %d writes cached lines" % (slow, fast))
+    s.note("ID %d writes a page with a cold counter line and tree, ID %d writes cached lines" % (slow, fast))
     s.op("overtake_begin")
     s.write_lines(page_line(cold[1], 2), 1, user=5, ident=slow)
     s.write_lines(page_line(0, 4), 1, user=5, ident=slow)
@@ -2199,9 +2518,9 @@ def scenario_overtake_cold_walk():
     s.op("overtake_end", slow, fast)
     s.op("dram_watch_least", 1, 1, 0)
     for page in cold:
-        s.op("dram_delay", m.ctr_addr(page), 0)
+        s.op("dram_delay", m.ctr_addr(page >> 1), 0)
         for level in (1, 2):
-            s.op("dram_delay", m.node_addr(level, page >> (3 * level)), 0)
+            s.op("dram_delay", m.node_addr(level, m.node_index(level, page)), 0)
     s.read_lines(page_line(cold[1], 2), 1, user=5)
     s.read_lines(WIN_BASE, 32, user=5)
     s.sync()
@@ -2214,7 +2533,7 @@ def scenario_write_latency():
     s = Scenario("write_latency", 1075)
     s.quiet_timing()
     s.bring_up(16, [5], 5)
-    s.note("one write to every line of four pages, so their counter blocks and MAC lines are cached")
+    s.note("one write to every line of four pages, so their counter lines and MAC lines are cached")
     s.stream(True, WIN_BASE, 256, 16, 8, 5, False, 0x3A7E)
     s.sync()
     s.op("dram_quiet", 100)
@@ -2243,7 +2562,7 @@ def scenario_cipher_vectors():
     s.configure(16, win_base, meta_base)
     s.initialize(3)
     node = m.dram_line(m.node_addr(1, 0))
-    assert node[:8].hex() == "cd93b8d0a91df532"
+    assert node[:8].hex() == "67d565e6dcac60c6"
     s.expect_metadata()
     s.expect_window(sample=None)
     s.note("line written until its minor is 5, last with bytes 0 to 63")
@@ -2369,9 +2688,8 @@ def quiesce_grant(s):
 
 
 def check_statistics(s, values):
-    """Every statistics counter, zero unless given."""
-    for index in range(14):
-        s.apb_read(REG_STAT_BASE + 4 * index, values.get(index, 0))
+    """Every statistics counter, the traffic counts zero unless given."""
+    s.check_statistics(values)
 
 
 def start_region(s, first, count, key_id):
@@ -2394,9 +2712,9 @@ def finish_region(s, first, count, key_id):
     # A node that reaches past the region may be built or updated, so its DRAM copy is not predicted
     end = first + count
     for level in range(1, DRAM_LEVELS + 1):
-        span = 8 ** level
+        span = 2 * 8 ** level
         for index in range(first // span, (end - 1) // span + 1):
-            if not (first <= index * span and (index + 1) * span <= end):
+            if not (first <= index * span and min((index + 1) * span, m.win_pages) <= end):
                 m.forget(m.node_addr(level, index))
 
 
@@ -2526,9 +2844,9 @@ def scenario_quiesce_replay_warm():
     s.sync()
     quiesce_grant(s)
     s.op("q_release")
-    replayed = [target, m.mac_line_addr(m.window_line(target)), m.ctr_addr(page)]
-    replayed += [m.node_addr(level, page >> (3 * level)) for level in range(1, DRAM_LEVELS + 1)]
-    s.note("snapshot of the line, its MAC line, its counter block and nodes of levels 1 to 5")
+    replayed = [target, m.mac_line_addr(m.window_line(target)), m.ctr_addr(page >> 1)]
+    replayed += [m.node_addr(level, m.node_index(level, page)) for level in range(1, DRAM_LEVELS + 1)]
+    s.note("snapshot of the line, its MAC line, its counter line and nodes of levels 1 to 5")
     for index, addr in enumerate(replayed):
         s.op("dram_snap", "old%d" % index, addr)
 
@@ -2768,55 +3086,55 @@ def scenario_init_straddle():
     m = s.model
     s.stress()
     s.op("watchdog", 100000)
-    s.bring_up(256, [5], 5)
+    s.bring_up(512, [5], 5)
     s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
     m.int_enable = INT_INTEGRITY | INT_DN_FATAL
-    s.note("data in pages 48 to 87, and the first version of line 7 of page 66")
-    for page in range(48, 88):
+    s.note("data in pages 96 to 175, and the first version of line 7 of page 132")
+    for page in range(96, 176):
         s.write_lines(page_line(page, page % 64), 1, user=5)
-    target = page_line(66, 7)
+    target = page_line(132, 7)
     s.write_lines(target, 1, user=5)
     s.sync()
-    replayed = [target, m.mac_line_addr(m.window_line(target)), m.ctr_addr(66)]
+    replayed = [target, m.mac_line_addr(m.window_line(target)), m.ctr_addr(132 >> 1)]
     for index, addr in enumerate(replayed):
         s.op("dram_snap", "old%d" % index, addr)
 
-    s.note("pages 60 to 75 initialized again, across level-1 and level-2 node edges")
-    for page in (56, 57, 58, 59, 76, 77, 78, 79):
+    s.note("pages 120 to 151 initialized again, across level-1 and level-2 node edges")
+    for page in list(range(112, 120)) + list(range(152, 160)):
         s.write_lines(page_line(page, 30), 1, user=5)
-    start_region(s, 60, 16, 5)
-    for page in (60, 63, 64, 66, 71, 72, 75):
+    start_region(s, 120, 32, 5)
+    for page in (120, 126, 127, 128, 132, 142, 144, 150, 151):
         s.read_lines(page_line(page, 1), 1, user=5)
         s.write_lines(page_line(page, 2), 1, user=5)
     s.op("accepted")
     s.note("the refused requests were accepted while the command ran")
     s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
     s.note("traffic to the pages around the region is served throughout")
-    for page in list(range(48, 60)) + list(range(76, 88)) + [127, 128, 191, 192]:
+    for page in list(range(96, 120)) + list(range(152, 176)) + [255, 256, 383, 384]:
         s.read_lines(page_line(page, page % 64), 1, user=5)
         s.write_lines(page_line(page, 40), 1, user=5)
     s.sync()
-    finish_region(s, 60, 16, 5)
+    finish_region(s, 120, 32, 5)
     s.check_status()
 
     s.note("old lines of the region read as zeros")
-    for page in (60, 64, 71, 75):
+    for page in (120, 128, 142, 151):
         s.read_lines(page_line(page, page % 64), 1, user=5)
         s.read_lines(page_line(page, 1), 1, user=5)
-    for page in (56, 59, 76, 79):
+    for page in (112, 119, 152, 159):
         s.read_lines(page_line(page, 30), 1, user=5)
         s.read_lines(page_line(page, 40), 1, user=5)
     s.sync()
     s.expect_window()
     s.expect_metadata()
 
-    s.note("quiesce, then the pre-initialization line 7 of page 66 put back with its metadata")
+    s.note("quiesce, then the pre-initialization line 7 of page 132 put back with its metadata")
     quiesce_grant(s)
     s.expect_metadata()
     for index, addr in enumerate(replayed):
         s.op("dram_restore", "old%d" % index, addr)
         m.forget(addr)
-    m.stale_pages[66] = (1, m.ctr_addr(66))
+    m.stale_pages[132] = (1, m.ctr_addr(132 >> 1))
     s.op("q_release")
     s.read_lines(target, 1, user=5)
     s.sync()
@@ -2962,8 +3280,8 @@ def scenario_key_reload_held_twice():
         for n, addr in enumerate(held):
             s.write_lines(addr, 1, user=5, ident=1 + n)
             s.op("key_mark")
-            major, _, minors = m.pages[m.page(addr)]
-            minor = minors[m.window_line(addr) % 64]
+            major = m.page_entry(m.page(addr))[0]
+            minor = m.minor(m.page(addr), m.window_line(addr) % 64)
             stored[addr] = (m.dram_line(addr), m.plaintext(addr), major, minor)
         s.note("a second reload of slot 5, taken as soon as the port is ready")
         second = s.rng.randbytes(16)
@@ -2992,27 +3310,27 @@ def scenario_key_reload_held_twice():
 
 
 def scenario_fill_evicts_draining_block():
-    s = model_setup("fill_evicts_draining_block", 1081, 584)
+    s = model_setup("fill_evicts_draining_block", 1081, 1168)
     m = s.model
     s.op("dram_watch", 0, m.ctr_addr(0), m.ctr_addr(584))
     for offset in range(8):
-        page = 8 * (offset + 1)
-        s.note("fills of pages %d and %d meet as four waiters drain, offset %d"
-               % (page, page + 512, offset))
-        s.read_lines(page_line(page + 1), 1, user=1, ident=0)
-        s.read_lines(page_line(page + 513), 1, user=1, ident=0)
+        page = 16 * (offset + 1)
+        far = page + 8 * CTR_SET_PAGES
+        s.note("fills of pages %d and %d meet as four waiters drain, offset %d" % (page, far, offset))
+        s.read_lines(page_line(page + 2), 1, user=1, ident=0)
+        s.read_lines(page_line(far + 2), 1, user=1, ident=0)
         for k in range(1, 8):
-            s.read_lines(page_line(page + 64 * k), 1, user=1, ident=0)
+            s.read_lines(page_line(page + CTR_SET_PAGES * k), 1, user=1, ident=0)
         s.sync()
-        s.op("dram_delay", m.ctr_addr(page), 200)
-        s.op("dram_delay", m.ctr_addr(page + 512), 200 - offset)
+        s.op("dram_delay", m.ctr_addr(page >> 1), 200)
+        s.op("dram_delay", m.ctr_addr(far >> 1), 200 - offset)
         for line in range(4):
             s.read_lines(page_line(page, line), 1, user=1, ident=line)
-        s.read_lines(page_line(page + 512), 1, user=1, ident=4)
+        s.read_lines(page_line(far), 1, user=1, ident=4)
         s.sync()
-        s.op("dram_delay", m.ctr_addr(page), 0)
-        s.op("dram_delay", m.ctr_addr(page + 512), 0)
-    s.note("every counter block was fetched")
+        s.op("dram_delay", m.ctr_addr(page >> 1), 0)
+        s.op("dram_delay", m.ctr_addr(far >> 1), 0)
+    s.note("every counter line was fetched")
     s.op("dram_watch_least", 0, 8 * 11, 0)
     model_end(s)
 
@@ -3160,40 +3478,46 @@ def reached(s, slot, reads, writes, what):
     s.op("dram_watch_least", slot, reads, writes)
 
 
+# Pages this far apart have counter lines in one counter cache set, and level-1 nodes in one
+# node cache set
+CTR_SET_PAGES = 128
+LEVEL1_SET_PAGES = 512
+
+
 def evict_counter(s, page, group=0):
-    """Line 0 of eight pages that share the counter cache set of page.
+    """Line 0 of eight pages whose counter lines share the counter cache set of page's.
 
     Alternate rounds use two groups of pages, because pages of the last round
     would still be cached and hit instead of filling the set.
     """
     for k in range(1 + 8 * (group % 2), 9 + 8 * (group % 2)):
-        s.read_lines(page_line(page + 64 * k), 1, user=1, ident=0)
+        s.read_lines(page_line(page + CTR_SET_PAGES * k), 1, user=1, ident=0)
 
 
 def evict_level1(s, page, group=0):
     """Line 0 of eight pages whose level-1 nodes share the node cache set of page's."""
     for k in range(1 + 8 * (group % 2), 9 + 8 * (group % 2)):
-        s.read_lines(page_line(page + 256 * k), 1, user=1, ident=0)
+        s.read_lines(page_line(page + LEVEL1_SET_PAGES * k), 1, user=1, ident=0)
 
 
 def scenario_ctr_refetch_races_update_walk():
-    s = model_setup("ctr_refetch_races_update_walk", 1061, 4112)
+    s = model_setup("ctr_refetch_races_update_walk", 1061, 8224)
     m = s.model
     s.op("dram_delay", m.node_addr(1, 1), 300)
-    watch(s, 0, m.ctr_addr(8))
+    watch(s, 0, m.ctr_addr(16 >> 1))
     watch(s, 1, m.node_addr(1, 1))
     for delay in range(0, 101, 10):
-        s.note("counter block of page 8 refetched %d cycles after its eviction" % delay)
-        s.write_lines(page_line(8), 1, user=1, ident=0)
+        s.note("counter line of page 16 refetched %d cycles after its eviction" % delay)
+        s.write_lines(page_line(16), 1, user=1, ident=0)
         s.sync()
-        evict_level1(s, 9, delay // 10)
+        evict_level1(s, 18, delay // 10)
         s.sync()
-        evict_counter(s, 8, delay // 10)
+        evict_counter(s, 16, delay // 10)
         s.op("accepted")
         s.op("idle", delay)
-        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.read_lines(page_line(16), 1, user=1, ident=0)
         s.sync()
-    reached(s, 0, 2, 1, "counter block of page 8")
+    reached(s, 0, 2, 1, "counter line of page 16")
     reached(s, 1, 2, 0, "level-1 node 1")
     model_end(s)
 
@@ -3201,31 +3525,31 @@ def scenario_ctr_refetch_races_update_walk():
 def evict_level2_node0(s):
     """Line 0 of 16 pages whose level-1 nodes fall in the node cache set of level-2 node 0.
 
-    Level-1 node 3 + 32k sits in set (3 XOR 1) = 2, the set of level-2 node 0 (0 XOR 2).
-    Sixteen fills evict every way of a round-robin set however many ways were free, and
-    the same pages miss again in the next round.
+    Level-1 node 3 + 32k (pages 48 + 512k to 63 + 512k) sits in set (3 XOR 1) = 2, the set
+    of level-2 node 0 (0 XOR 2). Sixteen fills evict every way of a round-robin set however
+    many ways were free, and the same pages miss again in the next round.
     """
     for k in range(1, 17):
-        s.read_lines(page_line(24 + 256 * k), 1, user=1, ident=0)
+        s.read_lines(page_line(48 + LEVEL1_SET_PAGES * k), 1, user=1, ident=0)
 
 
 def scenario_node_refetch_races_update_walk():
-    s = model_setup("node_refetch_races_update_walk", 1062, 4128)
+    s = model_setup("node_refetch_races_update_walk", 1062, 8256)
     m = s.model
     watch(s, 0, m.node_addr(1, 1))
     watch(s, 1, m.node_addr(2, 0))
     for delay in range(200, 801, 100):
         s.note("level-1 node 1 refetched while level-2 node 0 is held %d cycles" % delay)
         s.op("dram_delay", m.node_addr(2, 0), 0)
-        s.write_lines(page_line(8), 1, user=1, ident=0)
+        s.write_lines(page_line(16), 1, user=1, ident=0)
         s.sync()
         evict_level2_node0(s)
         s.sync()
         s.op("dram_delay", m.node_addr(2, 0), delay)
-        evict_counter(s, 8, delay // 100)
-        evict_level1(s, 9, delay // 100)
-        s.read_lines(page_line(9), 1, user=1, ident=0)
-        s.read_lines(page_line(8), 1, user=1, ident=0)
+        evict_counter(s, 16, delay // 100)
+        evict_level1(s, 18, delay // 100)
+        s.read_lines(page_line(18), 1, user=1, ident=0)
+        s.read_lines(page_line(16), 1, user=1, ident=0)
         s.sync()
     reached(s, 0, 2, 1, "level-1 node 1")
     reached(s, 1, 2, 0, "level-2 node 0")
@@ -3233,44 +3557,44 @@ def scenario_node_refetch_races_update_walk():
 
 
 def scenario_update_overwrites_sampled_expected_mac():
-    s = model_setup("update_overwrites_sampled_expected_mac", 1063, 1040)
-    watch(s, 0, s.model.ctr_addr(8))
+    s = model_setup("update_overwrites_sampled_expected_mac", 1063, 2080)
+    watch(s, 0, s.model.ctr_addr(16 >> 1))
     for delay in range(0, 61, 4):
-        s.note("stream on page 7, page 8 read %d cycles after its counter eviction" % delay)
-        s.write_lines(page_line(8), 1, user=1, ident=0)
+        s.note("stream on page 14, page 16 read %d cycles after its counter eviction" % delay)
+        s.write_lines(page_line(16), 1, user=1, ident=0)
         s.sync()
-        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.read_lines(page_line(16), 1, user=1, ident=0)
         s.sync()
         for line in range(32):
-            s.read_lines(page_line(7, line), 1, user=1, ident=5)
+            s.read_lines(page_line(14, line), 1, user=1, ident=5)
         group = 8 * (delay // 4 % 2)
         for k in range(1 + group, 9 + group):
-            s.read_lines(page_line(8 + 64 * k), 1, user=1, ident=0)
-            s.read_lines(page_line(7, 32 + 2 * (k - group)), 1, user=1, ident=5)
-            s.read_lines(page_line(7, 33 + 2 * (k - group)), 1, user=1, ident=5)
+            s.read_lines(page_line(16 + CTR_SET_PAGES * k), 1, user=1, ident=0)
+            s.read_lines(page_line(14, 32 + 2 * (k - group)), 1, user=1, ident=5)
+            s.read_lines(page_line(14, 33 + 2 * (k - group)), 1, user=1, ident=5)
         s.op("accepted")
         s.op("idle", delay)
-        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.read_lines(page_line(16), 1, user=1, ident=0)
         for line in range(64):
-            s.read_lines(page_line(7, line), 1, user=1, ident=5)
+            s.read_lines(page_line(14, line), 1, user=1, ident=5)
         s.sync()
-        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.read_lines(page_line(16), 1, user=1, ident=0)
         s.sync()
-    reached(s, 0, 2, 1, "counter block of page 8")
+    reached(s, 0, 2, 1, "counter line of page 16")
     model_end(s)
 
 
 def scenario_replay_subtree_delayed():
-    s = model_setup("replay_subtree_delayed", 1064, 64)
+    s = model_setup("replay_subtree_delayed", 1064, 128)
     m = s.model
-    lines = [page_line(8), page_line(9)]
-    s.note("first versions of pages 8 and 9 flushed by a quiesce")
+    lines = [page_line(16), page_line(18)]
+    s.note("first versions of pages 16 and 18 flushed by a quiesce")
     for addr in lines:
         s.write_lines(addr, 1, user=1, ident=0)
     s.sync()
     s.op("quiesce", 1)
     m.quiesce()
-    replayed = [m.ctr_addr(8), m.ctr_addr(9), m.node_addr(1, 1), m.node_addr(2, 0)]
+    replayed = [m.ctr_addr(16 >> 1), m.ctr_addr(18 >> 1), m.node_addr(1, 1), m.node_addr(2, 0)]
     replayed += [m.mac_line_addr(m.window_line(addr)) for addr in lines] + lines
     old = {}
     for index, addr in enumerate(replayed):
@@ -3285,7 +3609,7 @@ def scenario_replay_subtree_delayed():
     for index, addr in enumerate(replayed):
         s.op("dram_restore", "old%d" % index, addr)
         m.dram_put(addr, old[addr])
-    for page in (8, 9):
+    for page in (16, 17, 18, 19):
         m.stale_pages[page] = (3, m.node_addr(2, 0))
     s.note("reads of both pages while level-3 node 0 is late")
     s.op("dram_delay", m.node_addr(3, 0), 500)
@@ -3301,25 +3625,25 @@ def scenario_replay_subtree_delayed():
 
 
 def scenario_evict_walk_race():
-    s = model_setup("evict_walk_race", 1065, 2112)
+    s = model_setup("evict_walk_race", 1065, 4224)
     m = s.model
-    s.note("dirty counter block of page 8 in a full set, level-1 node 1 evicted")
-    watch(s, 0, m.ctr_addr(8))
+    s.note("dirty counter line of page 16 in a full set, level-1 node 1 evicted")
+    watch(s, 0, m.ctr_addr(16 >> 1))
     watch(s, 1, m.node_addr(1, 1))
-    s.write_lines(page_line(8), 1, user=1, ident=0)
+    s.write_lines(page_line(16), 1, user=1, ident=0)
     s.sync()
     for k in range(1, 8):
-        s.read_lines(page_line(8 + 64 * k), 1, user=1, ident=0)
-    evict_level1(s, 9)
+        s.read_lines(page_line(16 + CTR_SET_PAGES * k), 1, user=1, ident=0)
+    evict_level1(s, 18)
     s.sync()
-    s.note("a fill that evicts page 8 races a walk of page 9 to their parent")
+    s.note("a fill that evicts page 16 races a walk of page 18 to their parent")
     s.op("dram_delay", m.node_addr(1, 1), 100)
-    s.read_lines(page_line(520), 1, user=1, ident=0)
-    s.read_lines(page_line(9), 1, user=1, ident=0)
+    s.read_lines(page_line(16 + CTR_SET_PAGES * 8), 1, user=1, ident=0)
+    s.read_lines(page_line(18), 1, user=1, ident=0)
     s.sync()
-    s.read_lines(page_line(8), 1, user=1, ident=0)
+    s.read_lines(page_line(16), 1, user=1, ident=0)
     s.sync()
-    reached(s, 0, 2, 1, "counter block of page 8")
+    reached(s, 0, 2, 1, "counter line of page 16")
     reached(s, 1, 2, 0, "level-1 node 1")
     model_end(s)
 
@@ -3367,9 +3691,9 @@ def scenario_read_copy_behind_writes():
 
 
 def scenario_ctr_waiters_drain_back_to_back():
-    s = model_setup("ctr_waiters_drain_back_to_back", 1068, 528)
-    for page in (8, 9, 10, 11):
-        s.note("waiters on the evicted counter block of page %d" % page)
+    s = model_setup("ctr_waiters_drain_back_to_back", 1068, 1056)
+    for page in (16, 18, 20, 22):
+        s.note("waiters on the evicted counter line of page %d" % page)
         evict_counter(s, page)
         s.sync()
         s.write_lines(page_line(page, 0), 1, user=1, ident=1)
@@ -3386,18 +3710,18 @@ def scenario_ctr_waiters_drain_back_to_back():
 
 
 def scenario_ctr_update_meets_expected_in_flight():
-    s = model_setup("ctr_update_meets_expected_in_flight", 1069, 1040)
-    watch(s, 0, s.model.ctr_addr(8))
+    s = model_setup("ctr_update_meets_expected_in_flight", 1069, 2080)
+    watch(s, 0, s.model.ctr_addr(16 >> 1))
     for delay in range(41):
-        s.note("page 8 read %d cycles after its counter eviction" % delay)
-        s.write_lines(page_line(8), 1, user=1, ident=0)
+        s.note("page 16 read %d cycles after its counter eviction" % delay)
+        s.write_lines(page_line(16), 1, user=1, ident=0)
         s.sync()
-        evict_counter(s, 8, delay)
+        evict_counter(s, 16, delay)
         s.op("accepted")
         s.op("idle", delay)
-        s.read_lines(page_line(8), 1, user=1, ident=0)
+        s.read_lines(page_line(16), 1, user=1, ident=0)
         s.sync()
-    reached(s, 0, 2, 1, "counter block of page 8")
+    reached(s, 0, 2, 1, "counter line of page 16")
     model_end(s)
 
 
@@ -3525,7 +3849,7 @@ def scenario_dn_fatal_three():
     s.apb_write(REG_INT_ENABLE, INT_DN_FATAL)
     m.int_enable = INT_DN_FATAL
     base = page_line(4, 8)
-    s.note("counter block and MAC line of the three lines cached")
+    s.note("counter line and MAC line of the three lines cached")
     s.write_lines(base, 3, user=5)
     s.sync()
     s.read_lines(base, 3, user=5)
@@ -3598,7 +3922,7 @@ def scenario_dn_fatal_three():
     s.check_interrupts(0x1F)
     s.apb_read(REG_STAT_BASE + 4 * 12, 3 * (1 + DN_RETRIES))
 
-    s.note("cold reset and bring-up, then three counter block write-backs of a flush fail together")
+    s.note("cold reset and bring-up, then three counter line write-backs of a flush fail together")
     s.op("reset_assert", 1)
     m.cold_reset()
     s.op("idle", 4)
@@ -3606,14 +3930,14 @@ def scenario_dn_fatal_three():
     s.bring_up(16, [5], 5)
     s.apb_write(REG_INT_ENABLE, INT_DN_FATAL)
     m.int_enable = INT_DN_FATAL
-    for page in (4, 5, 6):
+    for page in (8, 10, 12):
         s.write_lines(page_line(page, 8), 1, user=5)
     s.sync()
 
     # Slow the earlier write-backs so that the last failures of the three come close together
-    for page, extra in ((4, 3), (5, 1), (6, 0)):
-        s.op("dram_write_delay", m.ctr_addr(page), extra)
-        s.dram_error(True, m.ctr_addr(page), SLVERR, 1 + DN_RETRIES)
+    for page, extra in ((8, 3), (10, 1), (12, 0)):
+        s.op("dram_write_delay", m.ctr_addr(page >> 1), extra)
+        s.dram_error(True, m.ctr_addr(page >> 1), SLVERR, 1 + DN_RETRIES)
     s.op("q_request", 1)
     m.log(CAUSE_DN_FATAL, 0, m.ctr_addr(4))
     s.apb_read(REG_STATUS, s.status() | ST_QUIESCED)
@@ -3830,7 +4154,7 @@ def scenario_tree_mismatch_levels():
     s = Scenario("tree_mismatch_levels", 1086)
     m = s.model
     s.quiet_timing()
-    for level, bit in ((1, 64 + 7 * 63 + 1), (2, 500), (3, 500), (4, 500), (5, 500)):
+    for level, bit in ((1, 264 + 13 * 13 + 5), (2, 500), (3, 500), (4, 500), (5, 500)):
         s.bring_up(16, [5], 5)
         child = m.ctr_addr(0) if level == 1 else m.node_addr(level - 1, 0)
         s.apb_write(REG_INT_ENABLE, INT_INTEGRITY | INT_DN_FATAL)
@@ -3841,7 +4165,8 @@ def scenario_tree_mismatch_levels():
         quiesce_grant(s)
         s.op("q_release")
 
-        # Flip a bit of an unused entry of a node, so that its children still match it
+        # Flip a bit that the walk of page 0 compares against nothing below, a free extension
+        # entry or node entry 7, so that the walk fails at the flipped line's parent
         s.note("a bit of %x flipped, a cold read of page 0 fails against level %d" % (child, level))
         s.op("dram_flip", child, bit)
         m.forget(child)
@@ -3913,23 +4238,23 @@ def scenario_owed_retry_order():
 
 
 def scenario_node_refetch_wait():
-    s = model_setup("node_refetch_wait", 1088, 2112)
+    s = model_setup("node_refetch_wait", 1088, 4224)
     m = s.model
     watch(s, 0, m.node_addr(1, 1))
 
     # Slow the node's reads as well, because the walk bound counts a write-back wait in node reads
     s.op("dram_delay", m.node_addr(1, 1), 300)
-    s.note("level-1 node 1 made dirty by the eviction of the counter block of page 8")
-    s.write_lines(page_line(8), 1, user=1, ident=0)
+    s.note("level-1 node 1 made dirty by the eviction of the counter line of page 16")
+    s.write_lines(page_line(16), 1, user=1, ident=0)
     s.sync()
-    evict_counter(s, 8)
+    evict_counter(s, 16)
     s.sync()
-    s.note("level-1 node 1 evicted with a slow write-back, then page 10 walks to it")
+    s.note("level-1 node 1 evicted with a slow write-back, then page 20 walks to it")
     s.op("dram_write_delay", m.node_addr(1, 1), 800)
-    evict_level1(s, 9)
+    evict_level1(s, 18)
     s.op("accepted")
     s.op("idle", 300)
-    s.read_lines(page_line(10, 4), 1, user=1, ident=1)
+    s.read_lines(page_line(20, 4), 1, user=1, ident=1)
     s.sync()
     s.op("dram_write_delay", m.node_addr(1, 1), 0)
     s.op("dram_delay", m.node_addr(1, 1), 0)
@@ -3952,10 +4277,24 @@ def refused_start(s, first, count, key_id, reason):
     s.clear_interrupts()
 
 
+def level_lines(s, page, count):
+    """The first count lines of the page that are not ahead of its base, so that writing each once
+    takes no extension entry."""
+    m = s.model
+    base = m.page_entry(page)[2]
+    lines = [line for line in range(64) if m.minor(page, line) == base][:count]
+    assert len(lines) == count
+    return lines
+
+
 def take_entries(s, writes, delay=3000):
-    """Every read entry, and every write entry when asked, taken by slow lines of pages 20 and 22."""
+    """Every read entry, and every write entry when asked, taken by slow lines of pages 20 and 22.
+
+    The writes go to lines of page 22 that are level with its base, because rounds that wrote the
+    same 16 lines again would fill the extension and overflow the page.
+    """
     slow_reads = [page_line(20, line) for line in range(32)]
-    slow_writes = [page_line(22, line) for line in range(16)] if writes else []
+    slow_writes = [page_line(22, line) for line in level_lines(s, 22, 16)] if writes else []
     s.note("every read%s entry taken by slow lines" % (" and write" if writes else ""))
     for addr in slow_reads:
         s.op("dram_delay", addr, delay)
@@ -4204,14 +4543,14 @@ def scenario_id_order_across_pages():
     s.op("overtake_show", 3, 4)
 
     s.note("a read and a write of page 9 wait for a slow counter fetch")
-    s.op("dram_delay", m.ctr_addr(cold_page), 1500)
+    s.op("dram_delay", m.ctr_addr(cold_page >> 1), 1500)
     s.op("overtake_begin")
     s.read_lines(page_line(cold_page, 3), 1, user=5, ident=3)
     s.write_lines(page_line(cold_page, 4), 1, user=5, ident=7)
     same_id_train(s, fast_page, 3, 7, 3)
     s.sync()
     s.op("overtake_show", 3, 4)
-    s.op("dram_delay", m.ctr_addr(cold_page), 0)
+    s.op("dram_delay", m.ctr_addr(cold_page >> 1), 0)
 
     s.note("a write of page 6 waits for a slow DRAM write, same-ID writes of page 2 follow")
     s.op("dram_write_delay", page_line(slow_page, 30), 1500)
@@ -4681,7 +5020,7 @@ def race_finish(s, region, key_id):
     m.init_running = None
     m.initialize(key_id, region, 1)
     for level in range(1, DRAM_LEVELS + 1):
-        m.forget(m.node_addr(level, region >> (3 * level)))
+        m.forget(m.node_addr(level, m.node_index(level, region)))
 
 
 def race_round(s, region, offsets, read_lines=1, partial=False, idents=(None, None), parity=0):
@@ -4817,12 +5156,12 @@ WRITE_SLOWDOWN = 3
 
 
 def slow_write_round(s, round_index, pages, retries=0):
-    """Dirty counter blocks of pages, then their evictions, dirty node evictions and verify walks
+    """Dirty counter lines of pages, then their evictions, dirty node evictions and verify walks
     under those nodes, all in one group. With retries, the write-backs of level-1 node 1 and
     level-2 node 0 fail that many times first."""
     m = s.model
     group = round_index % 2
-    s.note("round %d: pages %d to %d written, then their counter blocks and nodes evicted under walks"
+    s.note("round %d: pages %d to %d written, then their counter lines and nodes evicted under walks"
            % (round_index, pages[0], pages[-1]))
     for page in pages:
         s.write_lines(page_line(page, 1 + round_index), 1, user=1, ident=1)
@@ -4834,7 +5173,7 @@ def slow_write_round(s, round_index, pages, retries=0):
     for page in pages:
         evict_counter(s, page, group)
         s.read_lines(page_line(page, 1 + round_index), 1, user=1, ident=2)
-    evict_level1(s, 9, group)
+    evict_level1(s, 18, group)
     evict_level2_node0(s)
     for page in pages:
         s.read_lines(page_line(page, 40 + round_index), 1, user=1, ident=3)
@@ -4847,8 +5186,8 @@ def slow_write_burst(s, retries):
     The set holds nodes 5 + 32k, which the rounds before never fetch, so every fill misses. It also
     holds level-4 node 0 and level-2 node 6 of these walks, so six dirty nodes fill it."""
     m = s.model
-    dirty = [40 + 256 * k for k in range(6)]
-    s.note("level-1 nodes 5 + 32k (k = 0 to 5) made dirty through evictions of counter blocks")
+    dirty = [80 + LEVEL1_SET_PAGES * k for k in range(6)]
+    s.note("level-1 nodes 5 + 32k (k = 0 to 5) made dirty through evictions of counter lines")
     for page in dirty:
         s.write_lines(page_line(page, 2), 1, user=1, ident=1)
     s.sync()
@@ -4856,17 +5195,17 @@ def slow_write_burst(s, retries):
     # Skip the pages whose level-1 nodes fall in the same set, which would evict too early
     for page in dirty:
         for j in (1, 2, 3, 5, 6, 7, 9, 10):
-            s.read_lines(page_line(page + 64 * j), 1, user=1, ident=0)
+            s.read_lines(page_line(page + CTR_SET_PAGES * j), 1, user=1, ident=0)
     s.sync()
     watch(s, 0, m.node_addr(1, 37))
     watch(s, 1, m.node_addr(1, 69))
     s.note("their write-backs fail %d times each, and eight fills of the set evict them" % retries)
     for page in dirty:
-        s.op("dram_error", 1, m.node_addr(1, page >> 3), SLVERR, retries)
+        s.op("dram_error", 1, m.node_addr(1, m.node_index(1, page)), SLVERR, retries)
     for k in range(8, 16):
-        s.read_lines(page_line(40 + 256 * k), 1, user=1, ident=k % 4)
+        s.read_lines(page_line(80 + LEVEL1_SET_PAGES * k), 1, user=1, ident=k % 4)
     for page in dirty:
-        s.read_lines(page_line(page + 1, 3), 1, user=1, ident=4 + page % 4)
+        s.read_lines(page_line(page + 2, 3), 1, user=1, ident=4 + page // 2 % 4)
     s.sync()
     s.op("dram_quiet", 200)
     reached(s, 0, 0, retries + 1, "level-1 node 37")
@@ -4876,18 +5215,18 @@ def slow_write_burst(s, retries):
 
 
 def scenario_walk_slow_writes():
-    s = model_setup("walk_slow_writes", 1102, 4128)
+    s = model_setup("walk_slow_writes", 1102, 8256)
     m = s.model
     watch(s, 0, m.node_addr(1, 1))
     watch(s, 1, m.node_addr(2, 0))
     s.note("write responses three times slower than read data")
     s.op("dram_write_slow", WRITE_SLOWDOWN)
     for round_index in range(4):
-        slow_write_round(s, round_index, list(range(8, 16)), retries=2 * (round_index % 2))
+        slow_write_round(s, round_index, list(range(16, 32, 2)), retries=2 * (round_index % 2))
     s.note("random read latency from 20 to 120 cycles, writes three times that")
     s.op("dram_random", 0x5EED_0002, 20, 120, 0, 0)
     for round_index in range(4, 6):
-        slow_write_round(s, round_index, list(range(8, 16)), retries=2 * (round_index % 2))
+        slow_write_round(s, round_index, list(range(16, 32, 2)), retries=2 * (round_index % 2))
     reached(s, 0, 2, 1, "level-1 node 1")
     reached(s, 1, 2, 1, "level-2 node 0")
     s.note("walks that fetched a node right after its write-back")
@@ -4921,8 +5260,8 @@ def scenario_init_skips_held_w():
         s.apb_write(REG_STAT_REFUSED, 0)
         s.op("w_sent")
         s.op("w_hold", 200000)
-        for n in range(16):
-            s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
+        for n, number in enumerate(level_lines(s, held_page, 16)):
+            s.write_lines(page_line(held_page, number), 1, user=5, ident=8 + n % 4)
         s.op("idle", 500)
 
         # Refuse the region write, which still waits for a write entry when the command starts
@@ -5089,14 +5428,14 @@ def scenario_init_front_queue():
     s.op("w_sent")
     s.op("w_hold", 200000)
     for n in range(14):
-        s.write_lines(page_line(held_page, 2 * n), 1, user=5, ident=8 + n % 4)
+        s.write_lines(page_line(held_page, 2 * n + 1), 1, user=5, ident=8 + n % 4)
 
     # Refuse both region writes, the second queued behind a write of page 22 that keeps its data
     s.note("then a write of page 22 and a write of page 13 that wait in the front end")
     m.init_running = (region, region + 1)
     s.write_lines(page_line(region, 8), 4, user=5, ident=21)
     m.init_running = None
-    s.write_lines(page_line(held_page, 40), 1, user=5, ident=22)
+    s.write_lines(page_line(held_page, 41), 1, user=5, ident=22)
     m.init_running = (region, region + 1)
     s.write_lines(page_line(region, 20), 1, user=5, ident=23)
     m.init_running = None
@@ -5116,7 +5455,7 @@ def scenario_init_front_queue():
     s.apb_read(REG_STATUS, ST_INIT_BUSY, ST_INIT_BUSY)
     s.op("wait_ids", id_mask(24), 0)
     s.note("a read of the page 22 line whose write waits in the front end")
-    s.read_lines(page_line(held_page, 40), 1, user=5, ident=26)
+    s.read_lines(page_line(held_page, 41), 1, user=5, ident=26)
     s.note("the command must end while the data is still held")
     finish_region(s, region, 1, 6)
     s.op("w_unsent", 17)
@@ -5233,7 +5572,7 @@ def scenario_init_reload_region_write():
     # Read nothing of page 13, whose lines are stored under the old key and would fail their tags
     s.note("page 13 holds zeros under the old key, and page 21 takes writes under the new key")
     s.expect_line(target)
-    for line in range(0, 64, 4):
+    for line in range(2, 64, 4):
         s.write_lines(page_line(21, line), 1, user=5)
         s.read_lines(page_line(21, line), 1, user=5, ordered=True)
     s.sync()
@@ -5262,7 +5601,7 @@ HELD_WRITES = 10
 
 
 def page_key(s, page):
-    return s.model.pages[page][1]
+    return s.model.page_entry(page)[1]
 
 
 def random_user(s, page):
@@ -5403,18 +5742,83 @@ def random_init_held_w(name, seed, rounds):
 
 
 def check_examples():
-    """Check the cipher and tree MAC against the published worked examples."""
+    """Check the cipher, the metadata layout, the tree MAC and the counter updates against the
+    published worked examples."""
     key = bytes(range(16))
     cipher, tag = seal(key, 0x12_3456_7880, 1, 5, bytes(range(64)))
     assert data_iv(0x12_3456_7880, 1, 5).hex() == "123456788000000000000085"
     assert cipher[:16].hex() == "6781d6858334db15d6a6532683bb8f8c"
     assert tag.hex() == "635fb7b725d0cf4d"
+
+    # Metadata addresses of the line at 0x00_8123_4580
     model = Engine()
-    model.meta_base, model.win_pages = 0x4000_0000, 1
+    model.win_base, model.meta_base, model.win_pages = 0x00_8000_0000, 0x10_0000_0000, 1 << 22
+    addr = 0x00_8123_4580
+    page = model.page(addr)
+    assert (page, page >> 1, model.window_line(addr)) == (0x1234, 0x91A, 0x4_8D16)
+    assert model.mac_line_addr(model.window_line(addr)) == 0x10_0024_6880
+    assert model.ctr_addr(page >> 1) == 0x10_8002_4680
+    nodes = [0x10_8800_48C0, 0x10_8900_0900, 0x10_8A00_0100, 0x10_8B00_0000, 0x10_8C00_0000, 0x10_8D00_0000]
+    for level, expected in enumerate(nodes, 1):
+        assert model.node_addr(level, model.node_index(level, page)) == expected
+    assert META_NODE_OFS + ((DRAM_LEVELS + 1) << META_LEVEL_SHIFT) == META_SPAN
+
+    # Tree MAC of counter line 0 with both pages at major 1 and key ID 3
+    model = Engine()
+    model.meta_base, model.win_pages = 0x4000_0000, 2
     model.tree_key = bytes(range(16, 32))
-    model.pages[0] = [1, 3, [0] * 64]
-    assert model.ctr_addr(0) == 0xC000_0000 and model.node_addr(1, 0) == 0xD000_0000
-    assert model.tree_images()[0xD000_0000][:8].hex() == "cd93b8d0a91df532"
+    model.keys[3] = key
+    model.initialize(3)
+    image = model.ctr_line(0)
+    assert image[:32].hex() == "01000000000080010000000000000000" "10000000000000180000000000000000"
+    assert image[32:] == bytes(32)
+    assert model.ctr_addr(0) == 0xC000_0000 and model.node_addr(1, 0) == 0xC800_0000
+    assert model.tree_images()[0][0xC800_0000][:8].hex() == "67d565e6dcac60c6"
+
+    # Counter updates of page 0, with the delta of line 3 as {high, written bit}
+    model.cold_reset()
+    model.win_pages, model.keys[3], model.tree_key = 2, key, bytes(range(16, 32))
+    model.initialize(3)
+
+    def state(minor, base, written, ext0):
+        assert model.minor(0, 3) == minor and model.page_entry(0)[2] == base
+        assert model.page_entry(0)[3] >> 3 & 1 == written and model.ext_entries(0)[0] == ext0
+        assert model.ext_entries(0)[1:] == [(0, 0, 0)] * (EXT_ENTRIES - 1)
+    assert model.step(0, 3) is None
+    state(1, 0, 1, (0, 0, 0))
+    assert model.step(0, 3) is None and model.stats["UNEVEN"] == 1
+    state(2, 0, 0, (0, 3, 1))
+    assert model.step(0, 3) is None
+    state(3, 0, 1, (0, 3, 1))
+    for line in range(64):
+        if line != 3:
+            assert model.step(0, line) is None
+    state(3, 1, 0, (0, 3, 1))
+    assert model.page_entry(0)[3] == 0 and model.stats["REBASES"] == 1
+    assert model.step(0, 3) is None
+    state(4, 1, 1, (0, 3, 1))
+    for line in range(64):
+        if line != 3:
+            assert model.step(0, line) is None
+    state(4, 2, 0, (0, 3, 1))
+    assert model.page_entry(0)[3] == 0 and model.stats["REBASES"] == 2
+    model.group = {}
+    model.check_counters()
+
+    # A 15th line that needs an entry overflows its page by the entries-full cause
+    model.cold_reset()
+    model.win_pages, model.keys[3], model.tree_key = 2, key, bytes(range(16, 32))
+    model.initialize(3)
+    for line in range(14):
+        for _ in range(2):
+            assert model.step(line & 1, line) is None
+    assert model.step(1, 20) is None
+    assert model.step(1, 20) == "OVF_FULL"
+    model.bump(1)
+    assert model.page_entry(1)[:4] == (2, 3, 0, 0) and model.page_entry(0)[0] == 1
+    assert [entry[0] for entry in model.ext_entries(0) if entry[2]] == [0] * 7
+    model.group = {}
+    model.check_counters()
 
 
 def main():
@@ -5426,7 +5830,7 @@ def main():
     scenario_order()
     scenario_tamper()
     scenario_splice()
-    scenario_replay("replay_line_tree", 1007, 1024, 0)
+    scenario_replay("replay_line_tree", 1007, 2048, 0)
     scenario_lock()
     scenario_reset(True)
     scenario_reset(False)

@@ -96,6 +96,13 @@ set_thread_count $threads
 # Gate the clock of every register bank that has a write enable
 set_clock_gating
 
+# Count the wire of each sink as the timing report does. The report times wires
+# by fan-out alone, at 0.293 fF a sink, while the build aims at its layout
+# estimate, which counts 0.177 fF a sink plus the placed wire. In the whole
+# design that estimate came out lighter than the report on the AES lanes, so
+# the build met its own estimate there while the report missed the clock.
+set_layout_estimate -figures {wire_per_sink 0.293}
+
 # Build and write, with the stages and hints for the equivalence check
 say "synthesizing $top on $threads threads, with clock gating"
 file delete -force $out_dir/hints

@@ -21,7 +21,12 @@ The top-level tests of rows DR-29 to DR-33 come with the tracker change, and
 their results are those of the ``make test`` that lands it. Rows DR-34 to
 DR-37 come from top-level tests of initialization commands while the master
 holds write data, in which requests still waiting in the front end made a
-command wait for those data or served a write that the command refuses.
+command wait for those data or served a write that the command refuses. Rows
+DR-38 to DR-42 come from a review of compressed counters, in which two pages
+share one counter line, made before that change was designed. It worked
+ordinary traffic, limits, errors, mode changes and the budgets through the new
+format, and each fix below is now a rule of the specification's counter line,
+counter update and initialization sections.
 
 The last column names the tests and runs that cover each row and their result
 on the committed design. Test results are those of the last ``make test``, in
@@ -29,9 +34,14 @@ which every test passed apart from those listed in ``dv/known_issues.txt``.
 Model results are those of the runs of every ``make model`` configuration
 with the held write data change, in which every configuration that must pass
 passed and every earlier rule failed with its expected message. A model run named with "fails
-as expected" selects the rule before the fix and shows the failing case. Rows FV-01 to FV-09 state the properties that
+as expected" selects the rule before the fix and shows the failing case. Rows FV-01 to FV-10 state the properties that
 ``make formal`` proves and that the bind checkers in ``dv/props`` assert in
 every test, with the results of the last ``make formal``.
+
+Rows DR-38 to DR-42 and FV-10, and the parts of other FV rows that changed
+with compressed counters, give the results of the runs with which each unit's
+change landed. A result marked planned is that of the first full run of tests,
+proofs and models with compressed counters, which is still to come.
 
 .. list-table::
    :header-rows: 1
@@ -519,6 +529,116 @@ every test, with the results of the last ``make formal``.
        Since an AR no longer waits for a refused AW of the region, such an AR
        lies outside the region, which an assertion checks.
      - * ``top_init_front_two_commands`` and ``top_random_init_held_w``.
+   * - DR-38
+     - An odd page count locks the first initialization. A 12 KiB window has
+       pages 0 to 2. The whole-window command that must come first treats
+       page 2 as an edge page, because counter line 1 also holds page 3. The
+       counter cache fetches counter line 1, which was never written, and
+       checks it against a tree that does not exist yet, so the engine
+       reports tampering and locks after every cold reset.
+     - critical
+     - A counter line is an edge line only when its other page lies inside
+       the window and outside the region. A line whose other page is outside
+       the window is streamed whole with that page's entry zero, so a command
+       issued while no tree is valid never sends an edge page. A counter line
+       is inside the window when its first page is.
+     - * ``top_cc_init_odd_window``, result planned. A 13-page window is
+         initialized whole after a cold reset and after a warm reset without
+         a granted quiesce, each time with its last counter line corrupted
+         in DRAM first. Nothing locks, ``entry[1]`` of the last line stays
+         zero, and a region that ends on the last page has no edge page.
+       * ``init`` with a 9-page window, ``init_large`` and ``init_partial``
+         with a 65-page window, and ``init_edge`` with the 9-page window
+         after a reset, result planned. Each fails if a whole-window command
+         sends an edge page.
+   * - DR-39
+     - A dense extension owned by one page makes the other page thrash. Page
+       A holds the extension for one hot line three writes ahead. Page B's
+       hot line reaches delta 1, its next write needs high bits while the
+       extension is held, and B overflows. After its re-encryption the same
+       happens at every second write of that line, so 63 lines are
+       re-encrypted per two writes.
+     - major
+     - The extension is 14 sparse entries {page, line, high}, shared by both
+       pages. A line needs an entry only while it runs two or more writes
+       ahead of its page's base, so both pages can be uneven at once, and
+       only a 15th such line overflows early, by the entries-full cause.
+     - * ``top_cc_uneven_pages``, result planned. Both pages of one counter
+         line take entries and a rebase frees one. Then 14 lines run two or
+         more ahead across the two pages, and the 15th overflows its page by
+         the entries-full cause. The other page keeps its entries and is
+         served during the re-encryption, with a new entry, reads and a
+         partial write.
+       * ``ctr_format`` passes. It fills the extension from both pages
+         before a 15th line overflows its page.
+       * ``ctr_update_cases``, result planned. It checks the counter update
+         against the Python model ``dv/gen/gen_ctr_update_cases.py``,
+         including 14 lines over both pages and a 15th that overflows.
+   * - DR-40
+     - A split execute stage loses an increment. With the minor add and the
+       rebase in a stage of their own, an MSHR that answers eight waiting
+       writes to one page in consecutive cycles computes the second
+       increment from the line as it was before the first one's rebase or
+       overflow.
+     - major
+     - The counter cache splits its execute stage into a read stage and an
+       update stage. An operation that moves into the update stage behind
+       one on the same set and way takes that operation's new line in the
+       same cycle, and operations further behind take it from the forwarded
+       write register. Nothing stalls, and counter answers leave one cycle
+       later than before.
+     - * ``ctr_format`` passes, with back-to-back writes of one line and of
+         both pages of a line, from a hit and from a miss. The other
+         ``ctr_*`` unit tests pass with the split stage.
+       * ``top_cc_flat_passes``, ``top_cc_hot_line`` and
+         ``top_cc_random_uneven`` on seeds 1 and 2, result planned. Each
+         checks that no rebase is missed and the counter statistics exactly.
+       * The pipeline protocol model with the split update stage and its
+         bypass, result planned.
+   * - DR-41
+     - A failed edge fetch leaves a page behind its counters. The
+       initialization stream zero-fills edge page 5 under the new major, and
+       then the edge fetch of its counter line gets a downstream error and is
+       dropped like a plain fill. The entry keeps the old counters, so the
+       next read of page 5 reports tampering.
+     - major
+     - The edge page's entry is rewritten in the counter cache before any of
+       the page's data lines is written. The edge fetch is retried as an
+       update walk's fetch is, and a fetch whose retries are spent or that
+       fails its check locks the engine and ends the command with
+       ``INIT_CMD.FAILED``. The drain before the stream includes the
+       re-encryption of a region page, so the edge page is never answered
+       busy.
+     - * ``top_cc_init_edge_retry``, result planned. Edge fetches fail two
+         and four times, are retried and the command ends with
+         ``INIT_CMD.DONE``.
+       * ``top_cc_init_edge_fatal``, result planned. An edge fetch that fails
+         five times ends the command with ``INIT_CMD.FAILED``, locks and logs
+         ``DN_FATAL`` with the counter-line address.
+       * ``top_cc_init_edge_lock``, result planned. An edge line with a
+         changed written bit ends the command with ``INIT_CMD.FAILED``,
+         locks and logs ``TREE_MAC`` at level 1.
+       * ``ctr_edge`` passes, with edge lines cached, missed, retried, spent
+         and failing their check, beside a page under re-encryption.
+       * ``init_edge``, result planned. No data line of an edge page may be
+         written before its edge answer, and a failed edge page or a lock
+         while one waits ends the command with no write.
+   * - DR-42
+     - A high-water mark stored rather than raised. If a bump writes the
+       bumped page's new major into the mark, an overflow of an old page can
+       lower it below an earlier initialization's major, and a later
+       initialization repeats IVs.
+     - major
+     - Every bump raises the mark to the new major only where that is
+       higher, as every initialization does.
+     - * ``top_cc_init_major_above``, result planned. Two commands give
+         majors 2 and 3, old pages overflow to major 2, and a
+         re-initialization gets 4. An overflow to 5 then raises the mark,
+         and a region with an edge page gets 6.
+       * ``tree_top`` passes, with majors below, at and above the mark and
+         zero from each source alone, and mixed pairs from both sources.
+       * Proof ``hwm/rise`` passes, with its assertion that the mark equals
+         the highest of the held mark and every major raised to it.
    * - FV-01
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.
@@ -536,13 +656,16 @@ every test, with the results of the last ``make formal``.
      - A counter handed out for a line is not above the last one, or an
        overflow re-encrypts its page under a major other than the next one.
      - critical
-     - The counter cache steps the minor from the block it holds, forwards
-       the block written by the last increment, and on overflow hands the old
-       block and the next major to re-encryption.
+     - The counter cache steps the minor from the counter line it holds,
+       takes the new line of the operation ahead of it in the update stage,
+       forwards the line written by the last increment, and on overflow hands
+       the page's key ID, old major and 64 old minors and the next major to
+       re-encryption.
      - * Proof ``ctr_cache/counter`` and ``ctr_cache/reach`` in ``make
          formal``.
-       * ``a_inc_rises``, ``a_inc_step``, ``a_inc_from_last``,
-         ``a_read_last`` and ``a_reenc_major`` run in every test, and the
+       * ``a_inc_rises``, ``a_inc_step``, ``a_major_step``,
+         ``a_inc_from_last``, ``a_read_last``, ``a_reenc_major`` and
+         ``a_reenc_known`` run in every test, and the
          re-encryption checker's ``a_write_other_line``, ``a_store_once``
          and ``a_done_all_lines`` check that exactly the other lines are
          stored.
@@ -550,12 +673,14 @@ every test, with the results of the last ``make formal``.
      - A pad is generated twice for one key and IV, across writes,
        re-encryption, initialization and flush write-backs.
      - critical
-     - Counters per line only rise, the high-water mark covers every major
-       handed out, and every pad request carries a counter handed out by an
-       increment, an overflow or initialization. The test plan gives the
-       decomposition.
+     - Counters per line only rise, a rebase changes no minor, the
+       high-water mark covers every major handed out, and every pad request
+       carries a counter handed out by an increment, an overflow or
+       initialization. The test plan gives the decomposition.
      - * Proofs ``ctr_cache/counter``, ``hwm/rise`` and ``tracker/chain`` in
-         ``make formal``.
+         ``make formal``. ``hwm/rise`` asserts that the mark is the highest
+         of the held mark and every major raised to it, and passes.
+       * Proof ``rebase/prove`` (FV-10), result planned.
        * ``a_iv_from_counter``, ``a_hwm_covers``, ``a_hwm_rises``, and the
          ``a_pad_counter`` assertions of re-encryption and initialization
          run in every test.
@@ -592,15 +717,19 @@ every test, with the results of the last ``make formal``.
    * - FV-07
      - Re-encryption writes a line before its old copy passed the check,
        writes one twice, touches the written line, writes under a counter
-       other than the new major with minor 0, or writes after a failed check.
+       other than the new major with minor 0, uses a key slot other than the
+       page's, or writes after a failed check.
      - critical
      - Each line slot writes only after its old tag, hash, mask and pads
-       agree, and a failed check stops the page and is reported.
+       agree under the page's old major and the line's old minor, every pad
+       and hash uses the key slot of the page's key ID, and a failed check
+       stops the page and is reported.
      - * Proof ``reenc/check`` and ``reenc/reach`` in ``make formal``, with
          free cipher and tag answers, bounded at 18 cycles (the first two
-         lines of a page). Passes.
+         lines of a page). Passes, with the check of the page's key slot.
        * ``a_read_once``, ``a_write_after_check``, ``a_write_new_pads``,
-         ``a_quiet_after_error`` and ``a_fail_reported`` run in every test.
+         ``a_page_key``, ``a_quiet_after_error`` and ``a_fail_reported`` run
+         in every test.
    * - FV-08
      - A partial protected write stores bytes other than its strobed bytes
        over the old line, or stores after its old line failed its check.
@@ -613,13 +742,31 @@ every test, with the results of the last ``make formal``.
          ``a_merge_fail_slverr`` run in every test.
    * - FV-09
      - Initialization gives a page a major other than the high-water mark
-       plus one or non-zero minors, leaves the mark below it, or writes a
-       line, MAC line, counter block or node outside its region.
+       plus one or a base, written bit or extension entry other than zero,
+       leaves the mark below it, or writes a line, MAC line, counter line or
+       node outside its region.
      - critical
      - The engine takes the mark after the drain, raises it once, and
        derives every address from the region and its span.
      - * Proof ``init/check`` and ``init/reach`` in ``make formal``, bounded
-         at 32 cycles (the mark and the first counter block). Passes.
+         at 32 cycles (the mark and the first counter line). Passes.
        * ``a_hwm_raised``, ``a_write_after_raise``, ``a_data_in_region``,
          ``a_ctr_in_region``, ``a_mac_in_region``, ``a_node_in_region`` and
          ``a_done_region`` run in every test.
+   * - FV-10
+     - A rebase changes a minor, or two increments of one line give the same
+       minor under one major.
+     - critical
+     - The counter update steps the written line's delta, rebases its page
+       once every delta of the page is at least 1, and overflows at the
+       minor limit or when the line needs an entry and none is free, by the
+       rules of the specification's counter updates.
+     - * Proof ``rebase/prove`` in ``make formal``, by induction at one
+         counter line with four lines per page and two extension entries,
+         result planned. Every counter line reached from reset keeps the
+         format's rules, an increment steps its line's minor by one or
+         overflows, a rebase changes no minor, an overflow clears only its
+         own page, and a watched line is never given the same minor twice
+         under one major.
+       * ``ctr_update_props`` runs the same checks as concurrent assertions
+         at that size and at full size under random steps, result planned.

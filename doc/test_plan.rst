@@ -6,11 +6,19 @@ Testbench
 
 The block is verified against one transaction-level reference model written
 from the interface specification. The model lives in the scenario generator
-``dv/gen/gen_top_cases.py``. It holds the plaintext of every line, the major and
-minor counters and key ID of every page, the major high-water mark, the key
-slots, the lock and the error log, and it applies line reads and writes in
-acceptance order as the specification's same-line rule defines. Ciphertext,
-tags and tree MACs come from Python's cryptography package (AESGCM and AES).
+``dv/gen/gen_top_cases.py``. It holds the plaintext of every line, the
+counter line of every two pages with both page entries (major, key ID, base
+and written bits) and the extension entries, the major high-water mark, the
+key slots, the lock and the error log. It applies line reads and writes in
+acceptance order as the specification's same-line rule defines, and steps,
+rebases and overflows its counter lines by the specification's counter
+updates. At every barrier it checks each counter line against the format's
+rules and every minor and major against a plain count of the writes to each
+line. Ciphertext, tags and tree MACs come from Python's cryptography package
+(AESGCM and AES), and the generator checks its metadata addresses, tree MAC
+and counter updates against the specification's worked examples before it
+writes anything. The top-level tests of compressed counters are written by
+``dv/gen/gen_cc_cases.py``, which uses the same model.
 The generator writes each scenario with everything the model expects to
 ``dv/tests/cases``, and ``make cases`` regenerates the files. The top-level
 testbench only drives the ports and compares, so expected values never come
@@ -24,8 +32,23 @@ cryptography package.
 
 Where the specification leaves an order free, the model accepts every allowed
 outcome. This covers responses of different IDs, lines in flight when the
-engine locks, the boundary of an initialization command, and the order of
-downstream transactions. Metadata write-backs are not predicted one by one.
+engine locks, the boundary of an initialization command, the order of
+downstream transactions, and the order of increments of different lines in
+flight together.
+
+The bursts between two syncs of a scenario form one group in flight. When the
+order of a group's increments could change where the entries of a counter
+line lie, the model leaves that counter line and the nodes above it
+unpredicted until its extension is empty again. The ``UNEVEN`` count is left
+unpredicted while it could differ. A minor-limit overflow in a group with
+writes to other lines of its page also leaves all four counter statistics
+unpredicted. The generator refuses a group in which an entries-full overflow
+could happen, so a scenario that reaches it writes the lines one at a time.
+Reads are predicted in every case, because same-line order fixes the data
+that a read returns. In the committed scenarios the metadata comparison
+skipped no image for this reason.
+
+Metadata write-backs are not predicted one by one.
 Instead the testbench compares the metadata image in DRAM where the
 specification fixes it, after a whole-window initialization and after a
 granted quiesce. In every test without an attack or an injected downstream
@@ -41,7 +64,10 @@ The result columns below give the outcome of the last ``make test`` on the
 committed design, run by ``.ci/run`` from a clean clone of commit dc0872b. It
 passed all 258 runs of tests and seeds, and ``dv/known_issues.txt`` lists no
 test. A test passes only
-when it passes on every seed. A test marked planned does not exist yet.
+when it passes on every seed. That run predates compressed counters, so the
+rows of tests changed with them describe the changed test and give the result
+of its earlier form. A test marked planned does not exist yet, or it came
+with compressed counters and has not been part of a full run yet.
 
 Unit tests
 ----------
@@ -104,7 +130,7 @@ their own, because they answer in a fixed order or check the requests.
      - passes
    * - ``ctr_overflow``
      - meta
-     - Minors near 127, overflows, busy pages and owed retries with a record
+     - Bases near 127, overflows, busy pages and owed retries with a record
        for every page.
      - passes
    * - ``ctr_spill``
@@ -128,17 +154,58 @@ their own, because they answer in a fixed order or check the requests.
      - passes
    * - ``ctr_keys_inv``
      - meta
-     - Key mismatches leave the block unchanged, then a page range is
-       invalidated and reused.
+     - Key mismatches leave the counter line unchanged, then a region with an
+       edge line at each end is invalidated, the edge lines stay cached, and
+       the region is reused with new lines.
      - passes
    * - ``ctr_lru``
      - meta
-     - Dirty blocks of one set under pressure from newer blocks.
+     - Dirty counter lines of one set under pressure from newer lines.
      - passes
    * - ``ctr_stream``
      - meta
-     - Every page of a 4 MiB window incremented in order at full geometry.
+     - Every page of an 8 MiB window incremented in order at full geometry.
      - passes
+   * - ``ctr_pages``
+     - meta
+     - One page of a counter line under re-encryption while the other page is
+       read and written back to back and never answered busy, then the owed
+       retries once the re-encryption ends.
+     - planned
+   * - ``ctr_format``
+     - meta
+     - Whole-page passes that rebase once each, hot lines that take entries,
+       the specification's update example, the extension filled from both
+       pages until a 15th line overflows its page by the entries-full cause,
+       lines run into the minor limit, and back-to-back writes of one line
+       and of both pages from a hit and from a miss. The four counter
+       statistics are checked against the testbench's count.
+     - planned
+   * - ``ctr_edge``
+     - meta
+     - Edge pages of initialization on a cached and on a missed counter line,
+       with the other page read while the fetch is out, fetches retried after
+       downstream errors, retries spent with the downstream-fatal cause, a
+       failed check, a tracker fill that fails before an edge fetch, and the
+       other page under re-encryption. An invalidate from an odd page to an
+       odd end keeps both edge lines, and a region that ends at an odd window
+       end takes the last line whole.
+     - planned
+   * - ``ctr_update_cases``
+     - meta
+     - The counter update module against steps written by the Python model
+       ``dv/gen/gen_ctr_update_cases.py``: the specification's example,
+       whole-page passes, hot lines, both pages uneven, rebases that free
+       entries, 14 lines over both pages and a 15th that overflows, a line at
+       the minor limit that would also find every entry taken, and random
+       steps from random valid counter lines.
+     - planned
+   * - ``ctr_update_props``
+     - meta
+     - The properties of ``rebase/prove`` as concurrent assertions, at four
+       lines per page with two entries and at full size, over 60,000 random
+       steps each.
+     - planned
    * - ``mac_basic``, ``mac_evict``, ``mac_errors``, ``mac_reset``,
        ``mac_inv``, ``mac_stream``
      - meta
@@ -152,12 +219,17 @@ their own, because they answer in a fixed order or check the requests.
    * - ``walker``
      - tree
      - Verify walks to the on-chip level and to a cached node, merged walks,
-       tampered blocks and nodes, read errors, update walks with failing
+       tampered counter lines and nodes, read errors, update walks with failing
        fetches, a replay with a delayed level-3 fetch, the overwrite of a
        waiting expected MAC, racing update and verify walks, flush, reset,
-       and initialization walks with the region drop over one page, a region
-       across level-1 and level-2 node boundaries and the window's last pages.
-       A root write goes first while an update write of level 6 or 7 waits:
+       and initialization walks with the region drop over one counter line, a
+       region from an odd page to an even page across level-1 and level-2
+       node boundaries, with an edge line at each end updated by update walks,
+       and the last 23 pages of a window whose last counter line holds one
+       page. Verify walks reach level-6 nodes 0, 3, 6 and 7 and their root
+       entries, cold and from a cached node, and a tampered level-5 node is
+       caught against level 6.
+       A root write goes first while an update write of level 6 waits:
        the testbench holds the tree MACs of a root write, of a lower update
        write in a higher slot and of node checks, and releases them in one
        cycle. The run fails if no root write went first or if a node check
@@ -178,10 +250,11 @@ their own, because they answer in a fixed order or check the requests.
      - passes
    * - ``tree_top``
      - tree
-     - On-chip node and entry writes, the high-water mark with one and with
-       two majors raised in a cycle (either higher, and equal), flags, the
-       error log and lock, retained state under the warm reset, the cold
-       reset.
+     - Writes of the eight level-6 nodes and the eight root entries, the
+       high-water mark with a major below, at and above it and zero from
+       each source alone and with two majors raised in a cycle (either
+       higher, and equal), flags, the error log and lock, retained state
+       under the warm reset, the cold reset.
      - passes
    * - ``front_end``
      - front
@@ -221,8 +294,9 @@ their own, because they answer in a fixed order or check the requests.
      - Reset values, access rules, status and error log view, configuration
        kept by the warm reset, interrupts, the initialization command with
        starts while busy and in the last busy cycle, statistics with
-       saturation and events around a clearing write, the quiesced status bit,
-       reset in the middle of an access.
+       saturation and events around a clearing write, the 17 statistics at
+       0x080 to 0x0C0 with an error at 0x0C4, the quiesced status bit, reset
+       in the middle of an access.
      - passes
    * - ``qchannel``
      - regs
@@ -237,7 +311,10 @@ their own, because they answer in a fixed order or check the requests.
        persistent write errors, a lock in the middle and at the end, reset
        during a command, with and without the downstream arbiter. Every
        command checks that busy falls right after its result and that only
-       a start that is not refused is reported as accepted.
+       a start that is not refused is reported as accepted. The windows of 9
+       and 65 pages have an odd page count, and a whole-window command that
+       sends an edge page fails the run. ``init_large`` also runs a region
+       with an edge page at each end.
      - passes
    * - ``init_partial``
      - init
@@ -245,6 +322,18 @@ their own, because they answer in a fixed order or check the requests.
        at the window's end, compared line by line with their update walks,
        region refusals, a start while a command runs.
      - passes
+   * - ``init_edge``
+     - init
+     - Regions with edge pages once a tree exists: an odd first page, an even
+       last page, both, one page, and a region that ends on the window's last
+       page, whose last line is not an edge line. The counter cache stand-in
+       answers each edge page after a random delay, and no data line of an
+       edge page may be written before its answer. A failed first or last
+       edge page, and a lock while an edge page waits, end the command with
+       ``INIT_CMD.FAILED``, the mark raised once and no write. A command
+       after a failed edge page runs normally, and after a reset a 9-page
+       window is initialized whole with no edge request.
+     - planned
    * - ``reenc_clean``, ``reenc_stall``, ``reenc_tamper``,
        ``reenc_dn_retry``, ``reenc_read_fatal``, ``reenc_write_fatal``,
        ``reenc_lock``, ``reenc_hold``, ``reenc_reset``, ``reenc_lock_wait``,
@@ -253,8 +342,15 @@ their own, because they answer in a fixed order or check the requests.
      - Clean pages back to back, heavy stalls, a tampered line or tag,
        transient and permanent read and write errors, a lock in the middle of
        a page and while old copies wait, a long wait on old copies, reset in
-       the middle of a page, failed tag fills.
+       the middle of a page, failed tag fills. Each page is re-encrypted from
+       its key ID, old major and 64 old minors.
      - passes
+   * - ``reenc_full``
+     - reenc
+     - A page re-encrypted after an entries-full overflow, whose old minors
+       come from a counter line with all 14 entries taken and are all below
+       127, then a page after a minor-limit overflow.
+     - planned
    * - ``wrappers``
      - lib
      - RAM wrappers, the clock gate and the synchronizer.
@@ -288,7 +384,9 @@ Normal operation
        writes and read-back, refusals.
      - passes
    * - ``top_cipher_vectors``
-     - The worked examples of the specification, byte for byte on both ports.
+     - The worked examples of the specification, byte for byte on both ports,
+       and the tree MAC of counter line 0 in the metadata image after
+       initialization.
      - passes
    * - ``top_random``
      - Random protected and passthrough bursts on many IDs with backpressure
@@ -316,7 +414,9 @@ Normal operation
      - passes
    * - ``top_partial_write``
      - Read-modify-write of partial and narrow protected writes, and a
-       partial write over a tampered line.
+       partial write over a tampered line. The writes go one line at a time,
+       and the 16 lines written twice fill the extension, so the partial
+       write of line 14 overflows its page by the entries-full cause.
      - passes
    * - ``top_init_partial``
      - Initialization of a sub-region for another key ID with traffic
@@ -325,7 +425,8 @@ Normal operation
    * - ``top_partial_merge``
      - Partial lines of every narrow size, unaligned INCR starts, the first
        and last lines of INCR and WRAP bursts and sparse strobes merged into
-       the old data, read back at once, stored under the next minor, and
+       the old data of a page written whole first, so that no merge takes an
+       extension entry, read back at once, stored under the next minor, and
        their tags compared in DRAM once the MAC lines are evicted. Then a
        one-byte write over a tampered line fails, logs and locks.
      - passes
@@ -339,7 +440,7 @@ Normal operation
        of every line of the page in flight before and after it.
      - passes
    * - ``top_partial_tree_fail``
-     - A line, its MAC line and its counter block replayed after they have
+     - A line, its MAC line and its counter line replayed after they have
        left the caches, then a partial write of the line. It fails at
        level 1 with ``TREE_MAC``, locks, and writes nothing to the line.
      - passes
@@ -369,7 +470,7 @@ Normal operation
    * - ``top_overtake_cold_walk``
      - Reads and then writes of one ID to lines whose metadata is cached
        finish ahead of an older request of another ID that walks a cold
-       counter block and cold level-1 and level-2 nodes. The log gives how
+       counter line and cold level-1 and level-2 nodes. The log gives how
        long the cached requests waited.
      - passes
    * - ``top_write_latency``
@@ -413,7 +514,7 @@ traffic drains).
      - Rows
      - Result
    * - ``top_replay_line_tree``
-     - A data line, its MAC line and its counter block are replayed after
+     - A data line, its MAC line and its counter line are replayed after
        they have left the caches. The read fails at level 1 with
        ``TREE_MAC``. Replays of node levels are not run yet.
      - DR-02
@@ -461,8 +562,8 @@ traffic drains).
      - DR-20
      - passes
    * - ``top_evict_walk_race``
-     - A fill that evicts a dirty counter block races a walk of a sibling
-       page to their parent.
+     - A fill that evicts the dirty counter line of page 16 races a walk of
+       page 18, on the sibling line, to their parent.
      - DR-01
      - passes
    * - ``top_update_overwrites_sampled_expected_mac``
@@ -471,12 +572,12 @@ traffic drains).
      - DR-01
      - passes
    * - ``top_evict_refetch``
-     - Dirty counter blocks under one level-1 node with slow node fetches,
-       pushed out and read at once.
+     - Dirty counter lines under one level-1 node with slow node fetches,
+       pushed out and read at once, in a window of 2048 pages.
      - DR-15
      - passes
    * - ``top_ctr_refetch_races_update_walk``
-     - A counter block refetched while its update walk waits for the parent,
+     - A counter line refetched while its update walk waits for the parent,
        swept over the delay.
      - DR-15
      - passes
@@ -491,7 +592,7 @@ traffic drains).
      - DR-16
      - passes
    * - ``top_ctr_waiters_drain_back_to_back``
-     - Waiters on an evicted counter block drain in consecutive cycles, and a
+     - Waiters on an evicted counter line drain in consecutive cycles, and a
        read arrives as the MSHR drains.
      - DR-22
      - passes
@@ -501,8 +602,8 @@ traffic drains).
      - DR-21
      - passes
    * - ``top_fill_evicts_draining_block``
-     - Fills of two blocks of one full counter set meet while four waiters of
-       one of them drain, swept over eight offsets.
+     - Fills of two counter lines of one full counter set meet while four
+       waiters of one of them drain, swept over eight offsets.
      - DR-24
      - passes
    * - ``top_key_reload_drain``
@@ -568,10 +669,10 @@ traffic drains).
    * - ``top_dn_fatal_three``
      - Three lines whose writes fail every attempt, the last failures in
        consecutive cycles. After each cold reset three more fail within three
-       cycles: a full write and two old-line reads, three counter block
-       write-backs of a flush, and a data write, a MAC fill and an old-line
-       read. Each time the log holds one of them, every attempt is counted,
-       the interrupt rises and the engine locks.
+       cycles: a full write and two old-line reads, three counter line
+       write-backs of a flush (pages 8, 10 and 12), and a data write, a MAC
+       fill and an old-line read. Each time the log holds one of them, every
+       attempt is counted, the interrupt rises and the engine locks.
      - DR-07
      - passes
    * - ``top_wdata_held_overflow``
@@ -652,8 +753,9 @@ traffic drains).
      - none
      - passes
    * - ``top_tree_mismatch_levels``
-     - A counter block and level-1 to level-4 nodes tampered in DRAM, each
-       caught by a cold walk with ``TREE_MAC`` at level 1, 2, 3, 4 and 5.
+     - A counter line, in a bit of a free extension entry, and level-1 to
+       level-4 nodes tampered in DRAM, each caught by a cold walk with
+       ``TREE_MAC`` at level 1, 2, 3, 4 and 5.
      - none
      - passes
    * - ``top_owed_retry_order``
@@ -673,9 +775,9 @@ traffic drains).
      - passes
    * - ``top_walk_slow_writes``
      - The DRAM answers every write three times later than a read. In six
-       rounds, dirty counter blocks of pages 8 to 15 are evicted by cold
-       walks while level-1 node 1 and level-2 node 0, dirtied by their update
-       walks, are evicted and walks of the same pages wait for their
+       rounds, dirty counter lines of the even pages 16 to 30 are evicted by
+       cold walks while level-1 node 1 and level-2 node 0, dirtied by their
+       update walks, are evicted and walks of the same pages wait for their
        write-backs. Three rounds fail two write-backs of each node first, and
        two use random latency. A last phase makes six level-1 nodes of one
        node cache set dirty, fails each of their write-backs four times and
@@ -746,7 +848,7 @@ Q-channel, initialization and key reload
        initialization start is refused.
      - passes
    * - ``top_quiesce_replay_warm``
-     - A line, its MAC line, counter block and level-1 to level-5 nodes
+     - A line, its MAC line, counter line and level-1 to level-5 nodes
        rolled back while quiesced, then a warm reset. The read fails with
        ``TREE_MAC`` at level 6.
      - passes
@@ -791,9 +893,10 @@ Q-channel, initialization and key reload
        is then stored under the new key.
      - passes
    * - ``top_init_straddle``
-     - A region across a level-1 and a level-2 node edge with traffic around
-       it, then a replay of a line from before the command, with its MAC line
-       and counter block, caught at level 1.
+     - A region across a level-1 and a level-2 node edge (pages 120 to 151 of
+       a 512-page window) with traffic around it, then a replay of a line
+       from before the command, with its MAC line and counter line, caught at
+       level 1.
      - passes
    * - ``top_init_window_end``
      - The last pages of a window whose last level-1 node is partly outside
@@ -910,39 +1013,181 @@ Q-channel, initialization and key reload
        end. ``top_init_busy_edge`` covers the boundary.
      - passes
 
+Compressed counters
+~~~~~~~~~~~~~~~~~~~
+
+These tests are written by ``dv/gen/gen_cc_cases.py``. Each one checks the
+counter lines it works on against values worked out from the specification's
+counter line and counter update sections, checks the four counter statistics,
+and reads back every line it touched at the end. Each attack must be caught at
+the tree, with ``TREE_MAC`` logged at level 1 with the counter-line address,
+and must lock the engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 10 14
+
+   * - Test
+     - Checks
+     - Rows
+     - Result
+   * - ``top_cc_update_example``
+     - The specification's counter update example, write by write, with the
+       counter line compared in DRAM after a flush at each step.
+     - none
+     - planned
+   * - ``top_cc_flat_passes``
+     - 130 whole-page write passes over one page, with a few lines of the
+       other page of its counter line written first. The page stays flat
+       with its base at the pass number and does not overflow through pass
+       127. The first write of pass 128 overflows it by the minor-limit
+       cause, exactly once, later passes write the lagging line first, and
+       129 rebases are counted.
+     - DR-40
+     - planned
+   * - ``top_cc_hot_line``
+     - One line written 200 times while the other lines of its page stay
+       cold. Its entry's ``high`` reaches 63, and it overflows at minor 127,
+       at its 128th write, as a 7-bit minor would. It ends at minor 72 with
+       ``UNEVEN`` at 2.
+     - DR-40
+     - planned
+   * - ``top_cc_uneven_pages``
+     - Both pages of one counter line uneven at once, and a rebase that frees
+       an entry. Then 14 lines run two or more ahead across the two pages,
+       and the 15th overflows its page by the entries-full cause. The other
+       page keeps its entries and is served during the re-encryption, with a
+       new entry, reads and a partial write, while ``REENC_BUSY`` is set.
+     - DR-39
+     - planned
+   * - ``top_cc_overflow_other_page``
+     - Page 8 overflows while page 9, the other page of its counter line, has
+       reads, full writes and partial writes of one ID in flight. Single
+       reads of page 9 with counter and MAC hits, timed during the
+       re-encryption, must stay within the read-latency target of 10 cycles,
+       and ``REENC_BUSY`` must still be set after them, so page 9 was never
+       answered busy.
+     - none
+     - planned
+   * - ``top_cc_init_edges``
+     - A region of pages 5 to 10 whose edge lines hold dirty counters with
+       entries on both pages, with traffic on pages 4 and 11. Page 4
+       overflows just before the command and page 11 while it runs. The edge
+       pages get their new entries, pages 4 and 11 keep their data and
+       entries, and the region reads zeros under the new key ID. A second
+       command over pages 13 to 18 keeps the entries of pages 12 and 19.
+     - DR-41
+     - planned
+   * - ``top_cc_init_edge_retry``
+     - Edge fetches that fail two and four times downstream are retried, the
+       command ends with ``INIT_CMD.DONE``, and ``DN_ERRORS`` reads 6.
+     - DR-41
+     - planned
+   * - ``top_cc_init_edge_fatal``
+     - An edge fetch that fails five times ends the command with
+       ``INIT_CMD.FAILED`` and locks, with ``DN_FATAL`` logged at level 0
+       with the counter-line address.
+     - DR-41
+     - planned
+   * - ``top_cc_init_edge_lock``
+     - An edge line with a changed written bit in DRAM ends the command with
+       ``INIT_CMD.FAILED`` and locks, with ``TREE_MAC`` logged at level 1
+       with the counter-line address.
+     - DR-41
+     - planned
+   * - ``top_cc_init_odd_window``
+     - A 13-page window, whose last counter line holds only page 12,
+       initialized whole after a cold reset and after a warm reset without a
+       granted quiesce, each time with the last counter line changed in DRAM
+       first. Nothing locks, ``entry[1]`` of the last line stays zero, and a
+       region that ends on the last page has no edge page.
+     - DR-38
+     - planned
+   * - ``top_cc_init_major_above``
+     - Two commands give majors 2 and 3, older pages overflow from major 1
+       to 2, below the mark, and a third command gets major 4. An overflow to
+       major 5 raises the mark, and a region with edge lines then gets 6.
+     - DR-42
+     - planned
+   * - ``top_cc_attack_replay``
+     - A counter line replayed with a data line of its page and that line's
+       MAC line.
+     - none
+     - planned
+   * - ``top_cc_attack_splice``
+     - Two counter lines swapped in DRAM.
+     - none
+     - planned
+   * - ``top_cc_attack_ext_entry``
+     - The ``high`` field of a used extension entry changed from 1 to 3 in
+       DRAM.
+     - none
+     - planned
+   * - ``top_cc_attack_written_bit``
+     - A written bit cleared in DRAM, which would roll its line back to
+       minor 0.
+     - none
+     - planned
+   * - ``top_cc_random_uneven``
+     - Random traffic in groups with at most one write per tested counter
+       line in each group, on seeds 1 and 2. It reaches extension entries,
+       rebases and both overflow causes, and the statistics are checked
+       exactly.
+     - DR-40
+     - planned
+   * - ``top_cc_random_uneven_latency``
+     - The same traffic with a random latency for every DRAM read and write,
+       on seeds 1 and 2.
+     - DR-40
+     - planned
+   * - ``top_cc_storage``
+     - A 1 MiB window initialized, written once in every page and flushed.
+       Each of its 128 counter lines holds its image, and no other address of
+       the counter region is read or written, so counters take 1/128 of the
+       window (1/64 in release 1.0).
+     - none
+     - planned
+
 Measured targets
 ~~~~~~~~~~~~~~~~
 
 Each of these tests prints the figure it measured and fails when the target
-is missed. The README gives the figures.
+is missed. The README gives the figures. The release 1.0 column gives the
+figure of each test before compressed counters.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 54 16
+   :widths: 26 44 16 14
 
    * - Test
      - Measurement
+     - Release 1.0
      - Result
    * - ``top_throughput``
      - After a warm pass over 64 KiB, protected R beats per cycle with no
        metadata traffic.
+     - 4096 beats in 4096 cycles
      - passes
    * - ``top_read_latency``
      - After the same warm-up, the cycles from the last downstream R beat of
        a line to its first upstream R beat over 256 single reads.
+     - 10 cycles
      - passes
    * - ``top_meta_traffic_read``
      - Metadata bytes over data bytes for 1 MiB of sequential reads from cold
-       caches.
-     - passes
+       caches, at most 16%.
+     - 14.30%
+     - planned
    * - ``top_meta_traffic_write``
-     - The same for writes, with the final flush.
-     - passes
+     - The same for writes, with the final flush, at most 30%.
+     - 16.10%
+     - planned
    * - ``top_idle_gating``
      - The AES, GHASH, walker, initialization, re-encryption and tree-top
        clock-gate enables and every storage write enable after 16 idle
        cycles, with an initialization and a re-encryption started while
        their engines are gated, and all the enables high in reset.
+     - all low
      - passes
 
 Formal proofs
@@ -977,7 +1222,10 @@ Results
 The time column gives the wall-clock time of each proof, model build included,
 in the last ``make formal``, run by ``.ci/run`` from a clean clone of commit
 dc0872b (the RTL of commit f99367f) on four jobs of the eight-core machine.
-It passed all 15 proofs.
+It passed all 15 proofs. The rows of ``hwm/rise`` and ``reenc/check`` give
+those proofs as changed for compressed counters, with the time of each run
+alone on the changed unit. ``rebase/prove`` is new and has not run in
+``make formal`` yet.
 
 .. list-table::
    :header-rows: 1
@@ -1049,11 +1297,22 @@ It passed all 15 proofs.
      - passes
    * - ``hwm/rise``
      - k-induction, 2
-     - The high-water mark never falls outside a cold reset, and it is at
-       least every major raised to it, with two sources that can raise it in
-       the same cycle.
-     - 36 s
+     - The high-water mark never falls outside a cold reset, and it equals
+       the highest of the mark it held and every major raised to it, with two
+       sources that can raise it in the same cycle.
+     - 11 s
      - passes
+   * - ``rebase/prove``
+     - k-induction, 1
+     - At one counter line with four lines per page and two extension
+       entries, every line reached from reset keeps the format's rules. An
+       increment steps its line's minor by one or overflows by exactly the
+       cause the rules give, a rebase raises the base and changes no minor,
+       an overflow clears only its own page and leaves the other page and its
+       entries alone, and a watched line is never given the same minor twice
+       under one major.
+     - planned
+     - planned
    * - ``tracker/merge``
      - smtbmc yices, 20
      - With MAC answers that differ freely, a partial protected write is
@@ -1074,9 +1333,10 @@ It passed all 15 proofs.
        line, pads use the old counter or the new major with minor 0, the line
        is read at most once, and it is written and its tag stored at most
        once, only after its old copy passed the check, as the old text under both pads
-       with the tag of the new line. Nothing is written once an error is
-       reported, and only tag errors are reported.
-     - 171 s
+       with the tag of the new line. Every pad and hash uses the key slot of
+       the page's key ID. Nothing is written once an error is reported, and
+       only tag errors are reported.
+     - 190 s
      - passes
    * - ``reenc/reach``
      - cover, 18
@@ -1088,14 +1348,14 @@ It passed all 15 proofs.
      - smtbmc yices, 32
      - The mark rises once per command, to the mark at the command plus one.
        Every write follows the rise and lies in the region: data lines, MAC
-       lines and counter blocks of its pages, each counter block holding the
-       new major, the command's key ID and minors 0, and tree nodes wholly
-       inside it. Data pads use the new major with minor 0.
+       lines and counter lines of its pages, each page entry holding the new
+       major and the command's key ID with base and written bits 0, and tree
+       nodes wholly inside it. Data pads use the new major with minor 0.
      - 208 s
      - passes
    * - ``init/reach``
      - cover, 31
-     - The mark is raised (step 9) and a counter block is written (step 30).
+     - The mark is raised (step 9) and a counter line is written (step 30).
      - 84 s
      - passes
 
@@ -1127,11 +1387,15 @@ depths were chosen as follows.
   answered after about 22 cycles (fetch, verify walk, install and replay),
   so the depth covers a fill, the answers that follow it, an overflow and its
   hand-off to re-encryption. Eviction, write-back and a second fetch of the
-  watched block take longer and are checked only in simulation, by
+  watched counter line take longer and are checked only in simulation, by
   ``ume_ctr_cache_props``. A copy of the counter cache with its increment
   forward path removed, so that two close increments read the same stale
   block, fails this proof at step 25.
 * ``hwm/rise`` is an unbounded proof by induction.
+* ``rebase/prove`` is an unbounded proof by induction over the counter
+  update alone. Its harness applies one increment of a free page and line per
+  step to a counter line that starts at zero, so the rules of the format are
+  part of the invariant.
 * ``tracker/merge`` runs to 20 cycles (steps 0 to 19). The protected line
   starts with free data and its matching tag, so the old bytes differ from
   the new ones. A partial write is first stored at step 19 and a failed one
@@ -1147,9 +1411,9 @@ depths were chosen as follows.
   end of a page and the claim that every other line is written are checked
   only in simulation (``a_done_all_lines``).
 * ``init/check`` runs to 32 cycles (steps 0 to 31). A command first raises
-  the mark at step 9 and writes its first counter block at step 30
+  the mark at step 9 and writes its first counter line at step 30
   (``init/reach``), after the drain, the drops and 19 cycles that clear the
-  on-chip nodes. The proof covers the mark and the first counter block of
+  on-chip nodes. The proof covers the mark and the first counter line of
   any region of a 16-page window, which is all that the solver reaches
   within the time limit. Data lines, MAC lines and nodes are first written
   after about 55 cycles and are checked in simulation only
@@ -1171,11 +1435,13 @@ unit owns.
 
 #. Per line, the counters that the counter cache hands out are strictly
    increasing. An increment steps the minor by one from the last counter of
-   its line, and an overflow gives every line of the page the next major with
-   minor zero (``ctr_cache/counter``, ``a_inc_rises``, ``a_inc_from_last``).
-#. An overflow raises the high-water mark to its new major before its answer
-   leaves (``ctr_cache/counter``, ``a_hwm_covers``), and the mark never falls
-   outside a cold reset (``hwm/rise``, ``a_hwm_rises``).
+   its line, a rebase changes no minor, and an overflow gives every line of
+   the page the next major with minor zero (``ctr_cache/counter``,
+   ``rebase/prove``, ``a_inc_rises``, ``a_inc_from_last``).
+#. An overflow raises the high-water mark to its new major, where that is
+   higher, before its answer leaves (``ctr_cache/counter``,
+   ``a_hwm_covers``), and the mark never falls outside a cold reset
+   (``hwm/rise``, ``a_hwm_rises``).
 #. Initialization gives every line of its region the mark taken at its
    command plus one, with minor zero, and raises the mark to it
    (``init/check``, and ``a_pad_counter`` and ``a_hwm_raised`` of the
@@ -1192,10 +1458,10 @@ unit owns.
    checker).
 
 The parts rest on these assumptions. A key slot is reloaded only after its
-traffic has drained, as the specification requires. A counter block read from
+traffic has drained, as the specification requires. A counter line read from
 DRAM is the one last written back, which the integrity tree checks. A
 write-back that fails downstream locks the engine, so no later pad is used. A warm reset
-keeps the counter blocks in DRAM only after a clean quiesce. The tree MACs
+keeps the counter lines in DRAM only after a clean quiesce. The tree MACs
 use the tree key, whose IV is covered by the deviation in the specification
 and not by this decomposition.
 
@@ -1225,10 +1491,11 @@ and top-level test. They observe unit ports only.
    * - ``ume_ctr_cache_props``
      - ``ume_ctr_cache``
      - ``a_rsp_tag_open``, ``a_inc_rises``, ``a_inc_step``,
-       ``a_inc_from_last``, ``a_read_last``, ``a_reenc_major``,
-       ``a_hwm_covers``. The history of
-       a region is dropped when the region is invalidated for initialization,
-       and all history is dropped at reset.
+       ``a_major_step``, ``a_inc_from_last``, ``a_read_last``,
+       ``a_reenc_major``, ``a_reenc_known``, ``a_hwm_covers``,
+       ``a_edge_done_open``, ``a_edge_one_open``, ``a_edge_fail_done``. The
+       history of a region is dropped when the region is invalidated for
+       initialization, and all history is dropped at reset.
    * - ``ume_tracker_merge_props``
      - ``ume_tracker``
      - ``a_merge_after_pass``, ``a_merge_bytes``, ``a_merge_fail_slverr``.
@@ -1238,8 +1505,9 @@ and top-level test. They observe unit ports only.
      - ``ume_reenc``
      - ``a_write_other_line``, ``a_store_once``, ``a_done_all_lines`` (unless
        the page was stopped by an error, a failed MAC fill or the lock),
-       ``a_pad_counter``, ``a_read_once``, ``a_write_after_check``,
-       ``a_write_new_pads``, ``a_quiet_after_error``, ``a_fail_reported``.
+       ``a_pad_counter``, ``a_page_key``, ``a_read_once``,
+       ``a_write_after_check``, ``a_write_new_pads``,
+       ``a_quiet_after_error``, ``a_fail_reported``.
        Every line of the page is followed, and the hash of an old line is
        matched by the text it carries.
    * - ``ume_init_props``
@@ -1258,7 +1526,7 @@ and top-level test. They observe unit ports only.
      - ``ume_walker``
      - ``a_walk_within_bound``, at the ports only, against the bounds of the
        specification: 2V + (``DN_RETRIES`` + 1) x W for a verify walk and
-       7 x (walk slots) x (P + 5 + H + V + (``DN_RETRIES`` + 1) x W) +
+       6 x (walk slots) x (P + 5 + H + V + (``DN_RETRIES`` + 1) x W) +
        (walk slots) - 1 for an update walk. H is the longest tree MAC of the
        run so far. R and W are the DRAM times that the testbench states
        through the checker's ``set_dram_times`` function, and otherwise the
@@ -1279,7 +1547,7 @@ Gaps
   own. The harness counts the age of each walk slot from the cycle it leaves
   idle. Task ``verify`` asserts that the age stays within 440 cycles with
   verify walks, which is the specification's verify bound at this size with
-  R = 4, W = 3 and H = 8. Task ``update`` asserts 3,585 cycles with update
+  R = 4, W = 3 and H = 8. Task ``update`` asserts 3,073 cycles with update
   walks, the update bound at this size. Task ``answer`` asserts that every
   verify walk is answered once, under an open tag. None of them is in
   ``formal/proofs.txt``, because none finished in the two attempts made on
@@ -1321,8 +1589,8 @@ Gaps
   window is 16 pages at fixed addresses, and commands, drains, drops and
   walk handshakes are free.
 * The counter cache proof ties off the invalidate command and leaves the
-  flush command free. The watched block starts in DRAM with a major below
-  2^54. Majors come from the high-water mark, which starts at 0 and rises by
+  flush command free. The watched counter line starts in DRAM with a major
+  below 2^54. Majors come from the high-water mark, which starts at 0 and rises by
   one per initialization or overflow, so a major of all ones, which would
   wrap to 0 on the next overflow, cannot occur in the product's life. Without
   this rule the proof fails on exactly that wrap. The downstream stand-in
@@ -1347,6 +1615,11 @@ Gaps
   answers only open tags (``a_rsp_tag_open``), which the tracker proof's
   counter stand-in assumes. The MAC cache's rule that it returns the MAC
   last written, which the tracker's ``data`` task assumes, is not asserted.
+* The rebase proof holds one counter line of four lines per page and two
+  extension entries, and it reads the counter update module alone, without
+  the counter cache around it. The full size of 64 lines and 14 entries is
+  checked in simulation only, by ``ctr_update_props`` under random steps and
+  by ``ctr_update_cases`` against the Python model.
 
 Protocol models
 ---------------
@@ -1543,7 +1816,7 @@ one retry.
        on-chip level 6.
      - hit
    * - ``cp_dirty_ctr_evict``
-     - A dirty counter block is evicted.
+     - A dirty counter line is evicted.
      - hit
    * - ``cp_dirty_node_evict``
      - A dirty node is evicted.
@@ -1629,7 +1902,7 @@ meets a waiting expected MAC is reached only by the walker's unit test. No
 test sees an owed retry answered behind an older one. In
 ``top_owed_retry_order`` the engine takes no further read of a page under
 re-encryption from the twelfth until re-encryption has ended.
-``top_tree_mismatch_levels`` tampers a counter block and nodes of levels 1
+``top_tree_mismatch_levels`` tampers a counter line and nodes of levels 1
 to 4, so it reaches the tree levels 1 to 5 of ``cp_error_cause``. Without
 levels 2 and 5 in it, an earlier full run missed those two bins.
 

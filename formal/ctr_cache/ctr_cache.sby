@@ -13,9 +13,9 @@ counter: abc bmc3
 reach: smtbmc yices
 
 [script]
-read_slang --ignore-assertions --top ume_ctr_cache_small ume_pkg.sv ume_ram_1p.sv fakeram7_64x256.sv fakeram7_256x256.sv ume_meta_queue.sv ume_meta_waitlist.sv ume_meta_wbuf.sv ume_meta_lru.sv ume_meta_inv_sweep.sv ume_meta_flush_sweep.sv ume_meta_exec.sv ume_meta_install.sv ume_ctr_busy.sv ume_ctr_fill.sv ume_ctr_cache.sv ume_ctr_cache_small.sv
+read_slang --ignore-assertions --top ume_ctr_cache_small ume_pkg.sv ume_ram_1p.sv fakeram7_64x256.sv fakeram7_256x256.sv ume_meta_queue.sv ume_meta_waitlist.sv ume_meta_wbuf.sv ume_meta_lru.sv ume_meta_inv_sweep.sv ume_meta_flush_sweep.sv ume_ctr_update.sv ume_meta_exec.sv ume_meta_install.sv ume_ctr_busy.sv ume_ctr_fill.sv ume_ctr_cache.sv ume_ctr_cache_small.sv
 rename ume_ctr_cache_small unit_under_proof
-read_slang --blackboxed-module ume_ctr_cache_small --top ctr_cache_formal ume_pkg.sv ume_ram_1p.sv fakeram7_64x256.sv fakeram7_256x256.sv ume_meta_queue.sv ume_meta_waitlist.sv ume_meta_wbuf.sv ume_meta_lru.sv ume_meta_inv_sweep.sv ume_meta_flush_sweep.sv ume_meta_exec.sv ume_meta_install.sv ume_ctr_busy.sv ume_ctr_fill.sv ume_ctr_cache.sv ume_ctr_cache_small.sv ctr_cache_formal.sv
+read_slang --blackboxed-module ume_ctr_cache_small --top ctr_cache_formal ume_pkg.sv ume_ram_1p.sv fakeram7_64x256.sv fakeram7_256x256.sv ume_meta_queue.sv ume_meta_waitlist.sv ume_meta_wbuf.sv ume_meta_lru.sv ume_meta_inv_sweep.sv ume_meta_flush_sweep.sv ume_ctr_update.sv ume_meta_exec.sv ume_meta_install.sv ume_ctr_busy.sv ume_ctr_fill.sv ume_ctr_cache.sv ume_ctr_cache_small.sv ctr_cache_formal.sv
 chtype -map ume_ctr_cache_small unit_under_proof ctr_cache_formal/t:ume_ctr_cache_small
 prep -top ctr_cache_formal
 memory_map
@@ -32,6 +32,7 @@ opt -fast
 ../../rtl/meta/ume_meta_lru.sv
 ../../rtl/meta/ume_meta_inv_sweep.sv
 ../../rtl/meta/ume_meta_flush_sweep.sv
+../../rtl/meta/ume_ctr_update.sv
 ../../rtl/meta/ume_meta_exec.sv
 ../../rtl/meta/ume_meta_install.sv
 ../../rtl/meta/ume_ctr_busy.sv

@@ -53,7 +53,9 @@ module ctr_cache_formal
   line_addr_t watch_addr;
 
   assign cfg = '{default: '0};
-  assign watch_addr = line_addr_t'(ctr_block_addr(cfg.meta_base, watch_page) >> LINE_OFS_W);
+  assign watch_addr = line_addr_t'(ctr_line_addr(
+      cfg.meta_base, ctr_index(watch_page)
+  ) >> LINE_OFS_W);
 
   // -------------------------------------------------------------------------
   // Counter cache under proof
@@ -85,13 +87,26 @@ module ctr_cache_formal
   logic flush_ready;
 
   logic [TAGS-1:0] open_r;
+  logic stat_ovf_limit;
+  logic stat_ovf_full;
+  logic stat_rebase;
+  logic stat_uneven;
 
   // Send a tag only while it has no answer outstanding
   assign req_valid = any_req_valid && !open_r[any_req_tag];
-  // Pages: the watched one, one sharing its set and one in the other set
+  // Pages: the watched one, the other page of its counter line, a page of
+  // the next counter line, which lies in the other set, and one of a counter
+  // line in the same set
   page_idx_t req_page;
 
-  assign req_page = watch_page ^ page_idx_t'({any_req_page, 1'b0} ^ {1'b0, any_req_page[0] && any_req_page[1]});
+  always_comb begin
+    case (any_req_page)
+      2'd0: req_page = watch_page;
+      2'd1: req_page = watch_page ^ page_idx_t'(1);
+      2'd2: req_page = watch_page ^ page_idx_t'(2);
+      default: req_page = watch_page ^ page_idx_t'(4);
+    endcase
+  end
   assign req = '{
           tag: TRK_TAG_W'(any_req_tag),
           op: any_req_op,
@@ -136,9 +151,18 @@ module ctr_cache_formal
       .i_inv_first_page ('0),
       .i_inv_pages      ('0),
       .o_inv_done       (),
+      .i_edge_valid     (1'b0),
+      .o_edge_ready     (),
+      .i_edge           ('0),
+      .o_edge_done      (),
+      .o_edge_fail      (),
       .o_stat_hit       (),
       .o_stat_miss      (),
-      .o_stat_overflow  (),
+      .o_stat_ovf_limit (stat_ovf_limit),
+      .o_stat_ovf_full  (stat_ovf_full),
+      .o_stat_rebase    (stat_rebase),
+      .o_stat_uneven    (stat_uneven),
+      .o_changed        (),
       .o_err_valid      (),
       .o_err            ()
   );
@@ -173,13 +197,49 @@ module ctr_cache_formal
     end
   end
 
-  // Load the watched block in reset. Its major stays below the top half,
-  // because majors come from the high-water mark, which rises by one per
+  // The watched counter line keeps the rules of the counter line format, as
+  // the engine writes it. Other lines may hold anything, because they never
+  // reach the watched line. Majors stay below the top half, because
+  // majors come from the high-water mark, which rises by one per
   // initialization or overflow from 0 and cannot reach the top in the
   // product's life, so the all-ones major that would wrap never occurs.
+  function automatic logic line_ok(input ctr_line_t ctr);
+    logic ok;
+    ok = (ctr.zero == '0);
+    for (int p = 0; p < PAGES_PER_CTR; p++) begin
+      if (ctr.entry[p].major[MAJOR_W-1]) ok = 1'b0;
+      if (ctr.entry[p].base == '1 && ctr.entry[p].written != '0) ok = 1'b0;
+    end
+    for (int a = 0; a < CTR_EXT_ENTRIES; a++) begin
+      if (ctr.ext[a].high == '0) begin
+        if (ctr.ext[a].page != 1'b0 || ctr.ext[a].line != '0) ok = 1'b0;
+      end else begin
+        if ({1'b0, ctr.entry[ctr.ext[a].page].base} +
+            {1'b0, ctr.ext[a].high, ctr.entry[ctr.ext[a].page].written[ctr.ext[a].line]} >
+            (MINOR_W + 1)'(2 ** MINOR_W - 1)) begin
+          ok = 1'b0;
+        end
+      end
+      for (int b = a + 1; b < CTR_EXT_ENTRIES; b++) begin
+        if (ctr.ext[a].high != '0 && ctr.ext[b].high != '0 && ctr.ext[a].page == ctr.ext[b].page &&
+            ctr.ext[a].line == ctr.ext[b].line) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // Load the watched counter line in reset
   line_t watch_init;
 
-  assign watch_init = {any_dn_data[LINE_BITS-1:MAJOR_W], 1'b0, any_dn_data[MAJOR_W-2:0]};
+  assign watch_init = any_dn_data;
+
+  always_comb begin
+    if (!rst_n) begin
+      assume (line_ok(watch_init));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -292,6 +352,7 @@ module ctr_cache_formal
   major_t next_major;
   minor_t next_minor;
   logic assign_now;
+  key_id_t watch_key_r;
 
   assign req_fire = req_valid && req_ready;
   assign rsp_fire = rsp_valid && any_rsp_ready;
@@ -307,16 +368,19 @@ module ctr_cache_formal
   assign next_major = rsp.major;
   assign next_minor = rsp.overflow ? '0 : rsp.minor_new;
 
-  ctr_block_t watch_block;
+  ctr_line_t watch_line_init;
+  logic watch_sel;
 
-  assign watch_block = ctr_block_t'(watch_init);
+  assign watch_line_init = ctr_line_t'(watch_init);
+  assign watch_sel = any_watch_page[0];
 
   // The cache starts empty, so the watched line starts at its counter in DRAM
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_r <= '0;
-      last_major_r <= watch_block.major;
-      last_minor_r <= watch_block.minor[any_watch_line];
+      last_major_r <= watch_line_init.entry[watch_sel].major;
+      last_minor_r <= ctr_minor(watch_line_init, watch_sel, any_watch_line);
+      watch_key_r <= watch_line_init.entry[watch_sel].key_id;
       hwm_seen_r <= 1'b0;
     end else begin
       if (rsp_fire) begin
@@ -338,9 +402,51 @@ module ctr_cache_formal
 
   always_ff @(posedge clk) begin
     if (req_fire) begin
-      open_op_r[any_req_tag] <= any_req_op;
+      open_op_r[any_req_tag]   <= any_req_op;
       open_page_r[any_req_tag] <= req_page;
       open_line_r[any_req_tag] <= any_req_line;
+    end
+  end
+
+  // Overflows of the watched page against re-encryption requests for it,
+  // which may leave in either order. The counter of the watched line before
+  // the overflow is kept for the request.
+  logic reenc_fire;
+  logic reenc_watch;
+  logic page_overflow;
+  logic [1:0] balance_r;
+  major_t prev_major_r;
+  minor_t prev_minor_r;
+  logic prev_own_r;
+  logic watch_inc_open;
+
+  assign reenc_fire = reenc_valid && reenc_ready;
+  assign reenc_watch = reenc_fire && (reenc.page == watch_page);
+  assign page_overflow = rsp_ok && rsp_inc && rsp_watch_page && rsp.overflow;
+
+  always_comb begin
+    watch_inc_open = 1'b0;
+    for (int t = 0; t < TAGS; t++) begin
+      if (open_r[t] && open_op_r[t] == CTR_OP_INC && open_page_r[t] == watch_page &&
+          open_line_r[t] == watch_line) begin
+        watch_inc_open = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      balance_r <= 2'd0;
+    end else begin
+      balance_r <= balance_r + 2'(page_overflow) - 2'(reenc_watch);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (page_overflow) begin
+      prev_major_r <= last_major_r;
+      prev_minor_r <= last_minor_r;
+      prev_own_r   <= rsp_watch_line;
     end
   end
 
@@ -360,12 +466,13 @@ module ctr_cache_formal
         assert ({next_major, next_minor} > {last_major_r, last_minor_r});
       end
 
-      // Step the minor by one, or bump the major and clear the minors
-      if (rsp_ok && rsp_inc) begin
+      // Step the minor by one, or bump the major and clear the minor. Only the
+      // minor-limit cause overflows at 127, and a minor at 127 always overflows.
+      if (rsp_ok && rsp_inc && rsp_watch_line) begin
         if (rsp.overflow) begin
-          assert (rsp.minor_old == '1 && rsp.minor_new == '0);
+          assert (rsp.minor_new == '0);
         end else begin
-          assert (rsp.minor_new == rsp.minor_old + 1'b1);
+          assert (rsp.minor_old != '1 && rsp.minor_new == rsp.minor_old + 1'b1);
         end
       end
       if (assign_now && rsp_watch_line) begin
@@ -379,9 +486,23 @@ module ctr_cache_formal
         assert (rsp.major_old == rsp.major && rsp.minor_old == rsp.minor_new && !rsp.overflow);
       end
 
-      // Hand the old block and the next major to re-encryption
+      // Hand the old page and the next major to re-encryption
       if (reenc_valid) begin
-        assert (reenc.new_major == reenc.old_block.major + 1'b1);
+        assert (reenc.new_major == reenc.old_major + 1'b1);
+      end
+
+      // Re-encrypt the watched page once per overflow, from the counter its
+      // lines are stored under. The overflowing line itself is skipped by the
+      // engine, so its old minor is not checked.
+      assert (balance_r != 2'd2 && balance_r != 2'd3);
+      if (reenc_watch && balance_r == 2'd1) begin
+        assert (reenc.old_major == prev_major_r && reenc.new_major == last_major_r);
+        assert (reenc.key_id == watch_key_r);
+        assert (prev_own_r || reenc.old_minor[watch_line] == prev_minor_r);
+      end
+      if (reenc_watch && balance_r == 2'd0) begin
+        assert (reenc.old_major == last_major_r && reenc.key_id == watch_key_r);
+        assert (watch_inc_open || reenc.old_minor[watch_line] == last_minor_r);
       end
 
       // Raise the high-water mark before an overflow answer leaves
@@ -393,6 +514,13 @@ module ctr_cache_formal
       cover (assign_now && rsp_watch_line && rsp.overflow);
       cover (assign_now && !rsp_watch_line);
       cover (rsp_ok && !rsp_inc && rsp_watch_line);
+      cover (reenc_watch && !prev_own_r && balance_r == 2'd1);
+      cover (reenc_watch && balance_r == 2'd0);
+      cover (stat_ovf_limit);
+      cover (stat_ovf_full);
+      cover (stat_rebase);
+      cover (stat_uneven);
+      cover (assign_now && rsp_watch_line && rsp.overflow && rsp.minor_old != '1);
     end
   end
 

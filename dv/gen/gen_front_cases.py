@@ -11,6 +11,7 @@ WIN_BASE_PAGE = 0x100
 KEYS = 4
 PAGES = 8
 LINES_PER_PAGE_USED = 8
+EXT_ENTRIES = 14
 
 
 def lanes_hex(data):
@@ -29,7 +30,13 @@ def main():
         slot = 1 + page % KEYS
         major = rng.getrandbits(55)
         for line in range(LINES_PER_PAGE_USED):
-            minor = rng.randrange(0, 100)
+            # Two pages share a counter line with 14 extension entries, and every
+            # other line of the page sits at minor 0, so at most 7 lines per page
+            # may run two or more ahead
+            if line < EXT_ENTRIES // 2:
+                minor = rng.randrange(0, 100)
+            else:
+                minor = rng.randrange(0, 2)
             line_addr = ((WIN_BASE_PAGE + page) << 6) | (line * 7 % 64)
             iv_int = (line_addr << 62) | (major << 7) | minor
             iv = iv_int.to_bytes(12, "big")

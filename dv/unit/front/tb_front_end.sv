@@ -9,6 +9,12 @@ module tb_front_end;
   localparam logic [WIN_PAGES_W-1:0] WIN_PAGES = 64;
   localparam logic [PAGE_ADDR_W-1:0] META_BASE = 28'h1000;
   localparam int unsigned TIMEOUT = 400000;
+
+  // Metadata layout of the specification in pages from the metadata base: the
+  // region, the end of the counter lines and the first level-6 node
+  localparam logic [PAGE_ADDR_W-1:0] META_PAGES = 28'h8_E000;
+  localparam logic [PAGE_ADDR_W-1:0] META_CTR_END = 28'h8_8000;
+  localparam logic [PAGE_ADDR_W-1:0] META_L6_FIRST = 28'h8_D000;
   localparam logic [1:0] FIXED = 2'b00;
   localparam logic [1:0] INCR = 2'b01;
   localparam logic [1:0] WRAP = 2'b10;
@@ -317,7 +323,7 @@ module tb_front_end;
       end
       if (is_bad(b)) return REFUSE_UNSUPPORTED;
     end else begin
-      if (page >= META_BASE && page < META_BASE + (META_SPAN >> PAGE_OFS_W)) return REFUSE_META;
+      if (page >= META_BASE && page < META_BASE + META_PAGES) return REFUSE_META;
       if (is_bad(b)) return REFUSE_UNSUPPORTED;
     end
     return REFUSE_NONE;
@@ -902,6 +908,16 @@ module tb_front_end;
     queue_burst(1'b0, 6'd11, {META_BASE + 28'd5, 12'h40}, 8'd1, 3'd5, INCR);
     queue_burst(1'b1, 6'd11, {META_BASE + 28'd5, 12'h40}, 8'd1, 3'd5, INCR);
     drain("metadata region");
+
+    // Ends of the metadata layout: the last counter line, a level-6 node, the
+    // region's last line and the first line past it
+    queue_burst(1'b0, 6'd11, {META_BASE + META_CTR_END - 28'd1, 12'hFC0}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd11, {META_BASE + META_L6_FIRST, 12'h000}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd11, {META_BASE + META_PAGES - 28'd1, 12'hFC0}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd11, {META_BASE + META_PAGES - 28'd1, 12'hFC0}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd11, {META_BASE + META_PAGES, 12'h000}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd11, {META_BASE + META_PAGES, 12'h000}, 8'd1, 3'd5, INCR);
+    drain("ends of the metadata region");
     locked = 1'b1;
     queue_burst(1'b0, 6'd12, prot_addr(4, 0), 8'd1, 3'd5, INCR);
     queue_burst(1'b1, 6'd12, prot_addr(4, 0), 8'd1, 3'd5, INCR);

@@ -568,6 +568,41 @@ module tb_tracker;
   // Counter cache stand-in
   // -------------------------------------------------------------------------
 
+  // A line runs ahead of its page when its minor is two or more above the
+  // page's lowest minor, and then holds one of the extension entries, which
+  // both pages of a counter line share
+  int unsigned full_overflows = 0;
+
+  function automatic minor_t lowest_minor(input page_idx_t page);
+    minor_t low = '1;
+    foreach (pages[page].minor[l]) if (pages[page].minor[l] < low) low = pages[page].minor[l];
+    return low;
+  endfunction
+
+  function automatic int unsigned lines_ahead(input page_idx_t page);
+    minor_t low;
+    int unsigned count = 0;
+    if (!pages.exists(page)) return 0;
+    low = lowest_minor(page);
+    foreach (pages[page].minor[l]) if (pages[page].minor[l] >= low + 2) count++;
+    return count;
+  endfunction
+
+  // The increment needs a new entry and every entry is taken
+  function automatic bit entries_full(input page_idx_t page,
+                                      input logic [LINE_IN_PAGE_W-1:0] line);
+    return pages[page].minor[line] == lowest_minor(page) + 1 &&
+        lines_ahead(page) + lines_ahead(page ^ 1'b1) == CTR_EXT_ENTRIES;
+  endfunction
+
+  task automatic check_entries(input page_idx_t page);
+    if (lines_ahead(page) + lines_ahead(page ^ 1'b1) > CTR_EXT_ENTRIES) begin
+      errors++;
+      $error("counter stand-in: counter line of page %0d has more than %0d lines ahead", page,
+             CTR_EXT_ENTRIES);
+    end
+  endtask
+
   typedef struct {
     ctr_req_t req;
     int unsigned due;
@@ -610,7 +645,7 @@ module tb_tracker;
           rsp.minor_old = pages[job.req.page].minor[job.req.line];
           rsp.minor_new = rsp.minor_old;
           if (job.req.op == CTR_OP_INC) begin
-            if (rsp.minor_old == '1) begin
+            if (rsp.minor_old == '1 || entries_full(job.req.page, job.req.line)) begin
               reenc_jobs.push_back('{job.req.page, pages[job.req.page], job.req.line});
               pages[job.req.page].major++;
               foreach (pages[job.req.page].minor[l]) pages[job.req.page].minor[l] = '0;
@@ -618,11 +653,13 @@ module tb_tracker;
               rsp.major = pages[job.req.page].major;
               rsp.minor_new = '0;
               rsp.overflow = 1'b1;
-              $display("[%0d] counter stand-in: page %0d overflows to major %h", cycle,
-                       job.req.page, rsp.major);
+              if (rsp.minor_old != '1) full_overflows++;
+              $display("[%0d] counter stand-in: page %0d overflows to major %h at minor %0d",
+                       cycle, job.req.page, rsp.major, rsp.minor_old);
             end else begin
               rsp.minor_new = rsp.minor_old + 1'b1;
               pages[job.req.page].minor[job.req.line] = rsp.minor_new;
+              check_entries(job.req.page);
             end
           end
         end
@@ -976,6 +1013,7 @@ module tb_tracker;
     end
     $fclose(file);
     if (count != IMAGE_LINES) $fatal(1, "image holds %0d lines", count);
+    foreach (pages[p]) check_entries(p);
 
     // Fresh pages for write tests, one key each
     for (int p = FRESH_PAGE; p < WIN_PAGES; p++) begin
@@ -1169,6 +1207,68 @@ module tb_tracker;
       errors++;
       $error("overflow: minors %0d and %0d after the overflow", pages[page].minor[3],
              pages[page].minor[9]);
+    end
+  endtask
+
+  // A fifteenth line running ahead overflows its page at a low minor, while
+  // the other page of its counter line keeps its entries and its traffic
+  task automatic phase_entries_full();
+    automatic int unsigned page = FRESH_PAGE + 32;
+    automatic int unsigned other = page + 1;
+    automatic line_addr_t hot = line_of(page, 20);
+    automatic major_t major_before;
+    automatic int unsigned busy_before;
+    minor_t other_minors[LINES_PER_PAGE];
+    queue_write(hot, random_line());
+    drain("entries-full setup");
+    for (int l = 0; l < 7; l++) begin
+      pages[page].minor[l] = 7'd5 + 7'(l);
+      pages[other].minor[l] = 7'd9 + 7'(l);
+    end
+    for (int l = 0; l < 7; l++) begin
+      queue_write(line_of(page, l), random_line());
+      queue_write(line_of(other, l), random_line());
+    end
+    queue_write(line_of(other, 30), random_line());
+    drain("fourteen lines ahead");
+    if (lines_ahead(page) + lines_ahead(other) != CTR_EXT_ENTRIES ||
+        pages[page].minor[20] != 7'd1) begin
+      errors++;
+      $error("entries full: %0d lines ahead and minor %0d before the overflow",
+             lines_ahead(page) + lines_ahead(other), pages[page].minor[20]);
+    end
+    major_before = pages[page].major;
+    busy_before = busy_answers;
+    foreach (other_minors[l]) other_minors[l] = pages[other].minor[l];
+
+    // The overflowing write, with reads and writes of both pages around it
+    queue_write(hot, random_line());
+    for (int i = 0; i < 4; i++) begin
+      queue_read(line_of(other, i));
+      queue_write(line_of(other, 40 + i), random_line());
+      queue_read(line_of(page, i));
+      queue_write(line_of(page, 50 + i), random_line());
+    end
+    drain("entries-full overflow with traffic on both pages");
+    audit("after the entries-full overflow");
+    if (pages[page].major != major_before + 1'b1 || pages[page].minor[20] != '0) begin
+      errors++;
+      $error("entries full: major %h and minor %0d, expected major %h and minor 0",
+             pages[page].major, pages[page].minor[20], major_before + 1'b1);
+    end
+    foreach (other_minors[l]) begin
+      automatic minor_t expected = other_minors[l] + ((l >= 40 && l < 44) ? 7'd1 : 7'd0);
+      if (pages[other].minor[l] != expected) begin
+        errors++;
+        $error("entries full: line %0d of the other page at minor %0d, expected %0d", l,
+               pages[other].minor[l], expected);
+      end
+    end
+    $display("[%0d] entries full: %0d overflows below minor 127 so far, %0d busy answers",
+             cycle, full_overflows, busy_answers - busy_before);
+    if (full_overflows == 0) begin
+      errors++;
+      $error("entries full: no overflow by the entries-full cause");
     end
   endtask
 
@@ -1487,6 +1587,7 @@ module tb_tracker;
     phase_errors();
     set_knobs(20);
     phase_overflow();
+    phase_entries_full();
     $display("[%0d] %0d busy answers so far", cycle, busy_answers);
     phase_held_responses();
     phase_late_requests();

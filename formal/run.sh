@@ -9,7 +9,7 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
 # Check the tools first
-for tool in sby yosys yosys-abc yices-smt2; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: $tool not found"
     echo "formal: 0 passed, 1 failed"

@@ -47,6 +47,13 @@ module ume_init
     output logic o_node_drop,
     input  logic i_node_drop_done,
 
+    // Edge pages to the counter cache
+    output logic      o_edge_valid,
+    input  logic      i_edge_ready,
+    output ctr_edge_t o_edge,
+    input  logic      i_edge_done,
+    input  logic      i_edge_fail,
+
     // Update walks for nodes that straddle the region's edge
     output logic       o_walk_valid,
     input  logic       i_walk_ready,
@@ -92,18 +99,19 @@ module ume_init
     output err_evt_t o_err
 );
 
-  localparam int unsigned CLEAR_STEPS = L6_NODES + L7_NODES + 1;
+  localparam int unsigned CLEAR_STEPS = L6_NODES + 1;
   localparam int unsigned CLEAR_W = $clog2(CLEAR_STEPS + 1);
   localparam int unsigned END_W = WIN_PAGES_W + 1;
+  localparam int unsigned SPAN_LEVELS = TREE_DRAM_LEVELS + 2;
   localparam level_t LEVEL_ROOT = 3'd0;
   localparam level_t LEVEL_6 = 3'd6;
-  localparam level_t LEVEL_7 = 3'd7;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_CHECK,
     ST_DRAIN,
     ST_DROP,
+    ST_EDGE,
     ST_CLEAR,
     ST_RUN,
     ST_FLUSH,
@@ -150,20 +158,28 @@ module ume_init
   logic [END_W-1:0] cmd_end_r;
   logic whole;
   logic whole_r;
+  logic reach_end;
+  logic half_r;
 
   assign whole = (cmd_page_r == '0) && (cmd_pages_r == i_cfg.win_pages);
+  assign reach_end = (cmd_end_r == END_W'(i_cfg.win_pages));
   assign refuse = (cmd_pages_r == '0) || (cmd_end_r > END_W'(i_cfg.win_pages)) ||
       (!i_tree_valid && !whole) || !i_slot_valid[key_id_r] || !i_tree_key_valid || i_locked ||
       i_quiesce_req;
 
-  // Stop on a lock or on a write out of retries
+  // Stop on a lock, on a write out of retries or on a failed edge page
   logic abort;
   logic aborted_r;
   logic dn_fatal;
   logic drained;
+  logic edge_failed;
+  logic [1:0] edge_todo_r;
+  logic edge_offer_r;
+  logic edge_wait_r;
 
-  // Abort from the drain, clear and run steps
-  assign abort = (i_locked || dn_fatal) && (state_r inside {ST_DRAIN, ST_CLEAR, ST_RUN});
+  // Abort from the drain, edge, clear and run steps
+  assign abort = (i_locked || dn_fatal || edge_failed) &&
+      (state_r inside {ST_DRAIN, ST_EDGE, ST_CLEAR, ST_RUN});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,6 +213,11 @@ module ume_init
           mac_dropped_r  <= mac_dropped_r || i_mac_drop_done;
           node_dropped_r <= node_dropped_r || i_node_drop_done;
           if (ctr_dropped_r && mac_dropped_r && node_dropped_r && (major_step_r == MAJOR_RAISED)) begin
+            state_r <= ST_EDGE;
+          end
+        end
+        ST_EDGE: begin
+          if ((edge_todo_r == '0) && !edge_offer_r && !edge_wait_r) begin
             state_r <= ST_CLEAR;
             clear_step_r <= '0;
           end
@@ -263,25 +284,71 @@ module ume_init
     end
   end
 
-  // Items wholly inside the region, per tree level. A region that reaches
-  // the window's end also owns the nodes whose last children lie beyond it.
+  // Items wholly inside the region, per tree level, where an item of level
+  // k covers 2 * 8^k pages. A region that reaches the window's end also owns
+  // the items whose last pages lie beyond it. The span has no level 7.
   init_span_t span_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_CHECK) begin
       whole_r <= whole;
-      for (int level = 0; level < 8; level++) begin
-        span_r.lo[level] <= WIN_PAGES_W'((END_W'(cmd_page_r) + ((END_W'(1) << (3 * level)) - 1'b1))
-                                          >> (3 * level));
-        if (cmd_end_r == END_W'(i_cfg.win_pages)) begin
-          span_r.hi[level] <= WIN_PAGES_W'((cmd_end_r + ((END_W'(1) << (3 * level)) - 1'b1)) >>
-                                            (3 * level));
+      half_r  <= reach_end && i_cfg.win_pages[0];
+      for (int level = 0; level < SPAN_LEVELS; level++) begin
+        span_r.lo[level] <= WIN_PAGES_W'((END_W'(cmd_page_r) +
+                                          ((END_W'(1) << (3 * level + 1)) - 1'b1)) >>
+                                         (3 * level + 1));
+        if (reach_end) begin
+          span_r.hi[level] <= WIN_PAGES_W'((cmd_end_r + ((END_W'(1) << (3 * level + 1)) - 1'b1))
+                                           >> (3 * level + 1));
         end else begin
-          span_r.hi[level] <= WIN_PAGES_W'(cmd_end_r >> (3 * level));
+          span_r.hi[level] <= WIN_PAGES_W'(cmd_end_r >> (3 * level + 1));
         end
+      end
+      for (int level = SPAN_LEVELS; level < 8; level++) begin
+        span_r.lo[level] <= '0;
+        span_r.hi[level] <= '0;
       end
     end
   end
+
+  // Edge pages
+  // A first page that is odd, or a last page that is even with another page
+  // of the window after it, shares its counter line with a page outside the
+  // region. The counter cache rewrites that page's entry, one request at a
+  // time, before the stream writes any line. An offer is held until taken,
+  // also after an abort.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_todo_r  <= '0;
+      edge_offer_r <= 1'b0;
+      edge_wait_r  <= 1'b0;
+    end else begin
+      if (state_r == ST_CHECK) begin
+        edge_todo_r <= {cmd_end_r[0] && !reach_end, cmd_page_r[0]};
+      end else if ((state_r == ST_EDGE) && !abort && !edge_offer_r && !edge_wait_r &&
+                   (edge_todo_r != '0)) begin
+        edge_offer_r <= 1'b1;
+        edge_todo_r  <= edge_todo_r[0] ? {edge_todo_r[1], 1'b0} : 2'b00;
+      end
+      if (o_edge_valid && i_edge_ready) begin
+        edge_offer_r <= 1'b0;
+        edge_wait_r  <= 1'b1;
+      end else if (i_edge_done) begin
+        edge_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_EDGE) && !edge_offer_r && !edge_wait_r) begin
+      o_edge.page   <= edge_todo_r[0] ? cmd_page_r : PAGE_IDX_W'(cmd_end_r - 1'b1);
+      o_edge.key_id <= key_id_r;
+      o_edge.major  <= major_r;
+    end
+  end
+
+  assign o_edge_valid = edge_offer_r;
+  assign edge_failed = i_edge_done && i_edge_fail && edge_wait_r && (state_r == ST_EDGE);
 
   assign o_span = span_r;
 
@@ -335,6 +402,7 @@ module ume_init
   end
 
   // Streaming of the region
+  logic stream_drained;
   logic tree_top_valid;
   level_t tree_top_level;
   logic [TOP_IDX_W-1:0] tree_top_index;
@@ -359,8 +427,9 @@ module ume_init
       .i_major        (major_r),
       .i_span         (span_r),
       .i_root         (whole_r),
+      .i_half         (half_r),
       .o_run_done     (run_done),
-      .o_drained      (drained),
+      .o_drained      (stream_drained),
       .o_dn_fatal     (dn_fatal),
       .o_walk_valid   (o_walk_valid),
       .i_walk_ready   (i_walk_ready),
@@ -391,6 +460,9 @@ module ume_init
       .o_err          (o_err)
   );
 
+  // An edge offer made before an abort must be taken before the command ends
+  assign drained = stream_drained && !edge_offer_r;
+
   // Tree top writes
   always_comb begin
     o_top_valid = tree_top_valid;
@@ -403,9 +475,6 @@ module ume_init
       if (clear_step_r < CLEAR_W'(L6_NODES)) begin
         o_top_level = LEVEL_6;
         o_top_index = TOP_IDX_W'(clear_step_r);
-      end else if (clear_step_r < CLEAR_W'(L6_NODES + L7_NODES)) begin
-        o_top_level = LEVEL_7;
-        o_top_index = TOP_IDX_W'(clear_step_r - CLEAR_W'(L6_NODES));
       end else begin
         o_top_level = LEVEL_ROOT;
         o_top_index = '0;
@@ -416,6 +485,16 @@ module ume_init
   // Command handshake
   a_check_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> state_r == ST_CHECK);
+  a_edge_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_edge_valid && !i_edge_ready |=> o_edge_valid && $stable(
+      o_edge
+  ));
+  a_edge_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_edge_done |-> edge_wait_r);
+  a_edge_before_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_RUN) |-> !edge_offer_r && !edge_wait_r);
   a_cmd_dropped_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid && o_busy |=> $stable(
       cmd_page_r

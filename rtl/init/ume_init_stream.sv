@@ -25,6 +25,7 @@ module ume_init_stream
     input  major_t                       i_major,
     input  init_span_t                   i_span,
     input  logic                         i_root,
+    input  logic                         i_half,
     output logic                         o_run_done,
     output logic                         o_drained,
     output logic                         o_dn_fatal,
@@ -124,13 +125,11 @@ module ume_init_stream
     end
   end
 
-  // Metadata bases of the region
-  logic [ADDR_W-1:0] ctr_base_r;
+  // Metadata base of the region
   logic [ADDR_W-1:0] mac_base_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      ctr_base_r <= ctr_block_addr(i_meta_base, i_page);
       mac_base_r <= mac_line_addr(i_meta_base, {i_page, {LINE_IN_PAGE_W{1'b0}}});
     end
   end
@@ -380,33 +379,50 @@ module ume_init_stream
     end
   end
 
-  // Counter blocks share one content, so one hash serves every page
-  ctr_block_t ctr_block;
-  logic ctr_hash_sent_r;
-  logic ctr_hash_valid_r;
-  block_t ctr_hash_r;
+  // Counter lines inside the region share one content, so one hash serves
+  // them all. Only the last line of a window with an odd page count differs,
+  // because its second page entry stays zero, and it gets a hash of its own.
+  ctr_page_t ctr_page;
+  ctr_line_t ctr_full;
+  ctr_line_t ctr_half;
+  logic [1:0] ctr_hash_sent_r;
+  logic [1:0] ctr_hash_valid_r;
+  block_t [1:0] ctr_hash_r;
+  logic [1:0] ctr_hash_need;
+  logic ctr_hash_sel;
+  logic ctr_hashes_valid;
+  logic [WIN_PAGES_W-1:0] ctr_lines_r;
   logic [WIN_PAGES_W-1:0] ctr_write_count_r;
   logic [ADDR_W-1:0] ctr_write_addr_r;
+  logic ctr_write_last;
   logic ctr_write_want;
   logic ctr_write_fire;
   logic ctr_hash_want;
+  logic rsp_ctr;
 
-  assign ctr_block = '{minor: '0, reserved: '0, key_id: i_key_id, major: i_major};
-  assign ctr_write_want = running && (ctr_write_count_r != i_pages);
+  assign ctr_page = '{written: '0, base: '0, key_id: i_key_id, major: i_major};
+  assign ctr_full = '{zero: '0, ext: '0, entry: {ctr_page, ctr_page}};
+  assign ctr_half = '{zero: '0, ext: '0, entry: {ctr_page_t'('0), ctr_page}};
+  assign ctr_hash_need = {i_half, 1'b1};
+  assign ctr_hash_sel = ctr_hash_sent_r[0];
+  assign ctr_hashes_valid = ((ctr_hash_valid_r | ~ctr_hash_need) == 2'b11);
+  assign ctr_write_last = i_half && (ctr_write_count_r + 1'b1 == ctr_lines_r);
+  assign ctr_write_want = running && (ctr_write_count_r != ctr_lines_r);
   assign ctr_write_fire = dn_fire && (dn_sel == SEL_CTR);
-  assign ctr_hash_want = running && !ctr_hash_sent_r;
+  assign ctr_hash_want = running && ((ctr_hash_sent_r | ~ctr_hash_need) != 2'b11);
+  assign rsp_ctr = i_gh_rsp_valid && (i_gh_rsp.job[JOB_W-1-:2] == KIND_CTR);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      ctr_hash_sent_r   <= 1'b0;
-      ctr_hash_valid_r  <= 1'b0;
+      ctr_hash_sent_r   <= '0;
+      ctr_hash_valid_r  <= '0;
       ctr_write_count_r <= '0;
     end else begin
       if (gh_fire && (gh_sel == SEL_CTR)) begin
-        ctr_hash_sent_r <= 1'b1;
+        ctr_hash_sent_r[ctr_hash_sel] <= 1'b1;
       end
-      if (i_gh_rsp_valid && (i_gh_rsp.job[JOB_W-1-:2] == KIND_CTR)) begin
-        ctr_hash_valid_r <= 1'b1;
+      if (rsp_ctr) begin
+        ctr_hash_valid_r[i_gh_rsp.job[0]] <= 1'b1;
       end
       if (ctr_write_fire) begin
         ctr_write_count_r <= ctr_write_count_r + 1'b1;
@@ -415,11 +431,12 @@ module ume_init_stream
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_gh_rsp_valid && (i_gh_rsp.job[JOB_W-1-:2] == KIND_CTR)) begin
-      ctr_hash_r <= i_gh_rsp.hash;
+    if (rsp_ctr) begin
+      ctr_hash_r[i_gh_rsp.job[0]] <= i_gh_rsp.hash;
     end
     if (i_settle) begin
-      ctr_write_addr_r <= ctr_base_r;
+      ctr_lines_r <= i_span.hi[0] - i_span.lo[0];
+      ctr_write_addr_r <= ctr_line_addr(i_meta_base, i_span.lo[0][CTR_IDX_W-1:0]);
     end else if (ctr_write_fire) begin
       ctr_write_addr_r <= ctr_write_addr_r + LINE_STEP;
     end
@@ -446,11 +463,13 @@ module ume_init_stream
       .i_settle        (i_settle),
       .i_run           (running),
       .i_meta_base     (i_meta_base),
-      .i_pages         (i_pages),
       .i_span          (i_span),
       .i_root          (i_root),
-      .i_ctr_hash_valid(ctr_hash_valid_r),
-      .i_ctr_hash      (ctr_hash_r),
+      .i_half          (i_half),
+      .i_ctr_lines     (ctr_lines_r),
+      .i_ctr_hash_valid(ctr_hashes_valid),
+      .i_ctr_hash      (ctr_hash_r[0]),
+      .i_ctr_half_hash (ctr_hash_r[1]),
       .o_done          (tree_done),
       .o_aes_req_valid (tree_aes_valid),
       .i_aes_req_ready (tree_aes_ready),
@@ -476,7 +495,7 @@ module ume_init_stream
 
   // A tag can retire before its line is written, so the pad slots must be empty too
   assign o_run_done = tree_done && !i_walks_busy && (retire_count_r == total_lines) &&
-      !mac_line_full && (slot_busy_r == '0) && (ctr_write_count_r == i_pages);
+      !mac_line_full && (slot_busy_r == '0) && (ctr_write_count_r == ctr_lines_r);
 
   // Port multiplexers
   // A request that was offered and not taken keeps its place, so the
@@ -575,10 +594,10 @@ module ume_init_stream
       o_gh_req.data = mid_line;
     end else if (gh_sel == SEL_CTR) begin
       o_gh_req = '0;
-      o_gh_req.job = make_job(KIND_CTR, '0);
+      o_gh_req.job = make_job(KIND_CTR, (JOB_W - 2)'(ctr_hash_sel));
       o_gh_req.key = '{tree: 1'b1, slot: '0};
       o_gh_req.mode = GH_MODE_NODE;
-      o_gh_req.data = ctr_block;
+      o_gh_req.data = ctr_hash_sel ? ctr_half : ctr_full;
     end
   end
 
@@ -596,7 +615,7 @@ module ume_init_stream
       write_req.tag = '0;
       write_req.strb = '1;
       write_req.line_addr = ctr_write_addr_r[ADDR_W-1:LINE_OFS_W];
-      write_req.data = ctr_block;
+      write_req.data = ctr_write_last ? ctr_half : ctr_full;
     end
     if (dn_sel == SEL_DATA) begin
       write_req.cls = DN_DATA_WR;

@@ -14,11 +14,13 @@ module ume_init_tree
     input  logic                         i_settle,
     input  logic                         i_run,
     input  logic       [PAGE_ADDR_W-1:0] i_meta_base,
-    input  logic       [WIN_PAGES_W-1:0] i_pages,
     input  init_span_t                   i_span,
     input  logic                         i_root,
+    input  logic                         i_half,
+    input  logic       [WIN_PAGES_W-1:0] i_ctr_lines,
     input  logic                         i_ctr_hash_valid,
     input  block_t                       i_ctr_hash,
+    input  block_t                       i_ctr_half_hash,
     output logic                         o_done,
 
     // AES requests and results
@@ -45,19 +47,19 @@ module ume_init_tree
     input  logic       i_walk_ready,
     output init_walk_t o_walk,
 
-    // Tree top writes, levels 6 and 7 and the root
+    // Tree top writes, level 6 and the root
     output logic                       o_top_valid,
     output level_t                     o_top_level,
     output logic       [TOP_IDX_W-1:0] o_top_index,
     output tree_node_t                 o_top_node
 );
 
-  localparam int unsigned LEVELS = TREE_DRAM_LEVELS + 2;
+  localparam int unsigned LEVELS = TREE_DRAM_LEVELS + 1;
   localparam int unsigned CSLOT_W = $clog2(CTR_SLOTS);
+  localparam int unsigned ROOT_W = $clog2(ROOT_ENTRIES);
   localparam logic [ADDR_W-1:0] LINE_STEP = ADDR_W'(LINE_BYTES);
   localparam level_t LEVEL_ROOT = 3'd0;
   localparam level_t LEVEL_6 = 3'd6;
-  localparam level_t LEVEL_7 = 3'd7;
   localparam logic [1:0] KIND_CTR = 2'd1;
   localparam logic [1:0] KIND_NODE = 2'd2;
 
@@ -122,7 +124,7 @@ module ume_init_tree
     end
   end
 
-  // Next item of each level, from counter blocks (0) to level 7
+  // Next item of each level, from counter lines (0) to level 6
   logic [WIN_PAGES_W-1:0] item_r[LEVELS+1];
   logic [LEVELS:0] route_node;
   logic [LEVELS:0] item_done;
@@ -148,7 +150,7 @@ module ume_init_tree
     end
   end
 
-  // Counter block MACs, finished out of order and pushed in page order
+  // Counter line MACs, finished out of order and pushed in line order
   logic [CSLOT_W-1:0] cm_tail_r;
   logic [CSLOT_W-1:0] cm_head_r;
   logic [CTR_SLOTS-1:0] cm_busy_r;
@@ -157,6 +159,7 @@ module ume_init_tree
   logic [WIN_PAGES_W-1:0] cm_issue_count_r;
   logic [ADDR_W-1:0] cm_addr_r;
   logic cm_issue_want;
+  logic cm_issue_half;
   logic cm_issue_fire;
   logic cm_ready;
   logic cm_push;
@@ -165,7 +168,9 @@ module ume_init_tree
   logic [LEVELS:0] walk_want;
   logic [LEVELS:0] walk_fire;
 
-  assign cm_issue_want = i_ctr_hash_valid && !cm_busy_r[cm_tail_r] && (cm_issue_count_r != i_pages);
+  assign cm_issue_want = i_ctr_hash_valid && !cm_busy_r[cm_tail_r] &&
+      (cm_issue_count_r != i_ctr_lines);
+  assign cm_issue_half = i_half && (cm_issue_count_r + 1'b1 == i_ctr_lines);
   assign cm_issue_fire = aes_fire && (aes_sel == SEL_CTR);
   assign cm_ready = cm_busy_r[cm_head_r] && cm_done_r[cm_head_r];
   assign cm_push = cm_ready && route_node[0] && !acc_full_r[0];
@@ -204,13 +209,13 @@ module ume_init_tree
       end
     end
     if (i_settle) begin
-      cm_addr_r <= ctr_block_addr(i_meta_base, i_span.lo[0][PAGE_IDX_W-1:0]);
+      cm_addr_r <= ctr_line_addr(i_meta_base, i_span.lo[0][CTR_IDX_W-1:0]);
     end else if (cm_issue_fire) begin
       cm_addr_r <= cm_addr_r + LINE_STEP;
     end
   end
 
-  // Levels 1 to 7
+  // Levels 1 to 6
   // Each level collects its children's MACs into one node. A full node is
   // written and hashed, then its own MAC goes up one level. A level waits
   // only on the level above it, so the chain cannot deadlock.
@@ -235,7 +240,6 @@ module ume_init_tree
   logic [LEVELS-1:0] ms_aes_fire;
   logic [LEVELS-1:0] ms_pushed;
   logic top_fire_l6;
-  logic top_fire_l7;
   logic root_push;
 
   // Level inputs, and children that leave for the walker
@@ -270,10 +274,8 @@ module ume_init_tree
       ms_aes_fire[l] = aes_fire && (aes_sel == SEL_W'(l));
       if (l < TREE_DRAM_LEVELS) begin
         acc_write_fire[l] = dn_fire && (dn_sel == SEL_W'(l));
-      end else if (l == TREE_DRAM_LEVELS) begin
-        acc_write_fire[l] = top_fire_l6;
       end else begin
-        acc_write_fire[l] = top_fire_l7;
+        acc_write_fire[l] = top_fire_l6;
       end
       acc_emit[l] = acc_full_r[l] && (acc_hashed_r[l] || acc_hash_fire[l]) &&
           (acc_written_r[l] || acc_write_fire[l]);
@@ -401,9 +403,9 @@ module ume_init_tree
         mac_back |-> ms_state_r[l] == MS_WAIT_MAC);
   end
 
-  // Root collects the level-7 MACs
+  // Root collects the level-6 MACs
   tree_node_t root_node_r;
-  logic root_fill_r;
+  logic [ROOT_W-1:0] root_fill_r;
   logic root_full_r;
   logic root_written_r;
   logic top_fire_root;
@@ -412,13 +414,14 @@ module ume_init_tree
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      root_fill_r <= 1'b0;
+      root_fill_r <= '0;
       root_full_r <= 1'b0;
       root_written_r <= 1'b0;
     end else begin
       if (root_push) begin
-        root_fill_r <= 1'b1;
-        if (root_fill_r || (WIN_PAGES_W'(root_fill_r) + 1'b1 == root_count_r)) begin
+        root_fill_r <= root_fill_r + 1'b1;
+        if ((root_fill_r == ROOT_W'(ROOT_ENTRIES - 1)) ||
+            (WIN_PAGES_W'(root_fill_r) + 1'b1 == root_count_r)) begin
           root_full_r <= 1'b1;
         end
       end
@@ -463,7 +466,7 @@ module ume_init_tree
     walk_fire = '0;
     for (int l = 0; l <= LEVELS; l++) begin
       if (walk_sel == SEL_W'(l)) begin
-        o_walk = '{level: level_t'(l), index: item_r[l][PAGE_IDX_W-1:0], mac: item_mac[l]};
+        o_walk = '{level: level_t'(l), index: item_r[l][CTR_IDX_W-1:0], mac: item_mac[l]};
         walk_fire[l] = i_walk_ready;
       end
     end
@@ -537,8 +540,9 @@ module ume_init_tree
     o_aes_req.key = '{tree: 1'b1, slot: '0};
     o_aes_req.raw = 1'b1;
     if (aes_sel == SEL_CTR) begin
-      o_aes_req.job  = make_job(KIND_CTR, (JOB_W - 2)'(cm_tail_r));
-      o_aes_req.data = mac_input(i_ctr_hash, cm_addr_r[ADDR_W-1:LINE_OFS_W]);
+      o_aes_req.job = make_job(KIND_CTR, (JOB_W - 2)'(cm_tail_r));
+      o_aes_req.data =
+          mac_input(cm_issue_half ? i_ctr_half_hash : i_ctr_hash, cm_addr_r[ADDR_W-1:LINE_OFS_W]);
     end else begin
       for (int l = 0; l < LEVELS; l++) begin
         if (aes_sel == SEL_W'(l)) begin
@@ -584,7 +588,6 @@ module ume_init_tree
     o_top_index = '0;
     o_top_node = '0;
     top_fire_root = 1'b0;
-    top_fire_l7 = 1'b0;
     top_fire_l6 = 1'b0;
     if (!i_run) begin
       o_top_valid = 1'b0;
@@ -595,14 +598,8 @@ module ume_init_tree
       top_fire_root = 1'b1;
     end else if (acc_write_want[LEVELS-1]) begin
       o_top_valid = 1'b1;
-      o_top_level = LEVEL_7;
       o_top_index = TOP_IDX_W'(acc_index_r[LEVELS-1]);
       o_top_node  = acc_node_r[LEVELS-1];
-      top_fire_l7 = 1'b1;
-    end else if (acc_write_want[LEVELS-2]) begin
-      o_top_valid = 1'b1;
-      o_top_index = TOP_IDX_W'(acc_index_r[LEVELS-2]);
-      o_top_node  = acc_node_r[LEVELS-2];
       top_fire_l6 = 1'b1;
     end
   end

@@ -27,6 +27,8 @@ module tb_init;
   page_idx_t region_page;
   logic [WIN_PAGES_W-1:0] region_pages;
   logic ctr_drop, ctr_drop_done, mac_drop, mac_drop_done, node_drop, node_drop_done;
+  logic edge_valid, edge_ready, edge_done, edge_fail;
+  ctr_edge_t edge_req;
   major_t hwm, hwm_value;
   logic hwm_valid, top_valid, tree_valid_set, clean_clear;
   level_t top_level;
@@ -76,6 +78,11 @@ module tb_init;
       .i_mac_drop_done (mac_drop_done),
       .o_node_drop     (node_drop),
       .i_node_drop_done(node_drop_done),
+      .o_edge_valid    (edge_valid),
+      .i_edge_ready    (edge_ready),
+      .o_edge          (edge_req),
+      .i_edge_done     (edge_done),
+      .i_edge_fail     (edge_fail),
       .o_walk_valid    (walk_valid),
       .i_walk_ready    (walk_ready),
       .o_walk          (walk),
@@ -128,6 +135,9 @@ module tb_init;
   line_t exp_dram[logic [ADDR_W-1:0]];
   tree_node_t exp_top[int];
   mac_t exp_walks[int];
+  bit exp_edges[int];
+  bit edge_started[int];
+  bit edge_finished[int];
 
   function automatic int top_key(input int level, input int index);
     return level * 16 + index;
@@ -149,6 +159,7 @@ module tb_init;
     exp_dram.delete();
     exp_top.delete();
     exp_walks.delete();
+    exp_edges.delete();
     count = 0;
     while ($fscanf(
         file, "%d", kind
@@ -180,6 +191,10 @@ module tb_init;
           case_first = PAGE_IDX_W'(a);
           case_count = WIN_PAGES_W'(b);
         end
+        5: begin
+          void'($fscanf(file, "%h", a));
+          exp_edges[int'(a)] = 1'b1;
+        end
         default: begin
           void'($fscanf(file, "%h %h %h", a, b, line));
           exp_top[top_key(int'(a), int'(b))] = line;
@@ -188,8 +203,8 @@ module tb_init;
     end
     $fclose(file);
     $display(
-        "tb_init: case %s, %0d pages from page %0d of %0d, %0d DRAM lines and %0d walks expected",
-        name, case_count, case_first, case_pages, count, exp_walks.size());
+        "tb_init: case %s, %0d pages from page %0d of %0d, %0d DRAM lines, %0d walks and %0d edge pages expected",
+        name, case_count, case_first, case_pages, count, exp_walks.size(), exp_edges.size());
   endtask
 
   // Stand-in settings
@@ -270,6 +285,12 @@ module tb_init;
       if (dn_req.cls != (in_window ? DN_DATA_WR : DN_META_WR))
         fail($sformatf("class %0d for line %h", dn_req.cls, addr));
       if (dn_req.strb != '1) fail("partial strobes");
+      if (in_window) begin
+        automatic int page = int'((addr - page_base(cfg.win_base)) >> PAGE_OFS_W);
+        if (exp_edges.exists(page) && !edge_finished.exists(page))
+          fail($sformatf("data line %h of edge page %0d written before its edge answer", addr, page
+               ));
+      end
       dn_writes++;
       if (in_window) data_writes++;
     end
@@ -500,6 +521,8 @@ module tb_init;
   end
 
   // Front end and caches answer after random delays
+  logic [2:0] drops_seen;
+
   always @(posedge clk) begin
     if (!rst_n || !region_valid) begin
       region_drained <= 1'b0;
@@ -509,6 +532,61 @@ module tb_init;
     ctr_drop_done  <= rst_n && ctr_drop && !ctr_drop_done && ($urandom_range(5) == 0);
     mac_drop_done  <= rst_n && mac_drop && !mac_drop_done && ($urandom_range(5) == 0);
     node_drop_done <= rst_n && node_drop && !node_drop_done && ($urandom_range(5) == 0);
+    if (!rst_n || accepted) begin
+      drops_seen <= '0;
+    end else begin
+      drops_seen <= drops_seen | {node_drop_done, mac_drop_done, ctr_drop_done};
+    end
+  end
+
+  // Counter cache stand-in for edge pages: one request at a time, answered
+  // done after a random delay, or failed for the page named to fail
+  int edge_fail_page = -1;
+  int unsigned edge_lat_min = 5;
+  int unsigned edge_lat_max = 200;
+  int edge_requests = 0;
+  bit edge_busy = 1'b0;
+  bit edge_held = 1'b0;
+  ctr_edge_t edge_last;
+  int edge_page_now;
+  longint edge_due;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      edge_ready <= 1'b0;
+      edge_done  <= 1'b0;
+      edge_fail  <= 1'b0;
+      edge_busy = 1'b0;
+      edge_held = 1'b0;
+    end else begin
+      if (edge_held && !(edge_valid && edge_req == edge_last))
+        fail("edge request changed or withdrawn before it was taken");
+      edge_held = edge_valid && !edge_ready;
+      edge_last = edge_req;
+      edge_done <= 1'b0;
+      edge_fail <= 1'b0;
+      if (edge_valid && edge_ready) begin
+        automatic int page = int'(edge_req.page);
+        edge_requests++;
+        if (drops_seen != 3'b111)
+          fail($sformatf("edge page %0d sent before the drops ended", page));
+        if (!exp_edges.exists(page)) fail($sformatf("edge request for page %0d", page));
+        if (edge_started.exists(page)) fail($sformatf("edge page %0d sent twice", page));
+        if (edge_req.key_id != case_key_id || edge_req.major != case_hwm + 1'b1)
+          fail($sformatf(
+               "edge page %0d with key ID %0d major %h", page, edge_req.key_id, edge_req.major));
+        edge_started[page] = 1'b1;
+        edge_page_now = page;
+        edge_busy = 1'b1;
+        edge_due = cycle + $urandom_range(edge_lat_max, edge_lat_min);
+      end else if (edge_busy && cycle >= edge_due) begin
+        edge_done <= 1'b1;
+        edge_fail <= (edge_page_now == edge_fail_page);
+        if (edge_page_now != edge_fail_page) edge_finished[edge_page_now] = 1'b1;
+        edge_busy = 1'b0;
+      end
+      edge_ready <= !edge_busy && ($urandom_range(99) < 60);
+    end
   end
 
   // Busy falls right after the result pulse, and only a start that is not
@@ -580,6 +658,50 @@ module tb_init;
     locked = 1'b0;
   endtask
 
+  // An edge page that the counter cache fails, or a lock while an edge page
+  // waits, ends the command FAILED before any line is written
+  task automatic edge_abort_case(input string name, input int fail_page, input bit by_lock);
+    bit seen_failed;
+    longint start;
+    setup_case(name);
+    edge_fail_page = fail_page;
+    if (by_lock) begin
+      edge_lat_min = 400;
+      edge_lat_max = 600;
+    end
+    send_command(case_first, case_count, case_key_id);
+    start = cycle;
+    seen_failed = 1'b0;
+    if (by_lock) begin
+      while (edge_requests == 0 && cycle - start < 100000) @(posedge clk);
+      repeat (20) @(posedge clk);
+      @(negedge clk);
+      locked = 1'b1;
+    end
+    while (!done && !failed && cycle - start < 100000) @(posedge clk);
+    seen_failed = failed;
+    repeat (1000) begin
+      @(posedge clk);
+      if (done || tree_valid_set) fail("command with a failed edge page reported done");
+    end
+    $display("tb_init: %s %s, %0d edge requests, %0d writes, hwm raised %0d times", name,
+             by_lock ? "locked while an edge page waited" : $sformatf
+             ("edge page %0d failed", fail_page), edge_requests, dn_writes, hwm_writes);
+    if (!seen_failed || busy) fail("edge failure did not end the command FAILED");
+    if (dn_writes != 0) fail($sformatf("%0d writes after a failed edge page", dn_writes));
+    if (hwm_writes != 1) fail("high-water mark not raised once before the edge pages");
+    if (valid_sets != 0) fail("tree-valid set after a failed edge page");
+    if (!by_lock && edge_started.exists(fail_page) == 0) fail("failing edge page never sent");
+    foreach (edge_started[page]) begin
+      if (!by_lock && edge_finished.exists(page) == 0 && page != fail_page)
+        fail($sformatf("edge page %0d left unanswered", page));
+    end
+    if (!by_lock && fail_page == case_first && edge_requests != 1)
+      fail("edge page sent after the first one failed");
+    edge_lat_min = 5;
+    edge_lat_max = 200;
+  endtask
+
   task automatic wait_done(input string what, input longint limit, output longint cycles);
     longint start;
     start = cycle;
@@ -633,6 +755,29 @@ module tb_init;
              ));
     end
     if (walk_repeats != 0) fail($sformatf("%s: %0d walks sent twice", what, walk_repeats));
+    foreach (exp_edges[page]) begin
+      if (!edge_finished.exists(page) && mismatches++ < 8)
+        fail($sformatf("%s: edge page %0d not answered", what, page));
+    end
+    if (edge_requests != exp_edges.size())
+      fail($sformatf(
+           "%s: %0d edge requests for %0d edge pages", what, edge_requests, exp_edges.size()));
+
+    // Check the second entry of a window's last line against a zero entry
+    if (case_pages[0] && (case_first + case_count == case_pages)) begin
+      automatic
+      logic [ADDR_W-1:0]
+      last_addr = ctr_line_addr(
+          case_meta_base, CTR_IDX_W'(case_pages >> 1)
+      );
+      automatic ctr_line_t last_line = ctr_line_t'(dram[last_addr]);
+      if (!dram.exists(
+              last_addr
+          ) || last_line.entry[1] != '0 || last_line.ext != '0 ||
+              last_line.entry[0].major != case_hwm + 1'b1)
+        fail($sformatf(
+             "%s: last counter line %h of an odd window is not half filled", what, last_addr));
+    end
     $display(
         "tb_init: %s: %0d DRAM lines, %0d on-chip nodes and %0d walks compared, %0d mismatches",
         what, exp_dram.size(), exp_top.size(), exp_walks.size(), mismatches);
@@ -649,10 +794,14 @@ module tb_init;
     top_nodes.delete();
     got_walks.delete();
     walk_repeats = 0;
-    hwm_writes   = 0;
-    valid_sets   = 0;
+    edge_started.delete();
+    edge_finished.delete();
+    edge_requests = 0;
+    edge_fail_page = -1;
+    hwm_writes = 0;
+    valid_sets = 0;
     clean_clears = 0;
-    err_events   = 0;
+    err_events = 0;
     fail_left.delete();
     sends.delete();
     dn_writes = 0;
@@ -676,6 +825,8 @@ module tb_init;
       gh_lat_min = 3;
       gh_lat_max = 3;
       aes_spread = 1'b1;
+      edge_lat_min = 5;
+      edge_lat_max = 20;
     end else begin
       aes_ready_pct = 70;
       gh_ready_pct = 70;
@@ -686,6 +837,8 @@ module tb_init;
       gh_lat_min = 2;
       gh_lat_max = 10;
       aes_spread = 1'b0;
+      edge_lat_min = 5;
+      edge_lat_max = 200;
     end
     send_command(case_first, case_count, case_key_id);
     wait_done(name, 4000000, cycles);
@@ -723,6 +876,38 @@ module tb_init;
 
 `ifdef INIT_LARGE
     run_case("init_w65", 1'b0);
+    tree_valid = 1'b1;
+    run_case("init_e1", 1'b0);
+`elsif INIT_EDGE
+    // Regions with edge pages once a tree exists
+    tree_valid = 1'b1;
+    run_case("init_e3", 1'b0);
+    run_case("init_e16", 1'b0);
+    run_case("init_e6", 1'b0);
+    run_case("init_e7", 1'b0);
+    run_case("init_p1", 1'b0);
+
+    // Failed edge pages, the first and the last
+    $display("tb_init: edge page failures");
+    edge_abort_case("init_e3", 3, 1'b0);
+    edge_abort_case("init_e3", 20, 1'b0);
+    edge_abort_case("init_e6", 6, 1'b0);
+
+    // A command after a failed edge page runs normally
+    run_case("init_e3", 1'b1);
+
+    // A lock while an edge page waits, then a reset and a whole window
+    edge_abort_case("init_e16", -1, 1'b1);
+    repeat (700) @(posedge clk);
+    @(negedge clk);
+    rst_n  = 1'b0;
+    locked = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    tree_valid = 1'b0;
+    run_case("init_w9", 1'b0);
+    tree_valid = 1'b1;
+    run_case("init_e16", 1'b0);
 `elsif INIT_PARTIAL
     // Regions once a tree exists
     tree_valid = 1'b1;
@@ -778,13 +963,13 @@ module tb_init;
       automatic logic [ADDR_W-1:0] data_fault;
       automatic logic [ADDR_W-1:0] ctr_fault;
       data_fault = page_base(case_win_base) + ADDR_W'(3 * 4096 + 5 * LINE_BYTES);
-      ctr_fault = ctr_block_addr(case_meta_base, 22'd2);
+      ctr_fault = ctr_line_addr(case_meta_base, 21'd2);
       fail_left[data_fault] = DN_RETRIES;
       fail_left[ctr_fault] = 1;
       send_command('0, case_pages, case_key_id);
       wait_done("transient errors", 4000000, cycles);
       compare_image("transient errors");
-      $display("tb_init: data line %h sent %0d times, counter block %h sent %0d times", data_fault,
+      $display("tb_init: data line %h sent %0d times, counter line %h sent %0d times", data_fault,
                sends[data_fault], ctr_fault, sends[ctr_fault]);
       if (sends[data_fault] != 1 + DN_RETRIES || sends[ctr_fault] != 2)
         fail("failed writes not sent again the expected number of times");

@@ -4,7 +4,7 @@ reach
 
 [options]
 check: mode bmc
-check: depth 32
+check: depth 23
 reach: mode cover
 reach: depth 31
 

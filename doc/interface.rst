@@ -1479,11 +1479,12 @@ and verifies the line as for a miss, if it is not cached, sets the edge page's
 entry to ``{major M, key ID, base 0, written 0}``, clears every extension entry
 that names the edge page and marks the line dirty. The command waits for this
 before it writes any data line of the edge page. A downstream error on the
-fetch is retried as for an update walk (see the `Error table`_), and a fetch
-that fails its check locks the engine. A tracker request for the other page
-that joins such a fetch waits through its retries and is answered SLVERR if
-they are spent. Either ends the command with
-``INIT_CMD.FAILED``. The other page of an edge line is served throughout, also
+fetch is retried as for an update walk (see the `Error table`_). A fetch whose
+retries are all spent logs ``DN_FATAL`` and locks the engine, a fetch that
+fails its check locks it as any other, and either ends the command with
+``INIT_CMD.FAILED``. A fetch that succeeds on a retry does not. A tracker
+request for the other page that joins such a fetch waits through its retries
+and is answered SLVERR if they are spent. The other page of an edge line is served throughout, also
 while it is re-encrypted. A counter line whose other page lies outside the
 window is inside the region and is written whole, so a command over the whole
 window, which is the only one allowed while ``STATUS.TREE_VALID`` is clear,

@@ -379,7 +379,7 @@ package ume_pkg;
   } ctr_edge_t;
 
   // Region of an initialization command, per tree level from 0 (counter
-  // lines) to 7: the items wholly inside lie in [lo, hi)
+  // lines) to 6, with level 7 unused: the items wholly inside lie in [lo, hi)
   typedef struct packed {
     logic [7:0][WIN_PAGES_W-1:0] lo;
     logic [7:0][WIN_PAGES_W-1:0] hi;

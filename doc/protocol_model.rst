@@ -1,18 +1,26 @@
 Protocol models
 ===============
 
-The counter cache, the walker, the tracker's counter copies and the
-re-encryption engine share one protocol. Counters, tree nodes and data lines
-move between DRAM, two caches, write-back buffers and walk slots, and every
-accepted line must match the counter and tree state that wrote it. Two Murphi
-models check this protocol before the RTL of those units is written.
+The counter cache, the walker, the tracker's counter copies, the
+re-encryption engine and the initialization engine share one protocol.
+Counter lines, tree nodes and data lines move between DRAM, two caches,
+write-back buffers and walk slots, and every accepted line must match the
+counter and tree state that wrote it. A counter line holds the entries of two
+pages and their shared extension, so the two pages of a line meet in one
+cached item, one MSHR, one DRAM line, one tree leaf and one write-back. Two
+Murphi models check this protocol.
 
 - ``dv/model/ume_protocol.m`` is a message model. Every unit is a set of
   rules that fire in any order, and a message that arrives in a state that
-  does not expect it is an error.
+  does not expect it is an error. It holds the counter line bit for bit at a
+  small size: two page entries of major, base and written bits, and a shared
+  extension whose entries each name a page and a line and hold the high part
+  of its delta.
 - ``dv/model/ume_pipeline.m`` is a cycle model of the counter cache pipeline
   with its MSHR table, waiter lists, write-back entry and the walker's
-  expected-MAC store. Every stage moves in one rule per clock cycle.
+  expected-MAC store. Every stage moves in one rule per clock cycle. It models
+  the execute stage as built in one stage, and as a stage of its own with a
+  bypass or a stall.
 
 Each model carries switches that select the rules of the plan before the
 review, so that you can see each faulty rule fail on its own case.
@@ -23,26 +31,22 @@ Running the models
 ``make model`` builds every configuration with rumur, compiles the verifier
 with ``cc -O2 -mcx16``, runs it and stops at the first configuration that
 fails. A configuration fails on any error, counterexample, unreached cover
-point or run past five minutes. ``make -C dv/model long`` runs two larger
-configurations. The generated files and logs go to ``$(BUILD)/model``
-(``build/model`` by default). Rumur comes from the Debian package ``rumur``,
-and ``make model`` is not part of CI.
+point or run past five minutes. Every configuration is a target of
+``dv/model/Makefile``, so you can run one alone (``make -C dv/model
+compressed``) or several at once (``make -C dv/model -j3 -k``).
+``make -C dv/model long`` runs two larger configurations. The generated files
+and logs go to ``$(BUILD)/model`` (``build/model`` by default). Rumur comes
+from the Debian package ``rumur``, and ``make model`` is not part of CI.
 
 The configurations in the first table must pass. They run with four threads
-(``THREADS`` sets another count). The figures were measured with the write
-path of the specification, in which W beats arrive in steps of their own, on
-a machine whose load average stayed between 70 and 80 on eight cores, so the
-times are several times those of an idle machine. Late W beats raised the
-state counts of the overflow configurations about twofold and that of
-``tree`` by a quarter. The two long configurations send W beats with their
-AWs (``W_LATE`` false), because with late beats they would run far past five
-minutes. Even so, the per-line chain raised ``tree_long`` from 10.9 to 14.9
-million states, and on this machine it timed out twice at five minutes, with
-four and with eight threads. It passed in 439 s when run with ``LIMIT=900``
-and four threads at a load average of about 50, so ``make -C dv/model long``
-fails on a loaded machine. On another eight-core machine, with three of its
-cores taken by another job, ``make -C dv/model long`` passed both long
-configurations in 147 s and 63 s, within the five-minute limit.
+unless ``THREADS`` sets another count. The figures below were measured with
+``THREADS=1`` and three configurations at a time (``make -j3 -k``), except
+where the table says three threads, on an eight-core machine shared with
+other jobs at a load average of about 30 to 40. Compiling one verifier took
+one to five minutes there, so running every configuration three at a time
+took about an hour, most of it compiling. With one thread ``init_edge`` and
+``pipeline_split_stall`` came within a minute of the limit. ``make -C dv/model long``
+was not run for these figures.
 
 .. list-table:: Configurations that must pass
    :header-rows: 1
@@ -52,65 +56,100 @@ configurations in 147 s and 63 s, within the five-minute limit.
      - States
      - Time
    * - ``tree``
-     - 2 pages under one level-1 node, 2 node levels in DRAM, 1-line counter
-       and node caches, 2 walk slots, 3 entries, 3 requests
+     - 3 pages in 2 counter lines under one level-1 node, requests to the
+       first page of each line, 2 node levels in DRAM, 1-line counter and
+       node caches, 2 walk slots, 3 entries, 3 requests
      - 3,807,189
-     - 211 s
+     - 236 s
    * - ``tree_merge``
      - as ``tree`` with 3 walk slots, 2 entries and 3 requests, so that two
        verify walks merge on one node
      - 1,807,509
-     - 99 s
+     - 36 s (three threads)
    * - ``reenc``
-     - 2 pages of 2 lines, counters that overflow on the first write,
-       wrong key IDs, 3 entries, 3 requests
+     - 2 pages of 2 lines in one counter line, counters that overflow on the
+       first write, wrong key IDs, 3 entries, 3 requests
      - 1,555,432
-     - 114 s
+     - 107 s
    * - ``reenc_long``
      - as ``reenc`` with 1 page and 4 requests
      - 2,976,995
-     - 129 s
+     - 131 s
    * - ``order``
      - 1 line, 3 entries, 3 requests
      - 2,860
-     - 1 s
+     - 0 s
    * - ``overflow_chain``
-     - 3 pages of 1 line, counters that overflow on the first write, one read
-       ID, a fixed order of 5 requests
+     - 3 pages of 1 line in 2 counter lines, counters that overflow on the
+       first write, one read ID, a fixed order of 5 requests
      - 62,707
-     - 5 s
+     - 4 s
    * - ``line_errors``
      - 1 page of 2 lines, partial writes, 2 read errors, 1 retry, 3 requests
      - 916,586
-     - 43 s
+     - 37 s
    * - ``held_write``
-     - 2 pages of 2 lines, line 0 at minor 0 and line 1 at the last minor,
-       3 entries, 3 requests, the master holding W beats for later reads
+     - 2 pages of 2 lines in one counter line, line 0 at minor 0 and line 1
+       at the last minor, 3 entries, 3 requests, the master holding W beats
+       for later reads
      - 602,352
-     - 38 s
+     - 29 s
    * - ``init_held_write``
-     - 1 page of 2 lines that overflow on the first write, one
-       initialization command, 3 entries, 3 requests, W beats held as in
-       ``held_write``
+     - 1 page of 2 lines that overflow on the first write, its counter line's
+       second page outside the window, one initialization command, 3 entries,
+       3 requests, W beats held as in ``held_write``
      - 421,091
-     - 9 s
+     - 16 s
+   * - ``compressed``
+     - 2 pages of 2 lines in one counter line, 1 extension entry, minors up
+       to 2, page 0 at minors 2 and 0 (line 0 holds the entry) and page 1 at
+       1 and 0, so that a rebase and both overflow causes are one write away,
+       3 entries, 3 requests
+     - 559,866
+     - 26 s
+   * - ``init_edge``
+     - 2 pages of 2 lines in one counter line that is not cached, counters
+       that overflow on the first write, an initialization command over one
+       page (an edge page), 1 downstream error on the edge fetch, 1 retry, 2
+       entries, 3 requests
+     - 4,099,240
+     - 277 s
+   * - ``init_first``
+     - a window of 3 pages of 1 line, no counter line cached or ever written,
+       the first command over the whole window, then 2 requests, 2 entries
+     - 6,567
+     - 0 s
    * - ``pipeline``
-     - 2 pages, 1-line cache, 3 stages, 6 requests
-     - 523,383
-     - 67 s
+     - 3 pages in 2 counter lines, 1-line cache, one execute stage, 5
+       requests
+     - 996,065
+     - 193 s
+   * - ``pipeline_split``
+     - as ``pipeline`` with a split execute stage and the bypass
+     - 2,546,781
+     - 143 s (three threads)
+   * - ``pipeline_split_stall``
+     - as ``pipeline`` with a split execute stage and the stall
+     - 1,866,387
+     - 256 s
    * - ``pipeline_init``
-     - as ``pipeline`` with 5 requests and an initialization command over
-       page 0
-     - 458,796
-     - 57 s
+     - as ``pipeline`` with 4 requests and an initialization command over
+       counter line 0
+     - 487,174
+     - 96 s
+   * - ``pipeline_init_edge``
+     - as ``pipeline_split`` with 4 requests and an initialization command
+       over page 1, an edge page
+     - 1,875,592
+     - 108 s (three threads)
    * - ``tree_long`` (``long``)
      - as ``tree`` with 2 entries and 4 requests, W beats with their AWs
-     - 14,887,741
-     - 147 s (439 s on the loaded machine)
+     - not run
+     - not run
    * - ``line_errors_long`` (``long``)
      - as ``line_errors`` with 4 requests, W beats with their AWs
-     - 7,794,259
-     - 63 s (255 s on the loaded machine)
+     - not run
+     - not run
 
 The configurations in the second table select an earlier rule and must fail
 with the stated message. They run single-threaded, so that the search is
@@ -122,10 +161,7 @@ they were found. ``held_write_at_alloc`` shows the hang of the design before
 the chain with a read of another line of the held write's page. The same hang
 across pages needs a third overflowing page, because the second overflow's
 own beats wait behind the held ones, and is left to
-``top_other_page_overtakes``. With two pages and four requests that variant
-found no deadlock in 3.6 million states before it was stopped. On the loaded
-machine a whole ``make model`` took about an hour, most of it spent compiling the verifiers and in the single-threaded
-searches.
+``top_other_page_overtakes``.
 
 .. list-table:: Earlier rules that must fail
    :header-rows: 1
@@ -136,11 +172,11 @@ searches.
      - Test
    * - ``tree_no_snoop``
      - no overwrite of a waiting expected MAC (DR-01)
-     - false mismatch on a counter block
+     - false mismatch on a counter line
      - ``update_overwrites_sampled_expected_mac``
    * - ``tree_refetch_early``
      - a fetch waits only for the write-back (second review, case 1)
-     - false mismatch on a counter block
+     - false mismatch on a counter line
      - ``ctr_refetch_races_update_walk``
    * - ``tree_node_refetch_early``
      - as above, for nodes only
@@ -226,20 +262,57 @@ searches.
      - ``top_held_w_young_read_copy``
    * - ``init_held_write_served``
      - the command neither waits for nor refuses a write without data (DR-33)
-     - invariant "cached counter blocks are current" failed
+     - invariant "cached counter lines are current" failed
      - ``top_held_w_init_refuse``
+   * - ``compressed_owned_ext``
+     - a dense extension owned by one page, with two entries (DR-21)
+     - page overflows with a free extension entry
+     - ``top_ctr_ext_shared_pages``
+   * - ``compressed_line_copy``
+     - the overflow hands the whole counter line to the engine, which
+       writes it back when the page is done
+     - key and IV used twice
+     - ``top_ctr_other_page_during_reenc``
+   * - ``init_edge_dropped``
+     - a failed edge fetch is dropped like a plain fill, and the stream goes
+       on (DR-23)
+     - invariant "every line decrypts to its latest value at rest" failed
+     - ``top_init_edge_fetch_retried``
+   * - ``init_first_odd_edge``
+     - a page whose line-mate lies outside the window is an edge page (DR-20)
+     - false mismatch on a counter line
+     - ``top_init_odd_window_cold``
    * - ``pipeline_no_forward``
      - no forwarding into the compare stage
      - miss joins a free MSHR
      - ``ctr_waiters_drain_back_to_back``
+   * - ``pipeline_split_no_bypass``
+     - a split execute stage with neither bypass nor stall (DR-22)
+     - stale counter returned
+     - ``ctr_exec_back_to_back_same_line``
+   * - ``pipeline_split_free_early``
+     - a split execute stage whose MSHR is freed by its last waiter while a
+       request that joined it is still in the execute stage
+     - miss joins a free MSHR
+     - ``ctr_split_join_behind_last_waiter``
+   * - ``pipeline_split_blind``
+     - a split execute stage whose compare does not see the fill or the miss
+       in the execute stage
+     - invariant "a dirty line has one owner" failed
+     - ``ctr_split_two_misses_one_line``, ``ctr_split_hit_behind_fill``
+   * - ``pipeline_split_page_bypass``
+     - a split execute stage whose bypass matches the page, not the counter
+       line
+     - increment of the other page lost
+     - ``ctr_exec_back_to_back_same_line``
    * - ``pipeline_snoop_settled``
      - the snoop misses an expected MAC still in flight
-     - false mismatch on a counter block
+     - false mismatch on a counter line
      - ``ctr_update_meets_expected_in_flight``
    * - ``pipeline_init_served``
-     - the counter cache serves a request to a page that an initialization
+     - the counter cache serves a request to a line that an initialization
        command has dropped (DR-33)
-     - dropped block installed again
+     - dropped line installed again
      - ``top_held_w_init_refuse``
 
 The requirements' case of a dirty counter eviction racing a walk to its
@@ -265,24 +338,38 @@ configuration.
   With ``MASTER_LINE`` false only reads of another page may be waited for,
   which was the rule before the chain.
 - The counter channel, one FIFO in the order that the tracker sends.
-- The counter cache. Lines hold the counter block, a dirty bit and its
-  version. One MSHR per page keeps its waiters in arrival order. The busy page
-  is a register beside the lines.
-- The walker. Verify walks hold the fetched block, the expected MAC and a
-  flag that the parent is verified. Node fetches are shared by every walk
-  that needs the node, which is how walks merge. Update walks carry the new
-  MAC of their child up one level per step, with one hashing step between
-  levels. The last walk slot is kept for update walks.
+- The counter cache. Its lines hold a counter line, a dirty bit and its
+  version. One MSHR per counter line keeps the waiters of both pages in
+  arrival order. The busy page is a register beside the lines, and the owed
+  retries are kept per page.
+- The counter line. Page 2g is page entry 0 of line g and page 2g+1 entry 1.
+  Each entry has a major, a base and one written bit per line, and the
+  ``EXT`` extension entries each hold a page, a line and a high delta. The
+  increment, the rebase and both overflow causes follow the specification's
+  counter updates step for step, with ``MINOR_MAX`` in place of 127 and
+  ``EXT`` in place of 14. In a window with an odd page count the second entry
+  of the last line stays zero.
+- The walker. Verify walks hold the fetched counter line, the expected MAC
+  and a flag that the parent is verified. Node fetches are shared by every
+  walk that needs the node, which is how walks merge. Update walks carry the
+  new MAC of their child up one level per step, with one hashing step
+  between levels. The last walk slot is kept for update walks.
 - The node cache, with nothing pinned.
-- The write-back buffer for counter blocks and nodes, and the queue of update
+- The write-back buffer for counter lines and nodes, and the queue of update
   walks that wait for a slot.
-- The re-encryption engine, one line at a time.
-- An initialization command over one page, in configurations without the
-  tree. It refuses the page's writes whose W beats are not all in,
-  waits for the other entries of the page and for re-encryption, drops the
-  cached counter block without writing it back, raises the high-water mark,
-  and writes every line and the block under the new major. Without the tree
-  a block that is not cached is fetched straight from DRAM.
+- The re-encryption engine, one line at a time. It takes the page's old
+  major and old minors at the overflow and never writes the counter line.
+- An initialization command over one page or over the whole window, in
+  configurations without the tree. It refuses the region's writes whose W
+  beats are not all in, waits for the other entries of the region and for
+  re-encryption, raises the high-water mark, and drops the region's cached
+  counter lines without writing them back. An edge page is then rewritten in
+  the counter cache, which fetches its line first if it is not cached,
+  opening the line's MSHR, with a downstream error and a retry on that fetch.
+  Last it writes every line of the region and every counter line inside the
+  region under the new major. Without the tree a counter line that is not
+  cached is fetched straight from DRAM, and a line that DRAM holds behind the
+  engine fails the check the tree would make.
 - DRAM, which answers every request in any order and can fail a read.
 
 Values are abstracted as follows.
@@ -290,7 +377,7 @@ Values are abstracted as follows.
 - A data line holds the number of the write that produced it and the counter
   it was encrypted under. A tag holds the same three fields, and a tag check
   passes when line, tag and the entry's counter copy agree.
-- A MAC is a version number. Every change to a counter block or node raises
+- A MAC is a version number. Every change to a counter line or node raises
   its version, a parent entry holds the version its MAC was computed over,
   and a check passes when the fetched version equals the expected one.
 - The MAC cache always hits, so a tag is read from and written to one store.
@@ -301,26 +388,31 @@ Values are abstracted as follows.
    * - Property
      - How it is checked
    * - No false mismatch
-     - Any failed data tag, counter block, node or re-encryption check is an
+     - Any failed data tag, counter line, node or re-encryption check is an
        error, because the models contain no attacker.
    * - No stale acceptance
      - A read must return the value of the last write to its line allocated
-       before it. A counter block or node must equal the latest version the
+       before it. A counter line or node must equal the latest version the
        engine wrote when it is installed.
+   * - Counter format
+     - Every increment raises the written line's minor by exactly one and
+       changes no other minor of either page, so a rebase keeps every minor.
+       An overflow by the entries-full cause is an error while any extension
+       entry is free.
    * - No data without a verified chain
-     - Every cached block and node carries a ghost bit that is set only when
-       its check used a parent that was itself verified. A read may only
-       return data whose counter copy came from such a block.
+     - Every cached counter line and node carries a ghost bit that is set
+       only when its check used a parent that was itself verified. A read may
+       only return data whose counter copy came from such a line.
    * - Per-line order and no lost line
      - When the model is at rest, every line decrypts under its current
-       counter to its latest value, and the tree authenticates every block
-       and node that is not cached.
+       counter to its latest value, and the tree authenticates every counter
+       line and node that is not cached.
    * - No (key, IV) pair used twice
      - Every encryption marks its (line, major, minor). A second use is an
        error.
    * - Exclusive ownership of a dirty line
-     - A block or node is never cached twice, and never cached while its
-       write-back is pending.
+     - A counter line or node is never cached twice, and never cached while
+       its write-back is pending.
    * - No deadlock
      - A state with no enabled rule is an error unless the model is at rest
        or locked. Beats that the master holds for a read are sent only once
@@ -328,43 +420,75 @@ Values are abstracted as follows.
        deadlock.
    * - Races reached
      - Cover points mark each race of the review and the requirements' case
-       of a dirty counter eviction racing a walk to its parent. A cover point
-       that is never hit fails the run.
+       of a dirty counter eviction racing a walk to its parent, and in the
+       new configurations a rebase, each overflow cause, a write of the other
+       page of a line under re-encryption, an edge rewrite after a fetch, an
+       edge fetch error and an edge rewrite while the other page is
+       re-encrypted. A cover point that is never hit fails the run.
 
 Pipeline model
 --------------
 
-The pipeline model clocks the counter cache as three stages.
+The pipeline model clocks the counter cache as three stages, or four with a
+split execute stage (``SPLIT``).
 
 .. list-table:: Counter cache stages in the model
    :header-rows: 1
 
    * - Stage
-     - Work
+     - One execute stage
+     - Split execute stage
    * - S1
      - Issue (a fill first, then a drained waiter, then a new request) and
        read of the tag and data RAM
+     - as one stage
    * - S2
-     - Tag compare, increment and MSHR lookup
+     - Tag compare, minor add, rebase and overflow, MSHR lookup
+     - Tag compare and MSHR lookup
    * - S3
      - RAM write, response, MSHR allocation or join, fill install with
        eviction
+     - Minor add, rebase and overflow, with the bypass from S4
+   * - S4
+     -
+     - as S3 of one stage
+
+The model has three pages in two counter lines (a window with an odd page
+count) and a one-line cache. A line's value is the count of each of its
+pages, which stands for that page's entry and its extension entries. An
+increment adds one to its page's count and writes the whole line, so an
+operation that starts from a stale line loses the other operation's count,
+whichever page it was for. The format itself is checked in the message
+model. With the bypass (``BYPASS``), an operation entering S4 takes the line
+from the operation that leaves S4 in the same cycle when both are on the
+same counter line. The compare stage then also sees the operation in S3 as
+it will leave it: a fill there evicts the compared line, so a hit on it
+becomes a miss, and a miss of the same line there opens the MSHR, so the
+compared request joins it (``AHEAD``). An MSHR whose last waiter retires
+stays open while a request that decided to join it is still in S3
+(``KEEP_FOR_JOIN``). With the stall (``STALL``), S2 holds for one cycle while
+S3 holds an operation of its counter line or a fill, so that every compare
+sees the same state as in one execute stage.
 
 A miss allocates an MSHR, which reads the expected MAC from the parent in one
-cycle (it is in flight for that cycle) and fetches the block once no
-write-back or update walk of that block is pending. A dirty victim takes the
+cycle (it is in flight for that cycle) and fetches the line once no
+write-back or update walk of that line is pending. A dirty victim takes the
 write-back entry and starts an update walk that writes the parent entry
 later. DRAM answers, write-backs and update writes happen in any cycle. The
 model checks that every increment returns a new value, that every read
-returns the latest count, that answers leave in arrival order per block, that
-no block has two MSHRs, that no check fails, and that it never stalls for
-good.
+returns the latest count, that no operation loses the other page's count,
+that answers leave in arrival order per counter line, that no line has two
+MSHRs, that no check fails, and that it never stalls for good.
 
-With ``INIT`` set, an initialization command drops the block of page 0 once
-nothing of that page is in the channel, the pipeline, the MSHRs, the
-write-back entry or the walker, and later writes the page's new block to
-DRAM. In between, the compare stage refuses every request to the page, and
-the model checks that no fill installs the dropped block again.
+With ``INIT`` set, an initialization command over counter line 0 (pages 0
+and 1) drops the line once nothing of those pages is in the channel, the
+pipeline, the MSHRs, the write-back entry or the walker, and later writes
+the line's new value to DRAM. In between, the compare stage refuses every
+request to the region, and the model checks that no fill installs the
+dropped line again. With ``INIT_EDGE`` also set, the command covers page 1
+alone, an edge page. It keeps the line, refuses requests to page 1, and
+sends one edge request for page 1 down the pipeline, which changes page 1's
+count like an increment while page 0 goes on being served.
 
 Rules confirmed
 ---------------
@@ -374,8 +498,8 @@ them, and a model fails as listed above when the rule of a marked case is
 dropped. Rules 1, 2, 10 (for a settled expected MAC), 12 and 14 are the
 plan's own. The others are new or sharpen a rule of the plan. Rules 7 and 8
 come from counterexamples of the pipeline model while it was built, a
-request that overtook the waiters of its block and a fill that evicted a
-block whose waiters were still draining.
+request that overtook the waiters of its line and a fill that evicted a
+line whose waiters were still draining.
 
 #. A write sends its increment from its own entry once its W beats are in
    and every older entry of its line has been answered. A read sends its
@@ -391,9 +515,10 @@ block whose waiters were still draining.
    owed list, in the order of first busy answers. Once re-encryption ends it
    serves only the oldest owed retry of the page and answers every other
    request to the page busy, which puts that request at the end of the list
-   (DR-03, case 3). A request that finds the block's MSHR still draining
+   (DR-03, case 3). A request that finds the line's MSHR still draining
    joins the MSHR and is answered busy in its turn, so the owed list keeps
-   arrival order.
+   arrival order. Busy is per page, and the other page of the line is
+   served and written throughout.
 #. When re-encryption of a page ends, every entry on that page without a
    counter copy drops its fetched or in-flight line and tag and fetches them
    again. The tracker must apply this before it accepts the next counter
@@ -409,33 +534,56 @@ block whose waiters were still draining.
    read, or the old-line read or MAC fill of a partial write) is retried up
    to the retry count. After that the engine logs a downstream-fatal error
    with the line's address and locks (case 6).
-#. A request whose block has an MSHR joins that MSHR even when the block is
-   already installed, so that waiters keep arrival order. The MSHR stays
-   allocated until its last waiter has left the pipeline.
-#. A fill never evicts a block whose MSHR still has waiters to answer.
-#. A fetch of a counter block or node waits until its write-back has been
+#. A request whose counter line has an MSHR joins that MSHR even when the
+   line is already installed, so that waiters keep arrival order. The MSHR
+   stays allocated until its last waiter has left the pipeline.
+#. A fill never evicts a line whose MSHR still has waiters to answer.
+#. A fetch of a counter line or node waits until its write-back has been
    acknowledged and until no update walk, queued or running, still carries
    the item's MAC to its parent (case 1, both levels).
 #. An update walk that writes entry c of node N, or an on-chip entry,
    overwrites the expected MAC of every walk or node fetch still waiting to
    check a child against (N, c). This includes an expected MAC whose read
    from the node cache is still in flight (DR-01).
-#. A node is installed in the node cache, and a counter block is accepted,
+#. A node is installed in the node cache, and a counter line is accepted,
    only after its parent has been verified. Fetches and checks still run in
    parallel, and installs follow from the top down (case 2).
 #. Two update walks that reach one node write it in the order they started.
    A later walk writes a node only after every older one has written it.
 #. The compare stage of the counter cache decides hit, data and MSHR join on
-   the block as the operations ahead of it leave it. It takes the result of
+   the line as the operations ahead of it leave it. It takes the result of
    the operation in the write stage, and of the operation that left it one
-   cycle before, when their block matches.
+   cycle before, when their counter line matches.
 #. An overflow waits at the increment while the engine works on another
    page. With rules 1, 3 and 5 this cannot deadlock, even while the master
    holds W beats.
 #. When an initialization command starts, every write of its region whose W
    beats are not all in is refused, and the command waits only for the other
    entries of the region. An increment after the command's drop would
-   install the region's old counter block again (DR-33).
+   install the region's old counter line again (DR-33).
+#. The extension is shared by both pages of a line, and an entries-full
+   overflow happens only when every entry is taken (DR-21).
+#. An overflow changes the overflowing page's entry and the extension
+   entries that name it, in place in the cached line. The engine holds only
+   the old major and minors, so the other page's increments during
+   re-encryption stay in the line (``compressed_line_copy``).
+#. With a split execute stage, the next operation on the same counter line,
+   for either page, takes the line from the operation ahead of it or waits
+   for it (DR-22). A bypass keyed by the page loses the other page's
+   increment. The bypass alone is not enough: the compare stage must also
+   see a fill in the execute stage, which evicts the line it compares, and a
+   miss of its line there, which opens the MSHR it must join, and the MSHR
+   must stay open for a request that has decided to join it. The stall
+   instead holds the compare stage behind every operation of its line and
+   every fill in the execute stage.
+#. An edge page is one whose counter line holds another page inside the
+   window and outside the region. A line whose other page lies outside the
+   window is written whole, so the first command after a cold reset never
+   fetches a line (DR-20).
+#. The counter cache rewrites an edge page's entry, frees its extension
+   entries and marks the line dirty before the command writes any data line
+   of the page. A downstream error on the edge fetch is retried, and a fetch
+   that still fails locks the engine (DR-23).
 
 Decisions
 ---------
@@ -447,7 +595,7 @@ The plan left the following open, and the models settle them as stated.
   but before the older retry. Holding younger requests in the tracker and
   sending retries first does not help, because that request has already
   left (``reenc_busy_hold``). The model first parked such a request in the
-  block's waiter list (``BUSY_RULE`` 3), so that the tracker never saw the
+  line's waiter list (``BUSY_RULE`` 3), so that the tracker never saw the
   busy status. The built counter cache keeps the busy answer instead and
   records the owed retries of each page, and the model now checks that rule
   (``BUSY_RULE`` 4, the default). An entry that is answered busy waits in
@@ -472,13 +620,12 @@ The plan left the following open, and the models settle them as stated.
   same cycle. The model of the command with neither the refusal nor the wait
   (``INIT_REFUSE`` false) shows why both are needed.
 - The specification gives two rules for a request that meets a page under
-  re-encryption while the block's MSHR is still draining: the busy answer
+  re-encryption while the line's MSHR is still draining: the busy answer
   and the MSHR join. The model joins the MSHR, as the drain has priority over
-  new requests in the pipeline, and answers busy as the waiter drains.
-- The busy page is one register in the counter cache, so a block under
-  re-encryption can be evicted like any other.
+  new requests in the pipeline, and answers busy as the waiter drains. The
+  waiters of the other page in the same MSHR are served in their turn.
 - A verify walk starts at the miss. The walker fetches the ancestors while
-  the counter cache fetches the block.
+  the counter cache fetches the line.
 - A node fetch takes its expected MAC from its parent as soon as the parent
   is cached or has arrived, even before the parent is verified. Rule 11 keeps
   this safe.
@@ -487,6 +634,24 @@ The plan left the following open, and the models settle them as stated.
   stage one cycle before.
 - A lock ends the run of a model, because after a lock the engine issues no
   protected or metadata write.
+- The edge request takes the line's MSHR when the line is neither cached nor
+  has an MSHR, and otherwise waits until the open MSHR has drained. Requests
+  of the other page that arrive during the edge fetch join that MSHR, and the
+  model lets them be answered before or after the rewrite.
+- A failed edge fetch is retried up to the retry count, as an update walk's
+  fetch is, and the command waits for the rewrite throughout. The other
+  page's requests that wait on the fetch wait for the retry too.
+- The command waits for any re-encryption to end, as the specification's
+  first step says, but not for the MSHR of an edge line, which the edge
+  request joins.
+- The split execute stage takes the whole line from the operation that
+  leaves the write stage. The bypass design also forwards the fill and miss
+  decisions of the execute stage to the compare stage, and the stall design
+  holds on the whole counter line and on fills. The choice between them is
+  left to timing.
+- The tree configurations send requests only to the first page of each
+  counter line, because the tree sees counter lines and not pages. The two
+  pages of a line meet in every configuration without the tree.
 
 What the models leave out
 -------------------------
@@ -501,20 +666,25 @@ The following are outside the models, and the tests must cover them.
 - MAC cache misses and evictions, key loads and reloads, the Q-channel flush
   and both resets. A key reload and a quiesce may wait for held W beats, and
   the specification allows that, but neither is modelled.
-- Initialization with the tree, over more than one page, or more than once
-  in a run. ``init_held_write`` with two pages ran past five minutes, so it
-  runs with one page of two lines. The master then waits only for reads of
-  the other line.
+- Initialization with the tree, over a region of more than one page that is
+  not the whole window, or more than once in a run. ``init_held_write`` with
+  two pages ran past five minutes, so it runs with one page of two lines.
+  The master then waits only for reads of the other line. The edge
+  configuration has no held W beats. Regions with two edge pages need four
+  pages and are not modelled.
 - Attacks. The chain property stands in for replay and splicing, and the
   directed test for case 2 mounts the replay.
 - Downstream errors on ordinary reads, fills and writes, and write retries.
+  Only the edge fetch, re-encryption reads and partial-write reads fail.
 - More than one node per level, more than one line in the tree
-  configurations' caches, more than two lines per page and more than three
-  pages. Each further entry or request multiplies the states by four to
-  fourteen. The overflow case with three pages runs with a fixed request
-  order, because with free requests it runs past five minutes (14 million
-  states and growing). Three walk slots with three entries pass in 265 s on
-  an idle machine, which is too close to the limit for ``make model``.
+  configurations' caches, more than two lines per page, more than three
+  pages, more than two extension entries and minors above 2. Each further
+  entry or request multiplies the states by four to fourteen. The overflow
+  case with three pages runs with a fixed request order, because with free
+  requests it runs past five minutes (14 million states and growing).
+- Pages of one counter line in the tree configurations (see Decisions).
+- The victim rule that keeps a line under re-encryption in the cache. No
+  configuration has both the tree, which evicts lines, and overflows.
 - AES and GHASH resources and arbitration. A MAC computation is one step.
 - The counter cache's spare record. The model has an owed list for every
   page, and its configurations have at most three pages.
@@ -522,8 +692,10 @@ The following are outside the models, and the tests must cover them.
   increment whenever the engine is busy, and stops the counter channel.
 - Four lines in flight in the re-encryption engine (the model has one).
 - Livelock. A cycle of states that never reaches rest is not reported.
-- An increment with a wrong key ID at minor 127 in the variant that
+- An increment with a wrong key ID at an overflow in the variant that
   increments before the compare.
+- In the pipeline model, the bits of the format. A rebase or an overflow is
+  one step of the execute stage like a plain minor add.
 
 Directed tests
 --------------
@@ -925,3 +1097,88 @@ is sent with its data.
      - The write returns SLVERR and is counted as refused. The read returns
        the line's data from before the write, and every line of the page
        reads as zeros after the command.
+
+Compressed counters
+~~~~~~~~~~~~~~~~~~~
+
+The counterexamples of the compressed counter runs become the tests below.
+They use the counter line layout of the specification: page P has its entry
+in counter line P >> 1 at 0x2_8000_0000 + (P >> 1) * 0x40, so pages 16 and 17
+share counter line 8 at 0x2_8000_0200, and the counter cache set of that line
+is 8. Reading line 0 of pages 16 + 128k for k = 1 to 8 evicts it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Test
+     - Case
+     - Expected
+   * - ``top_ctr_ext_shared_pages``
+     - One write at a time, each after the B of the one before: write line 0
+       of page 16 twice and line 0 of page 17 twice, so that both pages are
+       uneven at once. Then write lines 1 to 6 of both pages twice each,
+       which takes all 14 extension entries, and write line 7 of page 17
+       twice. Keep reads of page 16 going throughout.
+     - No overflow until the second write of line 7 of page 17, which
+       overflows page 17 by the entries-full cause (``STAT_OVF_FULL`` goes up
+       by one, ``STAT_OVF_LIMIT`` stays). Page 16 keeps its entries and is
+       never answered busy, and every line reads back its last data.
+   * - ``top_ctr_other_page_during_reenc``
+     - Write line 0 of page 17 once and line 0 of page 16 127 times. Make the
+       DRAM model hold every read of lines 1 to 63 of page 16 for 200 cycles.
+       Write line 0 of page 16, which overflows page 16, then write line 0 of
+       page 17 while page 16 is re-encrypted, wait until re-encryption is
+       done and write line 0 of page 17 again.
+     - Page 17 is never answered busy. Its writes are encrypted under minors
+       2 and 3 of its unchanged major, so no (key, IV) pair repeats, and
+       every line of both pages reads back its last data.
+   * - ``top_init_edge_fetch_retried``
+     - Write line 0 of page 17 with pattern A and evict counter line 8. Make
+       the DRAM model answer the next read of 0x2_8000_0200 with SLVERR, once,
+       and initialize the region of page 16 alone, which is an edge page.
+     - ``INIT_CMD.DONE`` is set and ``FAILED`` is clear, counter line 8 is
+       read twice, every line of page 16 reads as zeros and line 0 of
+       page 17 returns A. A second variant fails every read of the line and
+       must end with ``INIT_CMD.FAILED``, a downstream-fatal error for
+       0x2_8000_0200 and the engine locked, with no data line of page 16
+       written.
+   * - ``top_init_odd_window_cold``
+     - After a cold reset, set a window of three pages, load the keys and
+       initialize the whole window. Read every line, then write and read
+       line 0 of page 2. Repeat after a warm reset without a granted quiesce.
+     - Both commands end with ``INIT_CMD.DONE``, ``STATUS.TREE_VALID`` is set
+       and nothing is locked or logged. Counter line 1 is written whole and
+       never read, with ``entry[1]`` and every extension entry zero.
+   * - ``ctr_exec_back_to_back_same_line``
+     - Evict counter line 8. In consecutive cycles write line 0 of page 16,
+       read line 0 of page 16, write line 0 of page 17, read line 0 of
+       page 16, and write line 1 of page 16 and line 1 of page 17, so that
+       the waiters of one MSHR pass the execute stage back to back.
+       Repeat with writes of all 64 lines of page 16 followed by a write of
+       line 0 of page 17, so that the 64th write rebases the page while the
+       next operation on the line follows it.
+     - Each read returns the data of the write before it. Every write is
+       encrypted under minor 1 of its own line (minor 1 for the rebased page
+       as well), the counter line that reaches DRAM holds every increment of
+       both pages, and every line reads back its data.
+   * - ``ctr_split_join_behind_last_waiter``
+     - Evict counter line 8. Read line 0 of page 16, and as its fill is
+       installed and its MSHR drains, read line 0 of page 16 again so that
+       the second read reaches the compare stage while the first one is in
+       the write stage. Sweep the delay from 0 to 80 cycles in steps of 1.
+     - Both reads return their data, and the counter line is fetched once.
+   * - ``ctr_split_two_misses_one_line``
+     - Evict counter line 9 (pages 18 and 19). Read line 0 of page 18 and, in
+       the next cycle, line 0 of page 19, so that both misses meet in the
+       compare and execute stages. Repeat with the two reads D cycles after a
+       read of page 16 whose line is cached, for D from 0 to 8.
+     - Both reads return zeros, and counter line 9 is fetched once.
+   * - ``ctr_split_hit_behind_fill``
+     - Write line 0 of page 16, then read line 0 of pages 16 + 128k for
+       k = 1 to 7, which fills set 8 with counter line 8 least recently used.
+       Read line 0 of page 1040, whose fill evicts counter line 8, and D
+       cycles after that read is accepted read line 0 of page 16. Sweep D
+       from 0 to 80 in steps of 1.
+     - Every access returns its data, counter line 8 is written back once
+       with its increment, and the later read of page 16 refetches it.

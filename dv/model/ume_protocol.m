@@ -12,6 +12,7 @@ const
   WB_SIZE : 2;
   UQ_SIZE : 2;
   OPS : 3;
+  EXT : 1;
   MINOR_MAX : 3;
   INIT_MINOR : 0;
   MAJOR_MAX : 1;
@@ -30,7 +31,14 @@ const
   W_LATE : true;
   HOLD_W : false;
   FRESH_LINE0 : false;
+  FIRST_PAGES_ONLY : false;
+  UNEVEN_START : false;
+  FORMAT_RACES : false;
   INIT : false;
+  INIT_WHOLE : false;
+  FIRST_INIT : false;
+  CACHED_START : true;
+  EDGE_RACES : false;
 
   -- Rule switches. True, or the highest value, selects the rule the
   -- specification keeps.
@@ -51,15 +59,26 @@ const
   KEEP_COPY : 2;
   INIT_REFUSE : true;
   MASTER_LINE : true;
+  EXT_SHARED : true;
+  LINE_IN_PLACE : true;
+  EDGE_RETRY : true;
+  EDGE_IN_WINDOW : true;
 
 type
   Page : 0..PAGES-1;
   Line : 0..LINES-1;
+  CLine : 0..(PAGES+1)/2-1;
+  Half : 0..1;
   Level : 1..LEVELS;
   Pos : 1..LEVELS+1;
-  Item : 0..PAGES+LEVELS-1;
+  Item : 0..(PAGES+1)/2+LEVELS-1;
   Major : 0..MAJOR_MAX;
   Minor : 0..MINOR_MAX;
+  High : 0..MINOR_MAX/2;
+  ExtIdx : 0..EXT-1;
+  ExtCount : 0..EXT;
+  Bit : 0..2*LINES-1;
+  Cause : enum { OVF_NONE, OVF_LIMIT, OVF_FULL };
   Value : 0..OPS;
   Ver : 0..OPS+1;
   Ent : 0..ENTRIES-1;
@@ -76,11 +95,18 @@ type
   ErrCount : 0..DN_ERRORS;
   OpCount : 0..OPS;
 
+  -- A counter line or a tree node. The fields of the counter line are kept
+  -- flat, with written bit i of page h at h * LINES + i, because nested
+  -- records multiply the size of the generated verifier.
   Meta : record
     ver : Ver;
-    maj : Major;
-    min : array[Line] of Minor;
-    ent : array[Page] of Ver;
+    maj : array[Half] of Major;
+    base : array[Half] of Minor;
+    written : array[Bit] of boolean;
+    xpage : array[ExtIdx] of Half;
+    xline : array[ExtIdx] of Line;
+    xhigh : array[ExtIdx] of High;
+    ent : array[CLine] of Ver;
   end;
 
   Cipher : record
@@ -132,7 +158,7 @@ type
 
   CtrLine : record
     valid : boolean;
-    page : Page;
+    ctr : CLine;
     blk : Meta;
     dirty : boolean;
     gv : boolean;
@@ -162,7 +188,7 @@ type
 
   Walk : record
     kind : WalkKind;
-    page : Page;
+    ctr : CLine;
     bst : BlockState;
     blk : Meta;
     exp : Ver;
@@ -177,7 +203,7 @@ type
   end;
 
   Update : record
-    page : Page;
+    ctr : CLine;
     mac : Ver;
   end;
 
@@ -190,7 +216,9 @@ type
   Reach : enum { REACH_SNOOP, REACH_EVICT_RACE, REACH_EARLY_CHECK, REACH_MAC_WINDOW,
                  REACH_BUSY, REACH_PARK, REACH_DROP, REACH_KEY, REACH_RETRY, REACH_COPY,
                  REACH_CHANNEL_HELD, REACH_OWED, REACH_PASS, REACH_YOUNG_COPY,
-                 REACH_HOLD, REACH_INIT_LATE };
+                 REACH_HOLD, REACH_INIT_LATE, REACH_REBASE, REACH_LIMIT, REACH_FULL,
+                 REACH_SHARED, REACH_EDGE, REACH_EDGE_FETCH, REACH_EDGE_ERROR,
+                 REACH_EDGE_BUSY };
 
   ReencState : enum { R_IDLE, R_WAIT, R_NEXT, R_PEND, R_WRITE, R_WACK };
 
@@ -206,22 +234,28 @@ type
     tries : Tries;
     data : Cipher;
     tag : Cipher;
+    copy : Meta;
   end;
 
-  InitState : enum { I_IDLE, I_WAIT, I_DROPPED, I_DONE };
+  InitState : enum { I_IDLE, I_WAIT, I_EDGE, I_STREAM, I_DONE };
 
   InitCmd : record
     st : InitState;
-    page : Page;
+    first : Page;
+    last : Page;
     maj : Major;
+    edge : boolean;
+    epage : Page;
+    fetch : boolean;
+    tries : Tries;
   end;
 
 var
   ent : array[Ent] of Entry;
   chan : Queue;
-  waiters : array[Page] of Queue;
+  waiters : array[CLine] of Queue;
   owed : array[Page] of Queue;
-  mshr : array[Page] of MshrState;
+  mshr : array[CLine] of MshrState;
   cc : array[CtrIdx] of CtrLine;
   nc : array[NodeIdx] of NodeLine;
   nm : array[Level] of NodeFetch;
@@ -244,6 +278,157 @@ var
   gmeta : array[Item] of Meta;
   latest : array[Page] of array[Line] of Value;
   used : array[Page] of array[Line] of array[Major] of array[Minor] of boolean;
+
+-- Counter line format
+
+function cl(p : Page) : CLine;
+begin
+  return p / 2;
+end;
+
+function hf(p : Page) : Half;
+begin
+  return p % 2;
+end;
+
+function in_window(c : CLine; h : Half) : boolean;
+begin
+  return 2 * c + h < PAGES;
+end;
+
+function ext_find(m : Meta; h : Half; l : Line) : ExtCount;
+begin
+  for x : ExtIdx do
+    if m.xhigh[x] != 0 & m.xpage[x] = h & m.xline[x] = l then return x; end;
+  end;
+  return EXT;
+end;
+
+-- Find the lowest free extension entry the page may take. With an
+-- extension owned by one page, a page may not take one while the other
+-- page holds any.
+function ext_free(m : Meta; h : Half) : ExtCount;
+begin
+  if !EXT_SHARED then
+    for x : ExtIdx do
+      if m.xhigh[x] != 0 & m.xpage[x] != h then return EXT; end;
+    end;
+  end;
+  for x : ExtIdx do
+    if m.xhigh[x] = 0 then return x; end;
+  end;
+  return EXT;
+end;
+
+function ext_any_free(m : Meta) : boolean;
+begin
+  return exists x : ExtIdx do m.xhigh[x] = 0 endexists;
+end;
+
+function delta_of(m : Meta; h : Half; l : Line) : Minor;
+var x : ExtCount;
+    d : Minor;
+begin
+  d := 0;
+  if m.written[h * LINES + l] then d := 1; end;
+  x := ext_find(m, h, l);
+  if x != EXT then d := d + 2 * m.xhigh[x]; end;
+  return d;
+end;
+
+function minor_of(m : Meta; h : Half; l : Line) : Minor;
+begin
+  return m.base[h] + delta_of(m, h, l);
+end;
+
+function cause_of(m : Meta; h : Half; l : Line) : Cause;
+begin
+  if minor_of(m, h, l) = MINOR_MAX then return OVF_LIMIT; end;
+  if m.written[h * LINES + l] & ext_find(m, h, l) = EXT & ext_free(m, h) = EXT then
+    return OVF_FULL;
+  end;
+  return OVF_NONE;
+end;
+
+procedure clear_ext(var m : Meta; x : ExtIdx);
+begin
+  m.xpage[x] := 0;
+  m.xline[x] := 0;
+  m.xhigh[x] := 0;
+end;
+
+procedure clear_page(var m : Meta; h : Half; maj : Major);
+begin
+  m.maj[h] := maj;
+  m.base[h] := 0;
+  for l : Line do
+    m.written[h * LINES + l] := false;
+  end;
+  for x : ExtIdx do
+    if m.xhigh[x] != 0 & m.xpage[x] = h then clear_ext(m, x); end;
+  end;
+end;
+
+-- Step the delta of one line, then rebase the page when every delta is
+-- at least one
+procedure step_line(var m : Meta; h : Half; l : Line);
+var x : ExtCount;
+begin
+  if !m.written[h * LINES + l] then
+    m.written[h * LINES + l] := true;
+  else
+    m.written[h * LINES + l] := false;
+    x := ext_find(m, h, l);
+    if x = EXT then
+      x := ext_free(m, h);
+      m.xpage[x] := h;
+      m.xline[x] := l;
+    end;
+    m.xhigh[x] := m.xhigh[x] + 1;
+  end;
+
+  if forall k : Line do delta_of(m, h, k) >= 1 endforall then
+    m.base[h] := m.base[h] + 1;
+    for k : Line do
+      if m.written[h * LINES + k] then
+        m.written[h * LINES + k] := false;
+      else
+        x := ext_find(m, h, k);
+        m.written[h * LINES + k] := true;
+        m.xhigh[x] := m.xhigh[x] - 1;
+        if m.xhigh[x] = 0 then clear_ext(m, x); end;
+      end;
+    end;
+  end;
+end;
+
+-- Give a line of page h the minor v at the start, taking the lowest free
+-- extension entry for a delta of two or more
+procedure start_minor(var m : Meta; h : Half; l : Line; v : Minor);
+var x : ExtCount;
+begin
+  m.written[h * LINES + l] := (v - m.base[h]) % 2 = 1;
+  if v - m.base[h] >= 2 then
+    x := ext_free(m, h);
+    if x = EXT then error "start state needs more extension entries"; end;
+    m.xpage[x] := h;
+    m.xline[x] := l;
+    m.xhigh[x] := (v - m.base[h]) / 2;
+  end;
+end;
+
+-- Minor of each line at the start
+function first_minor(p : Page; l : Line) : Minor;
+begin
+  if UNEVEN_START then
+    -- Page 0 at minors 2 and 0, page 1 at 1 and 0
+    if l != 0 then return 0; end;
+    if p = 0 then return 2; end;
+    return 1;
+  end;
+  if FRESH_LINE0 & l = 0 then return 0; end;
+  return INIT_MINOR;
+end;
 
 -- Queries
 
@@ -441,29 +626,66 @@ begin
   return false;
 end;
 
-function init_blocks(p : Page) : boolean;
+function in_region(p : Page) : boolean;
 begin
-  return init.st != I_IDLE & init.st != I_DONE & init.page = p;
+  return init.first <= p & p <= init.last;
 end;
 
-function resident(p : Page) : boolean;
+function init_blocks(p : Page) : boolean;
 begin
-  for i : CtrIdx do
-    if cc[i].valid then
-      if cc[i].page = p then return true; end;
+  return init.st != I_IDLE & init.st != I_DONE & in_region(p);
+end;
+
+-- Tell whether a region page shares its counter line with a page that keeps
+-- its counters. The earlier rule also counted a page outside the window.
+function is_edge(p : Page) : boolean;
+var q : 0..PAGES;
+begin
+  q := 2 * cl(p) + 1 - hf(p);
+  if q >= PAGES then return !EDGE_IN_WINDOW; end;
+  return !in_region(q);
+end;
+
+-- Tell whether every window page of a counter line lies in the region
+function line_in_region(c : CLine) : boolean;
+begin
+  for h : Half do
+    if in_window(c, h) then
+      if !in_region(2 * c + h) then return false; end;
+      if is_edge(2 * c + h) then return false; end;
+    end;
+  end;
+  return true;
+end;
+
+function line_touched(c : CLine) : boolean;
+begin
+  for h : Half do
+    if in_window(c, h) then
+      if in_region(2 * c + h) then return true; end;
     end;
   end;
   return false;
 end;
 
-function ctr_index(p : Page) : CtrIdx;
+function resident(c : CLine) : boolean;
 begin
   for i : CtrIdx do
     if cc[i].valid then
-      if cc[i].page = p then return i; end;
+      if cc[i].ctr = c then return true; end;
     end;
   end;
-  error "counter block not resident";
+  return false;
+end;
+
+function ctr_index(c : CLine) : CtrIdx;
+begin
+  for i : CtrIdx do
+    if cc[i].valid then
+      if cc[i].ctr = c then return i; end;
+    end;
+  end;
+  error "counter line not resident";
 end;
 
 function node_cached(k : Level) : boolean;
@@ -488,7 +710,7 @@ end;
 
 function node_item(k : Level) : Item;
 begin
-  return PAGES + k - 1;
+  return (PAGES + 1) / 2 + k - 1;
 end;
 
 function wb_holds(it : Item) : boolean;
@@ -514,7 +736,7 @@ function mac_pending(it : Item) : boolean;
 begin
   for u : UqIdx do
     if u < uq_n then
-      if uq[u].page = it then return true; end;
+      if uq[u].ctr = it then return true; end;
     end;
   end;
   for s : Slot do
@@ -528,7 +750,7 @@ end;
 function fetch_allowed(it : Item) : boolean;
 begin
   if wb_holds(it) then return false; end;
-  if FETCH_AFTER_PARENT = 2 | (FETCH_AFTER_PARENT = 1 & it < PAGES) then
+  if FETCH_AFTER_PARENT = 2 | (FETCH_AFTER_PARENT = 1 & it < (PAGES + 1) / 2) then
     return !mac_pending(it);
   end;
   return true;
@@ -564,7 +786,7 @@ end;
 function ctr_victim_ok(i : CtrIdx) : boolean;
 begin
   if !cc[i].valid then return true; end;
-  if mshr[cc[i].page] != M_IDLE then return false; end;
+  if mshr[cc[i].ctr] != M_IDLE then return false; end;
   if cc[i].dirty then return wb_free() & uq_n < UQ_SIZE; end;
   return true;
 end;
@@ -580,8 +802,10 @@ function can_serve(e : Ent) : boolean;
 var i : CtrIdx;
 begin
   if !ent[e].write | ent[e].wrong_key then return true; end;
-  i := ctr_index(ent[e].page);
-  if cc[i].blk.min[ent[e].line] = MINOR_MAX then return re.st = R_IDLE; end;
+  i := ctr_index(cl(ent[e].page));
+  if cause_of(cc[i].blk, hf(ent[e].page), ent[e].line) != OVF_NONE then
+    return re.st = R_IDLE;
+  end;
   return true;
 end;
 
@@ -594,7 +818,7 @@ begin
   if BUSY_RULE = 4 & OWED_ORDER & owed[p].n > 0 then
     if owed[p].q[0] != e then return true; end;
   end;
-  return mshr[p] != M_IDLE | !resident(p) | can_serve(e);
+  return mshr[cl(p)] != M_IDLE | !resident(cl(p)) | can_serve(e);
 end;
 
 function scenario_op(w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean) : boolean;
@@ -625,7 +849,8 @@ end;
 function at_rest() : boolean;
 begin
   if ops != OPS | chan.n != 0 | uq_n != 0 | re.st != R_IDLE then return false; end;
-  if init.st = I_WAIT | init.st = I_DROPPED then return false; end;
+  if init.st = I_WAIT | init.st = I_EDGE | init.st = I_STREAM then return false; end;
+  if FIRST_INIT & init.st != I_DONE then return false; end;
   for e : Ent do
     if ent[e].live then return false; end;
   end;
@@ -638,28 +863,28 @@ begin
   for k : Level do
     if nm[k].st != N_IDLE then return false; end;
   end;
-  for p : Page do
-    if mshr[p] != M_IDLE then return false; end;
+  for c : CLine do
+    if mshr[c] != M_IDLE then return false; end;
   end;
   return true;
 end;
 
-function ctr_major(p : Page) : Major;
+function ctr_meta(c : CLine) : Meta;
 begin
-  if resident(p) then return cc[ctr_index(p)].blk.maj; end;
-  return dmeta[p].maj;
+  if resident(c) then return cc[ctr_index(c)].blk; end;
+  return dmeta[c];
+end;
+
+function ctr_major(p : Page) : Major;
+var m : Meta;
+begin
+  m := ctr_meta(cl(p));
+  return m.maj[hf(p)];
 end;
 
 function ctr_minor(p : Page; l : Line) : Minor;
 begin
-  if resident(p) then return cc[ctr_index(p)].blk.min[l]; end;
-  return dmeta[p].min[l];
-end;
-
-function ctr_version(p : Page) : Ver;
-begin
-  if resident(p) then return cc[ctr_index(p)].blk.ver; end;
-  return dmeta[p].ver;
+  return minor_of(ctr_meta(cl(p)), hf(p), l);
 end;
 
 function node_version(k : Level) : Ver;
@@ -668,7 +893,7 @@ begin
   return dmeta[node_item(k)].ver;
 end;
 
-function node_entry(k : Level; index : Page) : Ver;
+function node_entry(k : Level; index : CLine) : Ver;
 begin
   if node_cached(k) then return nc[node_index(k)].node.ent[index]; end;
   return dmeta[node_item(k)].ent[index];
@@ -696,6 +921,14 @@ begin
     case REACH_YOUNG_COPY: cover "re-encryption waits for a younger old copy" hit;
     case REACH_HOLD: cover "the master holds W beats until another response" hit;
     case REACH_INIT_LATE: cover "a write without data is refused by initialization" hit;
+    case REACH_REBASE: cover "a page is rebased" hit;
+    case REACH_LIMIT: cover "a page overflows at the minor limit" hit;
+    case REACH_FULL: cover "a page overflows with every extension entry taken" hit;
+    case REACH_SHARED: cover "the other page of a line under re-encryption is written" hit;
+    case REACH_EDGE: cover "an edge page is rewritten in the counter cache" hit;
+    case REACH_EDGE_FETCH: cover "an edge page is rewritten after a fetch of its line" hit;
+    case REACH_EDGE_ERROR: cover "an edge fetch gets a downstream error" hit;
+    case REACH_EDGE_BUSY: cover "an edge page is rewritten while the other page is re-encrypted" hit;
   end;
 end;
 
@@ -731,7 +964,7 @@ begin
   undefine chan.q[chan.n];
 end;
 
-procedure push_waiter(p : Page; e : Ent);
+procedure push_waiter(p : CLine; e : Ent);
 begin
   reached(REACH_PARK, mshr[p] = M_PARK & waiters[p].n > 0);
   waiters[p].q[waiters[p].n] := e;
@@ -739,7 +972,7 @@ begin
   ent[e].cst := C_WAIT;
 end;
 
-procedure pop_waiter(p : Page);
+procedure pop_waiter(p : CLine);
 begin
   for j : Ent do
     if j + 1 < waiters[p].n then waiters[p].q[j] := waiters[p].q[j + 1]; end;
@@ -833,12 +1066,12 @@ begin
   re.st := R_WAIT;
   re.page := ent[e].page;
   re.skip := ent[e].line;
-  re.omaj := cc[i].blk.maj;
+  re.omaj := cc[i].blk.maj[hf(ent[e].page)];
   for l : Line do
-    re.omin[l] := cc[i].blk.min[l];
+    re.omin[l] := minor_of(cc[i].blk, hf(ent[e].page), l);
     re.done[l] := false;
   end;
-  re.nmaj := cc[i].blk.maj + 1;
+  re.nmaj := re.omaj + 1;
   re.tries := 0;
   for o : Ent do
     gave[o] := false;
@@ -867,53 +1100,85 @@ begin
   end;
 end;
 
--- Answer one request from a resident block
+-- Answer one request from a resident counter line
 procedure serve(e : Ent);
 var i : CtrIdx;
     p : Page;
+    c : CLine;
+    h : Half;
     l : Line;
+    cause : Cause;
+    before : Meta;
 begin
   assert ent[e].cst = C_CHAN | ent[e].cst = C_WAIT "counter answer not expected";
   p := ent[e].page;
+  c := cl(p);
+  h := hf(p);
   l := ent[e].line;
-  i := ctr_index(p);
+  i := ctr_index(c);
   ent[e].gv := cc[i].gv;
   if !ent[e].write then
     reached(REACH_COPY, older_write_live(e));
     ent[e].cst := C_HAVE;
-    ent[e].maj := cc[i].blk.maj;
-    ent[e].min := cc[i].blk.min[l];
+    ent[e].maj := cc[i].blk.maj[h];
+    ent[e].min := minor_of(cc[i].blk, h, l);
   elsif ent[e].wrong_key then
-    if !KEY_BEFORE_INC & cc[i].blk.min[l] < MINOR_MAX then
-      cc[i].blk.min[l] := cc[i].blk.min[l] + 1;
+    if !KEY_BEFORE_INC & cause_of(cc[i].blk, h, l) = OVF_NONE then
+      step_line(cc[i].blk, h, l);
       cc[i].blk.ver := cc[i].blk.ver + 1;
       cc[i].dirty := true;
-      gmeta[p] := cc[i].blk;
+      gmeta[c] := cc[i].blk;
     end;
     reached(REACH_KEY, true);
     ent[e].cst := C_REFUSED;
   else
     ent[e].cst := C_HAVE;
-    ent[e].omaj := cc[i].blk.maj;
-    ent[e].omin := cc[i].blk.min[l];
+    ent[e].omaj := cc[i].blk.maj[h];
+    ent[e].omin := minor_of(cc[i].blk, h, l);
+    if in_window(c, 1 - h) then reached(REACH_SHARED, busy_page(2 * c + 1 - h)); end;
+    before := cc[i].blk;
+    cause := cause_of(cc[i].blk, h, l);
+
     -- Bump the major on overflow. The overflowing write itself takes minor 0.
-    if cc[i].blk.min[l] = MINOR_MAX then
+    if cause != OVF_NONE then
       assert re.st = R_IDLE "overflow while the engine is busy";
-      if cc[i].blk.maj = MAJOR_MAX then error "major bound of the model reached"; end;
-      start_reenc(e, i);
-      cc[i].blk.maj := cc[i].blk.maj + 1;
-      if INIT & cc[i].blk.maj > mark then mark := cc[i].blk.maj; end;
-      for m : Line do
-        cc[i].blk.min[m] := 0;
+      if cause = OVF_FULL & ext_any_free(cc[i].blk) then
+        error "page overflows with a free extension entry";
       end;
+      reached(REACH_LIMIT, cause = OVF_LIMIT);
+      reached(REACH_FULL, cause = OVF_FULL);
+      if cc[i].blk.maj[h] = MAJOR_MAX then error "major bound of the model reached"; end;
+      start_reenc(e, i);
+      clear_page(cc[i].blk, h, cc[i].blk.maj[h] + 1);
+      if INIT & cc[i].blk.maj[h] > mark then mark := cc[i].blk.maj[h]; end;
+      if !LINE_IN_PLACE then re.copy := cc[i].blk; end;
     else
-      cc[i].blk.min[l] := cc[i].blk.min[l] + 1;
+      step_line(cc[i].blk, h, l);
+      reached(REACH_REBASE, cc[i].blk.base[h] != before.base[h]);
+
+      -- Check that the step moved this minor alone
+      if minor_of(cc[i].blk, h, l) != ent[e].omin + 1 then
+        error "increment did not step the minor by one";
+      end;
+      for k : Line do
+        if k != l & minor_of(cc[i].blk, h, k) != minor_of(before, h, k) then
+          error "increment changed another minor";
+        end;
+      end;
+    end;
+    if in_window(c, 1 - h) then
+      for k : Line do
+        if minor_of(cc[i].blk, 1 - h, k) != minor_of(before, 1 - h, k)
+           | cc[i].blk.maj[1 - h] != before.maj[1 - h] then
+          error "increment changed the other page";
+        end;
+      end;
     end;
     cc[i].blk.ver := cc[i].blk.ver + 1;
     cc[i].dirty := true;
-    gmeta[p] := cc[i].blk;
-    ent[e].maj := cc[i].blk.maj;
-    ent[e].min := cc[i].blk.min[l];
+    gmeta[c] := cc[i].blk;
+    ent[e].maj := cc[i].blk.maj[h];
+    ent[e].min := minor_of(cc[i].blk, h, l);
   end;
 end;
 
@@ -926,12 +1191,12 @@ begin
     for b : WbIdx do
       if !placed & !wb[b].valid then
         wb[b].valid := true;
-        wb[b].item := cc[i].page;
+        wb[b].item := cc[i].ctr;
         wb[b].meta := cc[i].blk;
         placed := true;
       end;
     end;
-    uq[uq_n].page := cc[i].page;
+    uq[uq_n].ctr := cc[i].ctr;
     uq[uq_n].mac := cc[i].blk.ver;
     uq_n := uq_n + 1;
   end;
@@ -957,13 +1222,13 @@ begin
   nc[i].valid := false;
 end;
 
-procedure snoop(k : Pos; index : Page; mac : Ver);
+procedure snoop(k : Pos; index : CLine; mac : Ver);
 begin
   if !SNOOP_EXPECTED then return; end;
   if k = 1 then
     for s : Slot do
       if walk[s].kind = K_VERIFY then
-        if walk[s].page = index & !isundefined(walk[s].exp) & !walk[s].checked then
+        if walk[s].ctr = index & !isundefined(walk[s].exp) & !walk[s].checked then
           reached(REACH_SNOOP, walk[s].exp != mac);
           walk[s].exp := mac;
         end;
@@ -981,11 +1246,21 @@ end;
 
 procedure reenc_done();
 var p : Page;
+    i : CtrIdx;
 begin
   p := re.page;
   if chan.n > 0 then
     reached(REACH_CHANNEL_HELD, ent[chan.q[0]].write & ent[chan.q[0]].page != p
-                                & !ent[chan.q[0]].wrong_key & resident(ent[chan.q[0]].page));
+                                & !ent[chan.q[0]].wrong_key & resident(cl(ent[chan.q[0]].page)));
+  end;
+
+  -- Write back the line as the overflow left it, for the earlier rule
+  if !LINE_IN_PLACE & resident(cl(p)) then
+    i := ctr_index(cl(p));
+    cc[i].blk := re.copy;
+    cc[i].blk.ver := gmeta[cl(p)].ver + 1;
+    cc[i].dirty := true;
+    gmeta[cl(p)] := cc[i].blk;
   end;
   undefine re;
   re.st := R_IDLE;
@@ -1008,8 +1283,8 @@ begin
       end;
     end;
   end;
-  if mshr[p] = M_PARK then
-    if resident(p) then mshr[p] := M_DRAIN; else mshr[p] := M_WAIT; end;
+  if mshr[cl(p)] = M_PARK then
+    if resident(cl(p)) then mshr[cl(p)] := M_DRAIN; else mshr[cl(p)] := M_WAIT; end;
   end;
 end;
 
@@ -1028,12 +1303,14 @@ begin
   end;
   undefine chan;
   chan.n := 0;
+  for c : CLine do
+    undefine waiters[c];
+    waiters[c].n := 0;
+    mshr[c] := M_IDLE;
+  end;
   for p : Page do
-    undefine waiters[p];
-    waiters[p].n := 0;
     undefine owed[p];
     owed[p].n := 0;
-    mshr[p] := M_IDLE;
   end;
   for k : Level do
     undefine nm[k];
@@ -1062,27 +1339,42 @@ begin
   for it : Item do
     undefine dmeta[it];
     dmeta[it].ver := 0;
-    if it < PAGES then
-      dmeta[it].maj := 0;
-      for l : Line do
-        dmeta[it].min[l] := INIT_MINOR;
-        if FRESH_LINE0 & l = 0 then dmeta[it].min[l] := 0; end;
+    if it < (PAGES + 1) / 2 then
+      for x : ExtIdx do
+        clear_ext(dmeta[it], x);
       end;
-    elsif it = PAGES then
-      for p : Page do
-        dmeta[it].ent[p] := 0;
+      for h : Half do
+        clear_page(dmeta[it], h, 0);
+        if in_window(it, h) then
+          dmeta[it].base[h] := MINOR_MAX;
+          for l : Line do
+            if first_minor(2 * it + h, l) < dmeta[it].base[h] then
+              dmeta[it].base[h] := first_minor(2 * it + h, l);
+            end;
+          end;
+          for l : Line do
+            start_minor(dmeta[it], h, l, first_minor(2 * it + h, l));
+          end;
+        end;
+      end;
+    elsif it = (PAGES + 1) / 2 then
+      for c : CLine do
+        dmeta[it].ent[c] := 0;
       end;
     else
       dmeta[it].ent[0] := 0;
     end;
     gmeta[it] := dmeta[it];
+
+    -- Leave the counter lines unwritten before the first command
+    if FIRST_INIT & it < (PAGES + 1) / 2 then dmeta[it].ver := OPS + 1; end;
   end;
   droot := 0;
   for p : Page do
     for l : Line do
       ddata[p][l].val := 0;
       ddata[p][l].maj := 0;
-      ddata[p][l].min := dmeta[p].min[l];
+      ddata[p][l].min := first_minor(p, l);
       tags[p][l] := ddata[p][l];
       latest[p][l] := 0;
       for j : Major do
@@ -1090,7 +1382,7 @@ begin
           used[p][l][j][m] := false;
         end;
       end;
-      used[p][l][0][dmeta[p].min[l]] := true;
+      used[p][l][0][first_minor(p, l)] := true;
     end;
   end;
 
@@ -1110,26 +1402,38 @@ begin
   if BUSY_RULE != 3 then reached(REACH_PARK, true); end;
   if BUSY_RULE != 4 | !OWED_ORDER then reached(REACH_OWED, true); end;
   if !WRONG_KEY then reached(REACH_KEY, true); end;
-  if DN_ERRORS = 0 then reached(REACH_RETRY, true); end;
+  if DN_ERRORS = 0 | (!ENGINE_ERRORS & !PARTIAL) then reached(REACH_RETRY, true); end;
   if !COPY_RACES then reached(REACH_COPY, true); end;
   if SCENARIO != 1 then reached(REACH_CHANNEL_HELD, true); end;
   if !W_LATE | !INC_AFTER_W | LINES = 1 then reached(REACH_PASS, true); end;
   if !OVERFLOW_RACES | !W_LATE | !INC_AFTER_W then reached(REACH_YOUNG_COPY, true); end;
   if !HOLD_W then reached(REACH_HOLD, true); end;
-  if !INIT then reached(REACH_INIT_LATE, true); end;
+  if !INIT | !HOLD_W then reached(REACH_INIT_LATE, true); end;
+  if !FORMAT_RACES then
+    reached(REACH_REBASE, true);
+    reached(REACH_FULL, true);
+    reached(REACH_SHARED, true);
+  end;
+  if !OVERFLOW_RACES then reached(REACH_LIMIT, true); end;
+  if !EDGE_RACES then
+    reached(REACH_EDGE, true);
+    reached(REACH_EDGE_FETCH, true);
+    reached(REACH_EDGE_BUSY, true);
+  end;
+  if !EDGE_RACES | DN_ERRORS = 0 then reached(REACH_EDGE_ERROR, true); end;
 
-  -- Keep every counter block cached when the tree is left out
+  -- Keep every counter line cached when the tree is left out
   for i : CtrIdx do
     undefine cc[i];
     cc[i].valid := false;
   end;
-  if !TREE then
-    for p : Page do
-      cc[p].valid := true;
-      cc[p].page := p;
-      cc[p].blk := dmeta[p];
-      cc[p].dirty := false;
-      cc[p].gv := true;
+  if !TREE & CACHED_START then
+    for c : CLine do
+      cc[c].valid := true;
+      cc[c].ctr := c;
+      cc[c].blk := dmeta[c];
+      cc[c].dirty := false;
+      cc[c].gv := true;
     end;
   end;
   for i : NodeIdx do
@@ -1142,7 +1446,8 @@ end;
 
 ruleset w : boolean; p : Page; l : Line; i : Id; bad : boolean; part : boolean; h : boolean do
   rule "tracker allocates"
-    !locked & ops < OPS & live_count() < ENTRIES
+    !locked & ops < OPS & live_count() < ENTRIES & (!FIRST_INIT | init.st = I_DONE)
+    & (!FIRST_PAGES_ONLY | hf(p) = 0)
     & (WRONG_KEY | !bad) & (PARTIAL | !part) & (w | (!bad & !part)) & !(bad & part)
     & scenario_op(w, p, l, i, bad, part)
     & (!h | (HOLD_W & !w & hold_target_exists() & master_may_hold(p, l, i)))
@@ -1366,9 +1671,11 @@ rule "counter cache takes a request"
 ==>
 var e : Ent;
     p : Page;
+    c : CLine;
 begin
   e := chan.q[0];
   p := ent[e].page;
+  c := cl(p);
   reached(REACH_BUSY, busy_page(p));
   pop_chan();
 
@@ -1378,43 +1685,45 @@ begin
   if (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(p) then
     busy_answer(e);
   elsif BUSY_RULE = 3 & busy_page(p) then
-    push_waiter(p, e);
-    if mshr[p] = M_IDLE then mshr[p] := M_PARK; end;
+    push_waiter(c, e);
+    if mshr[c] = M_IDLE then mshr[c] := M_PARK; end;
   elsif BUSY_RULE = 4 & OWED_ORDER & !busy_page(p) & owed[p].n > 0 & owed[p].q[0] != e then
     reached(REACH_OWED, ent[e].age > ent[owed[p].q[0]].age);
     owe(p, e);
     busy_answer(e);
-  elsif BUSY_RULE = 4 & busy_page(p) & mshr[p] = M_IDLE then
+  elsif BUSY_RULE = 4 & busy_page(p) & mshr[c] = M_IDLE then
     owe(p, e);
     busy_answer(e);
   else
     if BUSY_RULE = 4 & !busy_page(p) then drop_owed(p, e); end;
-    if mshr[p] != M_IDLE then
-      push_waiter(p, e);
-    elsif resident(p) then
+    if mshr[c] != M_IDLE then
+      push_waiter(c, e);
+    elsif resident(c) then
       serve(e);
     else
-      push_waiter(p, e);
-      mshr[p] := M_WAIT;
+      push_waiter(c, e);
+      mshr[c] := M_WAIT;
     end;
   end;
 end;
 
-ruleset p : Page do
+ruleset p : CLine do
   rule "counter cache answers a waiter"
     mshr[p] = M_DRAIN & !locked & waiters[p].n > 0 & can_serve(waiters[p].q[0])
   ==>
   var e : Ent;
+      q : Page;
   begin
     e := waiters[p].q[0];
-    if (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(p) then
+    q := ent[e].page;
+    if (BUSY_RULE = 1 | BUSY_RULE = 2) & busy_page(q) then
       pop_waiter(p);
       busy_answer(e);
-    elsif BUSY_RULE = 3 & busy_page(p) then
+    elsif BUSY_RULE = 3 & busy_page(q) then
       mshr[p] := M_PARK;
-    elsif BUSY_RULE = 4 & busy_page(p) then
+    elsif BUSY_RULE = 4 & busy_page(q) then
       pop_waiter(p);
-      owe(p, e);
+      owe(q, e);
       busy_answer(e);
     else
       pop_waiter(p);
@@ -1433,14 +1742,14 @@ end;
 
 -- Walker: verify walks
 
-ruleset p : Page; s : Slot do
+ruleset p : CLine; s : Slot do
   rule "walker starts a verify walk"
     TREE & !locked & mshr[p] = M_WAIT & walk[s].kind = K_FREE & s < SLOTS - 1
     & !(exists t : Slot do walk[t].kind = K_FREE & t < s endexists)
   ==>
   begin
     walk[s].kind := K_VERIFY;
-    walk[s].page := p;
+    walk[s].ctr := p;
     walk[s].bst := B_NEED;
     walk[s].checked := false;
     walk[s].pok := false;
@@ -1450,18 +1759,18 @@ ruleset p : Page; s : Slot do
 end;
 
 ruleset s : Slot do
-  rule "walker fetches the counter block"
-    walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_NEED & fetch_allowed(walk[s].page)
+  rule "walker fetches the counter line"
+    walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_NEED & fetch_allowed(walk[s].ctr)
   ==>
   begin
     walk[s].bst := B_PEND;
   end;
 
-  rule "DRAM returns the counter block"
+  rule "DRAM returns the counter line"
     walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_PEND
   ==>
   begin
-    walk[s].blk := dmeta[walk[s].page];
+    walk[s].blk := dmeta[walk[s].ctr];
     walk[s].bst := B_HAVE;
   end;
 
@@ -1474,42 +1783,42 @@ ruleset s : Slot do
   begin
     if node_cached(1) then
       i := node_index(1);
-      walk[s].exp := nc[i].node.ent[walk[s].page];
+      walk[s].exp := nc[i].node.ent[walk[s].ctr];
       walk[s].pok := true;
       walk[s].gv := nc[i].gv;
     elsif nm[1].st = N_HAVE then
-      walk[s].exp := nm[1].node.ent[walk[s].page];
+      walk[s].exp := nm[1].node.ent[walk[s].ctr];
       walk[s].pok := false;
     else
       need_node(1);
     end;
   end;
 
-  rule "verify walk checks the counter block"
+  rule "verify walk checks the counter line"
     walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_HAVE & !isundefined(walk[s].exp)
     & !walk[s].checked
   ==>
   begin
     if walk[s].blk.ver != walk[s].exp then
-      error "false mismatch on a counter block";
+      error "false mismatch on a counter line";
     end;
     walk[s].checked := true;
   end;
 
   ruleset v : CtrIdx do
-    rule "verify walk passes and the block is installed"
+    rule "verify walk passes and the line is installed"
       walk[s].kind = K_VERIFY & !locked & walk[s].checked & walk[s].pok & ctr_victim_ok(v)
       & !(exists u : CtrIdx do !cc[u].valid & u != v endexists & cc[v].valid)
     ==>
-    var p : Page;
+    var p : CLine;
     begin
-      p := walk[s].page;
-      if walk[s].blk.ver != gmeta[p].ver then error "stale counter block accepted"; end;
-      if wb_holds(p) then error "block cached while its write-back is pending"; end;
+      p := walk[s].ctr;
+      if walk[s].blk.ver != gmeta[p].ver then error "stale counter line accepted"; end;
+      if wb_holds(p) then error "counter line cached while its write-back is pending"; end;
       reached(REACH_EVICT_RACE, cc[v].valid & cc[v].dirty & (nm[1].st != N_IDLE | !node_cached(1)));
       evict_ctr(v);
       cc[v].valid := true;
-      cc[v].page := p;
+      cc[v].ctr := p;
       cc[v].blk := walk[s].blk;
       cc[v].dirty := false;
       cc[v].gv := walk[s].gv;
@@ -1624,8 +1933,8 @@ ruleset s : Slot do
   ==>
   begin
     walk[s].kind := K_UPDATE;
-    walk[s].page := uq[0].page;
-    walk[s].child := uq[0].page;
+    walk[s].ctr := uq[0].ctr;
+    walk[s].child := uq[0].ctr;
     walk[s].mac := uq[0].mac;
     walk[s].pos := 1;
     walk[s].hashing := false;
@@ -1651,11 +1960,11 @@ ruleset s : Slot do
   ==>
   var i : NodeIdx;
       k : Level;
-      index : Page;
+      index : CLine;
   begin
     k := walk[s].pos;
     i := node_index(k);
-    if k = 1 then index := walk[s].page; else index := 0; end;
+    if k = 1 then index := walk[s].ctr; else index := 0; end;
     nc[i].node.ent[index] := walk[s].mac;
     nc[i].node.ver := nc[i].node.ver + 1;
     nc[i].dirty := true;
@@ -1790,21 +2099,33 @@ begin
   re.st := R_NEXT;
 end;
 
--- Initialization command over one page
+-- Initialization command over one page or the whole window
 
 ruleset p : Page do
   rule "register block starts an initialization"
-    INIT & !locked & init.st = I_IDLE
+    INIT & !locked & init.st = I_IDLE & (!INIT_WHOLE | p = 0)
   ==>
   begin
     init.st := I_WAIT;
-    init.page := p;
+    init.first := p;
+    init.last := p;
+    if INIT_WHOLE then init.last := PAGES - 1; end;
+    init.edge := false;
+    init.fetch := false;
+    init.tries := 0;
+    for q : Page do
+      if in_region(q) & is_edge(q) then
+        assert !init.edge "second edge page in the model";
+        init.edge := true;
+        init.epage := q;
+      end;
+    end;
 
-    -- Refuse every write of the page that waits for its W beats
+    -- Refuse every write of the region that waits for its W beats
     if INIT_REFUSE then
       for e : Ent do
         if ent[e].live then
-          if ent[e].page = p & ent[e].write & ent[e].cst = C_HOLD & !ent[e].wdata then
+          if in_region(ent[e].page) & ent[e].write & ent[e].cst = C_HOLD & !ent[e].wdata then
             reached(REACH_INIT_LATE, true);
             init_refuse(e);
           end;
@@ -1815,62 +2136,137 @@ ruleset p : Page do
 end;
 
 rule "initialization ends its wait"
-  INIT & !locked & init.st = I_WAIT & re.st = R_IDLE & owed[init.page].n = 0
-  & mshr[init.page] = M_IDLE
-  & !(exists e : Ent do ent[e].live & ent[e].page = init.page & ent[e].cst != C_REFUSED
+  INIT & !locked & init.st = I_WAIT & re.st = R_IDLE
+  & !(exists q : Page do in_region(q) & owed[q].n > 0 endexists)
+  & !(exists c : CLine do line_in_region(c) & mshr[c] != M_IDLE endexists)
+  & !(exists e : Ent do ent[e].live & in_region(ent[e].page) & ent[e].cst != C_REFUSED
       & (INIT_REFUSE | !init_excepted(e)) endexists)
 ==>
-var p : Page;
 begin
-  p := init.page;
   if mark = MAJOR_MAX then error "major bound of the model reached"; end;
   mark := mark + 1;
   init.maj := mark;
 
-  -- Drop the page's counter block without writing it back
+  -- Drop the region's counter lines without writing them back, and keep
+  -- the edge line
   for i : CtrIdx do
     if cc[i].valid then
-      if cc[i].page = p then
+      if line_in_region(cc[i].ctr) then
         undefine cc[i];
         cc[i].valid := false;
       end;
     end;
   end;
-  init.st := I_DROPPED;
+  if init.edge then init.st := I_EDGE; else init.st := I_STREAM; end;
 end;
 
-rule "initialization writes the page"
-  INIT & !locked & init.st = I_DROPPED
+-- Open the MSHR of an edge line that is not cached, so that it is fetched
+-- and verified as for a miss
+rule "counter cache fetches the edge line"
+  INIT & !locked & init.st = I_EDGE & !init.fetch & !resident(cl(init.epage))
+  & mshr[cl(init.epage)] = M_IDLE
 ==>
-var p : Page;
 begin
-  p := init.page;
-  for l : Line do
-    encrypt(p, l, init.maj, 0);
-    ddata[p][l].val := 0;
-    ddata[p][l].maj := init.maj;
-    ddata[p][l].min := 0;
-    tags[p][l] := ddata[p][l];
-    latest[p][l] := 0;
-    dmeta[p].min[l] := 0;
-  end;
-  dmeta[p].ver := gmeta[p].ver + 1;
-  dmeta[p].maj := init.maj;
-  gmeta[p] := dmeta[p];
-  undefine init;
-  init.st := I_DONE;
+  init.fetch := true;
+  mshr[cl(init.epage)] := M_WAIT;
 end;
 
--- Fetch a block without a tree, as initialization configurations do
-ruleset p : Page; v : CtrIdx do
-  rule "counter cache fetches a block outside the tree"
+rule "counter cache rewrites the edge page"
+  INIT & !locked & init.st = I_EDGE & resident(cl(init.epage))
+  & (mshr[cl(init.epage)] = M_IDLE | (init.fetch & mshr[cl(init.epage)] = M_DRAIN))
+==>
+var i : CtrIdx;
+    c : CLine;
+    h : Half;
+begin
+  c := cl(init.epage);
+  h := hf(init.epage);
+  i := ctr_index(c);
+  reached(REACH_EDGE, true);
+  reached(REACH_EDGE_FETCH, init.fetch);
+  if in_window(c, 1 - h) then reached(REACH_EDGE_BUSY, busy_page(2 * c + 1 - h)); end;
+  clear_page(cc[i].blk, h, init.maj);
+  cc[i].blk.ver := cc[i].blk.ver + 1;
+  cc[i].dirty := true;
+  gmeta[c] := cc[i].blk;
+  init.fetch := false;
+  init.st := I_STREAM;
+end;
+
+rule "DRAM fails the edge fetch"
+  INIT & !locked & init.st = I_EDGE & init.fetch & mshr[cl(init.epage)] = M_WAIT
+  & errs < DN_ERRORS & (EDGE_RETRY | waiters[cl(init.epage)].n = 0)
+==>
+begin
+  errs := errs + 1;
+  reached(REACH_EDGE_ERROR, true);
+  if EDGE_RETRY then
+    if init.tries < RETRIES then
+      init.tries := init.tries + 1;
+    else
+      lock_engine();
+    end;
+  else
+    -- Drop the fill as for a plain read, and go on with the stream
+    mshr[cl(init.epage)] := M_IDLE;
+    init.fetch := false;
+    init.st := I_STREAM;
+  end;
+end;
+
+rule "initialization writes the region"
+  INIT & !locked & init.st = I_STREAM
+==>
+begin
+  for p : Page do
+    if in_region(p) then
+      for l : Line do
+        encrypt(p, l, init.maj, 0);
+        ddata[p][l].val := 0;
+        ddata[p][l].maj := init.maj;
+        ddata[p][l].min := 0;
+        tags[p][l] := ddata[p][l];
+        latest[p][l] := 0;
+      end;
+    end;
+  end;
+
+  -- Write every counter line inside the region whole
+  for c : CLine do
+    if line_in_region(c) then
+      dmeta[c].ver := gmeta[c].ver + 1;
+      for x : ExtIdx do
+        clear_ext(dmeta[c], x);
+      end;
+      for h : Half do
+        if in_window(c, h) then
+          clear_page(dmeta[c], h, init.maj);
+        else
+          clear_page(dmeta[c], h, 0);
+        end;
+      end;
+      gmeta[c] := dmeta[c];
+    end;
+  end;
+  init.st := I_DONE;
+  undefine init.maj;
+  undefine init.edge;
+  undefine init.epage;
+  undefine init.fetch;
+  undefine init.tries;
+end;
+
+-- Fetch a counter line without a tree, as initialization configurations do.
+-- The tree is current, so a line that DRAM holds behind it fails its check.
+ruleset p : CLine; v : CtrIdx do
+  rule "counter cache fetches a line outside the tree"
     !TREE & !locked & mshr[p] = M_WAIT & !cc[v].valid
     & !(exists u : CtrIdx do u < v & !cc[u].valid endexists)
   ==>
   begin
-    if dmeta[p].ver != gmeta[p].ver then error "stale counter block accepted"; end;
+    if dmeta[p].ver != gmeta[p].ver then error "false mismatch on a counter line"; end;
     cc[v].valid := true;
-    cc[v].page := p;
+    cc[v].ctr := p;
     cc[v].blk := dmeta[p];
     cc[v].dirty := false;
     cc[v].gv := true;
@@ -1886,14 +2282,14 @@ rule "engine at rest"
 begin
 end;
 
-invariant "one copy of each counter block"
+invariant "one copy of each counter line"
   forall i : CtrIdx do forall j : CtrIdx do
-    (i != j & cc[i].valid & cc[j].valid) -> cc[i].page != cc[j].page
+    (i != j & cc[i].valid & cc[j].valid) -> cc[i].ctr != cc[j].ctr
   endforall endforall;
 
-invariant "cached counter blocks are current"
+invariant "cached counter lines are current"
   forall i : CtrIdx do
-    cc[i].valid -> (cc[i].blk.ver = gmeta[cc[i].page].ver & !wb_holds(cc[i].page))
+    cc[i].valid -> (cc[i].blk.ver = gmeta[cc[i].ctr].ver & !wb_holds(cc[i].ctr))
   endforall;
 
 invariant "cached nodes are current"
@@ -1911,7 +2307,7 @@ invariant "every line decrypts to its latest value at rest"
 
 invariant "the tree authenticates every uncached copy at rest"
   (at_rest() & TREE) ->
-  (forall p : Page do !resident(p) -> node_entry(1, p) = dmeta[p].ver endforall
+  (forall c : CLine do !resident(c) -> node_entry(1, c) = dmeta[c].ver endforall
    & forall k : Level do
        (!node_cached(k) & k < LEVELS -> node_entry(k + 1, 0) = dmeta[node_item(k)].ver)
        & (!node_cached(k) & k = LEVELS -> droot = dmeta[node_item(k)].ver)

@@ -707,9 +707,10 @@ have landed.
 The steps of the tests up to ``ctr_update_meets_expected_in_flight`` were
 written for release 1.0's layout of one counter block per page, and the
 addresses, sets and eviction steps of the common setup below are that
-layout's. With compressed counters the scenarios of ``dv/gen/gen_top_cases.py``
-take page 2P wherever a step names page P, in a window twice as large, which
-keeps every counter-line, node and cache-set relation of the steps. The
+layout's. With compressed counters, the ten scenarios of
+``dv/gen/gen_top_cases.py`` whose steps depend on that layout take page 2P
+wherever a step names page P, in a window twice as large, which keeps every
+counter-line, node and cache-set relation of the steps. The
 tests of held write data and of compressed counters further below are
 written for their own layout.
 

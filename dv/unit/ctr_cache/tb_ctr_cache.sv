@@ -33,7 +33,8 @@ module tb_ctr_env #(
     parameter bit STREAM = 1'b0,
     parameter bit PAGES = 1'b0,
     parameter bit FORMAT = 1'b0,
-    parameter bit EDGE = 1'b0
+    parameter bit EDGE = 1'b0,
+    parameter int unsigned SPLIT = 0
 );
   import ume_pkg::*;
 
@@ -1507,6 +1508,197 @@ module tb_ctr_env #(
     flush_and_check("edge window end");
   endtask
 
+  // Split execute stage: directed timings between a fill, its waiters and lookups.
+  // The probes below only count which pipeline meetings a sweep reached.
+  int probe_tag = -1;
+  int cov_merge = 0;
+  int cov_join_release = 0;
+  int cov_hit_behind = 0;
+  int cov_hit_after = 0;
+  int cov_hit_pending = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && probe_tag >= 0 && dut.lk_go && !dut.lk_edge && int'(dut.lk_op.req.tag) == probe_tag) begin
+      if (dut.lk_do_merge) cov_merge++;
+      if (dut.lk_do_merge && dut.rp_go && dut.lk_mshr_idx == dut.rp_mshr_r) cov_join_release++;
+      if (dut.lk_do_hit && dut.ex_valid) cov_hit_behind++;
+      if (dut.lk_do_hit && !dut.ex_valid) cov_hit_after++;
+      if (dut.lk_do_hit && dut.install_any) cov_hit_pending++;
+    end
+  end
+
+  // Times of the probed answer and of the probed line's first write-back request
+  longint probe_answer_time = -1;
+  longint probe_wb_time = -1;
+  int probe_line = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && probe_tag >= 0 && rsp_valid && rsp_ready && int'(rsp.tag) == probe_tag)
+      probe_answer_time = $time;
+    if (rst_n && probe_line >= 0 && dn_valid && dn_ready && dn.cls == DN_META_WR
+        && int'(line_index(dn.line_addr)) == probe_line && probe_wb_time < 0)
+      probe_wb_time = $time;
+  end
+
+  // Send a request and return once the unit has taken it
+  task automatic send_taken(input page_idx_t page, input int line, input ctr_op_e op,
+                            output int tag);
+    send_line(page, line, op, 1'b0, tag);
+    wait (!req_valid);
+  endtask
+
+  // Give a line a fresh image with room for every write of a sweep
+  task automatic fresh_line(input ctr_idx_t index);
+    reload_line(index, random_line(1'b0, 0, 60, 50, 0));
+    fetches[index] = 0;
+    write_backs[index] = 0;
+  endtask
+
+  // Read a missed line twice, the second read D cycles after the first
+  task automatic split_join();
+    ctr_idx_t index;
+    page_idx_t page;
+    int tag;
+    int answers_before;
+    index = ctr_idx_t'(8);
+    page = page_of(index, 1'b0);
+    for (int delay = 0; delay <= 80; delay++) begin
+      fresh_line(index);
+      answers_before = answered;
+      send_taken(page, delay % LINES_PER_PAGE, CTR_OP_READ, tag);
+      repeat (delay) @(posedge clk);
+      send_taken(page, delay % LINES_PER_PAGE, CTR_OP_READ, tag);
+      probe_tag = tag;
+      drain("split join");
+      probe_tag = -1;
+      if (answered != answers_before + 2)
+        fail($sformatf("split join, delay %0d: %0d answers for 2 reads", delay, answered - answers_before));
+      if (fetches[index] != 1)
+        fail($sformatf("split join, delay %0d: line %0h fetched %0d times", delay, index,
+                       fetches[index]));
+    end
+    $display("%s: split join, second read joined %0d times (%0d as the last waiter left), hit behind the first %0d times, after it %0d times",
+             NAME, cov_merge, cov_join_release, cov_hit_behind, cov_hit_after);
+    if (cov_merge == 0) fail("split join: the second read never joined the open MSHR");
+    if (cov_hit_behind == 0) fail("split join: the second read never hit behind the first in the execute stage");
+    flush_and_check("split join");
+  endtask
+
+  // Two misses on one line, G cycles apart, alone or D cycles behind a hit
+  task automatic split_two_misses();
+    ctr_idx_t index;
+    ctr_idx_t cached;
+    int tag;
+    int answers_before;
+    int runs;
+    index = ctr_idx_t'(9);
+    cached = ctr_idx_t'(8);
+    runs = 0;
+    for (int lead = 0; lead < 3; lead++) begin
+      for (int delay = 0; delay <= ((lead == 0) ? 0 : 8); delay++) begin
+        for (int gap = 0; gap <= 8; gap++) begin
+          send_line(page_of(cached, 1'b0), 0, CTR_OP_READ, 1'b1, tag);
+          fresh_line(index);
+          answers_before = answered;
+          if (lead != 0) begin
+            send_taken(page_of(cached, 1'b0), (delay + gap) % LINES_PER_PAGE,
+                       (lead == 1) ? CTR_OP_READ : CTR_OP_INC, tag);
+            repeat (delay) @(posedge clk);
+          end
+          send_taken(page_of(index, 1'b0), gap, CTR_OP_READ, tag);
+          repeat (gap) @(posedge clk);
+          send_taken(page_of(index, 1'b1), gap, CTR_OP_READ, tag);
+          probe_tag = tag;
+          drain("split two misses");
+          probe_tag = -1;
+          runs++;
+          if (answered != answers_before + 2 + (lead != 0))
+            fail($sformatf("split two misses, lead %0d delay %0d gap %0d: %0d answers", lead,
+                           delay, gap, answered - answers_before));
+          if (fetches[index] != 1)
+            fail($sformatf("split two misses, lead %0d delay %0d gap %0d: line %0h fetched %0d times",
+                           lead, delay, gap, index, fetches[index]));
+        end
+      end
+    end
+    $display("%s: split two misses, %0d runs, second miss joined %0d times", NAME, runs, cov_merge);
+    flush_and_check("split two misses");
+  endtask
+
+  // A fill that evicts a dirty line, and a read of that line D cycles later
+  task automatic split_hit_fill();
+    ctr_idx_t index;
+    ctr_idx_t other;
+    ctr_idx_t incoming;
+    int tag;
+    int answers_before;
+    int kept;
+    int evicted;
+    int guard;
+    index = ctr_idx_t'(8);
+    other = ctr_idx_t'(8 + SETS);
+    incoming = ctr_idx_t'(8 + 2 * SETS);
+    kept = 0;
+    evicted = 0;
+    for (int delay = 0; delay <= 80; delay++) begin
+      int line;
+      line = delay % LINES_PER_PAGE;
+
+      // Make the line dirty and least recently used in its set
+      write_line(page_of(index, 1'b0), line);
+      send_line(page_of(other, 1'b0), 0, CTR_OP_READ, 1'b1, tag);
+      fetches[index] = 0;
+      write_backs[index] = 0;
+      answers_before = answered;
+      probe_line = int'(index);
+      probe_answer_time = -1;
+      probe_wb_time = -1;
+
+      // Miss on a third line of the set, then read the dirty line
+      send_taken(page_of(incoming, 1'b0), 0, CTR_OP_READ, tag);
+      repeat (delay) @(posedge clk);
+      send_taken(page_of(index, 1'b0), line, CTR_OP_READ, tag);
+      probe_tag = tag;
+      drain("split hit fill");
+      probe_tag = -1;
+      guard = 0;
+      while (wr_inflight[ctr_line(index)] != 0 && guard < 10000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (answered != answers_before + 2)
+        fail($sformatf("split hit fill, delay %0d: %0d answers for 2 reads", delay, answered - answers_before));
+
+      probe_line = -1;
+
+      // A read answered ahead of the write-back hit the line, and one answered after it
+      // must fetch the line again. The victim choice may lag a hit by a cycle, so a
+      // line read just ahead of the eviction can still leave.
+      if (write_backs[index] > 1)
+        fail($sformatf("split hit fill, delay %0d: line %0h written back %0d times", delay, index,
+                       write_backs[index]));
+      if (write_backs[index] != 0 && u_dram.dram[ctr_line(index)] !== line_t'(model[index]))
+        fail($sformatf("split hit fill, delay %0d: line %0h written back without its increment",
+                       delay, index));
+      if (write_backs[index] == 0 || probe_answer_time < probe_wb_time) begin
+        kept++;
+        if (fetches[index] != 0)
+          fail($sformatf("split hit fill, delay %0d: line %0h fetched though the read came first",
+                         delay, index));
+      end else begin
+        evicted++;
+        if (fetches[index] != 1)
+          fail($sformatf("split hit fill, delay %0d: evicted line %0h fetched %0d times", delay,
+                         index, fetches[index]));
+      end
+    end
+    $display("%s: split hit fill, line kept %0d times and evicted %0d times, read hit with the fill pending %0d times, behind an operation %0d times",
+             NAME, kept, evicted, cov_hit_pending, cov_hit_behind);
+    if (kept == 0 || evicted == 0) fail("split hit fill: the sweep did not reach both outcomes");
+    if (cov_hit_pending == 0) fail("split hit fill: the read never hit while the fill was pending");
+    flush_and_check("split hit fill");
+  endtask
+
   initial begin
     int max_line;
     cfg = '0;
@@ -1522,7 +1714,7 @@ module tb_ctr_env #(
     // Pick the lines, each one distinct
     for (int i = 0; i < NUM_LINES; i++) begin
       ctr_idx_t index;
-      if (STREAM) index = ctr_idx_t'(i);
+      if (STREAM || SPLIT != 0) index = ctr_idx_t'(i);
       else if (ONE_SET) index = ctr_idx_t'((i < SET_LINES) ? i * SETS + 1 : (i - SET_LINES) * SETS + 2);
       else begin
         bit taken;
@@ -1566,6 +1758,9 @@ module tb_ctr_env #(
     if (PAGES) pages_phase();
     if (FORMAT) format_phase();
     if (EDGE) edge_phase();
+    if (SPLIT == 1) split_join();
+    if (SPLIT == 2) split_two_misses();
+    if (SPLIT == 3) split_hit_fill();
     run_traffic("traffic");
     flush_and_check("first flush");
 
@@ -1849,5 +2044,53 @@ module tb_ctr_edge;
       .LINE_SPAN(16),
       .NUM_REQS(1500),
       .EDGE(1'b1)
+  ) env ();
+endmodule
+
+// Split execute stage: a lookup meets the last waiter of an MSHR
+module tb_ctr_split_join;
+  tb_ctr_env #(
+      .NAME("ctr_split_join"),
+      .SPLIT(1),
+      .SETS(8),
+      .WAYS(2),
+      .MSHRS(4),
+      .NUM_LINES(32),
+      .NUM_REQS(300),
+      .STALL_PCT(0),
+      .DRAM_LAT(4),
+      .WALK_LAT(4)
+  ) env ();
+endmodule
+
+// Split execute stage: two misses on one line
+module tb_ctr_split_two_misses;
+  tb_ctr_env #(
+      .NAME("ctr_split_two_misses"),
+      .SPLIT(2),
+      .SETS(8),
+      .WAYS(2),
+      .MSHRS(4),
+      .NUM_LINES(32),
+      .NUM_REQS(300),
+      .STALL_PCT(0),
+      .DRAM_LAT(4),
+      .WALK_LAT(4)
+  ) env ();
+endmodule
+
+// Split execute stage: a hit on a line that a fill evicts
+module tb_ctr_split_hit_fill;
+  tb_ctr_env #(
+      .NAME("ctr_split_hit_fill"),
+      .SPLIT(3),
+      .SETS(8),
+      .WAYS(2),
+      .MSHRS(4),
+      .NUM_LINES(32),
+      .NUM_REQS(300),
+      .STALL_PCT(0),
+      .DRAM_LAT(4),
+      .WALK_LAT(4)
   ) env ();
 endmodule

@@ -1117,6 +1117,37 @@ in counter line P >> 1 at 0x2_8000_0000 + (P >> 1) * 0x40, so pages 16 and 17
 share counter line 8 at 0x2_8000_0200, and the counter cache set of that line
 is 8. Reading line 0 of pages 16 + 128k for k = 1 to 8 evicts it.
 
+The tests of the suite that cover these cases were written from the
+specification at the same time as the models, with a geometry of their own,
+so their names and steps differ from the table. The counter cache cases are
+unit tests, because their timing is set inside the cache.
+
+.. list-table:: Tests of the suite for each case
+   :header-rows: 1
+
+   * - Case of the table
+     - Test in the suite
+   * - ``top_ctr_ext_shared_pages``
+     - ``top_cc_uneven_pages``
+   * - ``top_ctr_other_page_during_reenc``
+     - ``top_cc_overflow_other_page``, and the other page of
+       ``top_cc_uneven_pages``
+   * - ``top_init_edge_fetch_retried``
+     - ``top_cc_init_edge_retry`` and, for spent retries,
+       ``top_cc_init_edge_fatal``
+   * - ``top_init_odd_window_cold``
+     - ``top_cc_init_odd_window``
+   * - ``ctr_exec_back_to_back_same_line``
+     - the back-to-back writes of one line and of both pages and the
+       whole-page pass of ``ctr_format``. The sequence of the table is not
+       run as written.
+   * - ``ctr_split_join_behind_last_waiter``
+     - ``ctr_split_join``
+   * - ``ctr_split_two_misses_one_line``
+     - ``ctr_split_two_misses``
+   * - ``ctr_split_hit_behind_fill``
+     - ``ctr_split_hit_fill``
+
 .. list-table::
    :header-rows: 1
    :widths: 30 42 28

@@ -191,6 +191,25 @@ their own, because they answer in a fixed order or check the requests.
        odd end keeps both edge lines, and a region that ends at an odd window
        end takes the last line whole.
      - planned
+   * - ``ctr_split_join``
+     - meta
+     - A read that joins an MSHR while the MSHR's last waiter moves through
+       the update stage, swept from 0 to 80 cycles behind the first read of
+       a freshly invalidated line: each read answered once, the line fetched
+       once (from the protocol model's split-stage variant).
+     - planned
+   * - ``ctr_split_two_misses``
+     - meta
+     - Misses on both pages of one line 0 to 8 cycles apart, alone and 0 to
+       8 cycles behind a hit on another line: one MSHR and one fetch.
+     - planned
+   * - ``ctr_split_hit_fill``
+     - meta
+     - A read of a dirty, least recently used line 0 to 80 cycles behind a
+       miss whose fill evicts it: right answers, at most one write-back that
+       holds the increment, and a refetch exactly when the read came after
+       the write-back. Both outcomes must be reached.
+     - planned
    * - ``ctr_update_cases``
      - meta
      - The counter update module against steps written by the Python model

@@ -171,7 +171,7 @@ their own, because they answer in a fixed order or check the requests.
      - One page of a counter line under re-encryption while the other page is
        read and written back to back and never answered busy, then the owed
        retries once the re-encryption ends.
-     - planned
+     - passes
    * - ``ctr_format``
      - meta
      - Whole-page passes that rebase once each, hot lines that take entries,
@@ -180,7 +180,7 @@ their own, because they answer in a fixed order or check the requests.
        lines run into the minor limit, and back-to-back writes of one line
        and of both pages from a hit and from a miss. The four counter
        statistics are checked against the testbench's count.
-     - planned
+     - passes
    * - ``ctr_edge``
      - meta
      - Edge pages of initialization on a cached and on a missed counter line,
@@ -190,26 +190,26 @@ their own, because they answer in a fixed order or check the requests.
        other page under re-encryption. An invalidate from an odd page to an
        odd end keeps both edge lines, and a region that ends at an odd window
        end takes the last line whole.
-     - planned
+     - passes
    * - ``ctr_split_join``
      - meta
      - A read that joins an MSHR while the MSHR's last waiter moves through
        the update stage, swept from 0 to 80 cycles behind the first read of
        a freshly invalidated line: each read answered once, the line fetched
        once (from the protocol model's split-stage variant).
-     - planned
+     - passes
    * - ``ctr_split_two_misses``
      - meta
      - Misses on both pages of one line 0 to 8 cycles apart, alone and 0 to
        8 cycles behind a hit on another line: one MSHR and one fetch.
-     - planned
+     - passes
    * - ``ctr_split_hit_fill``
      - meta
      - A read of a dirty, least recently used line 0 to 80 cycles behind a
        miss whose fill evicts it: right answers, at most one write-back that
        holds the increment, and a refetch exactly when the read came after
        the write-back. Both outcomes must be reached.
-     - planned
+     - passes
    * - ``ctr_update_cases``
      - meta
      - The counter update module against steps written by the Python model
@@ -218,13 +218,13 @@ their own, because they answer in a fixed order or check the requests.
        entries, 14 lines over both pages and a 15th that overflows, a line at
        the minor limit that would also find every entry taken, and random
        steps from random valid counter lines.
-     - planned
+     - passes
    * - ``ctr_update_props``
      - meta
      - The properties of ``rebase/prove`` as concurrent assertions, at four
        lines per page with two entries and at full size, over 60,000 random
        steps each.
-     - planned
+     - passes
    * - ``mac_basic``, ``mac_evict``, ``mac_errors``, ``mac_reset``,
        ``mac_inv``, ``mac_stream``
      - meta
@@ -352,7 +352,7 @@ their own, because they answer in a fixed order or check the requests.
        ``INIT_CMD.FAILED``, the mark raised once and no write. A command
        after a failed edge page runs normally, and after a reset a 9-page
        window is initialized whole with no edge request.
-     - planned
+     - passes
    * - ``reenc_clean``, ``reenc_stall``, ``reenc_tamper``,
        ``reenc_dn_retry``, ``reenc_read_fatal``, ``reenc_write_fatal``,
        ``reenc_lock``, ``reenc_hold``, ``reenc_reset``, ``reenc_lock_wait``,
@@ -369,7 +369,7 @@ their own, because they answer in a fixed order or check the requests.
      - A page re-encrypted after an entries-full overflow, whose old minors
        come from a counter line with all 14 entries taken and are all below
        127, then a page after a minor-limit overflow.
-     - planned
+     - passes
    * - ``wrappers``
      - lib
      - RAM wrappers, the clock gate and the synchronizer.
@@ -1054,7 +1054,7 @@ and must lock the engine.
      - The specification's counter update example, write by write, with the
        counter line compared in DRAM after a flush at each step.
      - none
-     - planned
+     - passes
    * - ``top_cc_flat_passes``
      - 130 whole-page write passes over one page, with a few lines of the
        other page of its counter line written first. The page stays flat
@@ -1063,14 +1063,14 @@ and must lock the engine.
        cause, exactly once, later passes write the lagging line first, and
        129 rebases are counted.
      - DR-40
-     - planned
+     - passes
    * - ``top_cc_hot_line``
      - One line written 200 times while the other lines of its page stay
        cold. Its entry's ``high`` reaches 63, and it overflows at minor 127,
        at its 128th write, as a 7-bit minor would. It ends at minor 72 with
        ``UNEVEN`` at 2.
      - DR-40
-     - planned
+     - passes
    * - ``top_cc_uneven_pages``
      - Both pages of one counter line uneven at once, and a rebase that frees
        an entry. Then 14 lines run two or more ahead across the two pages,
@@ -1078,7 +1078,7 @@ and must lock the engine.
        page keeps its entries and is served during the re-encryption, with a
        new entry, reads and a partial write, while ``REENC_BUSY`` is set.
      - DR-39
-     - planned
+     - passes
    * - ``top_cc_overflow_other_page``
      - Page 8 overflows while page 9, the other page of its counter line, has
        reads, full writes and partial writes of one ID in flight. Single
@@ -1087,7 +1087,7 @@ and must lock the engine.
        and ``REENC_BUSY`` must still be set after them, so page 9 was never
        answered busy.
      - none
-     - planned
+     - passes
    * - ``top_cc_init_edges``
      - A region of pages 5 to 10 whose edge lines hold dirty counters with
        entries on both pages, with traffic on pages 4 and 11. Page 4
@@ -1096,24 +1096,24 @@ and must lock the engine.
        entries, and the region reads zeros under the new key ID. A second
        command over pages 13 to 18 keeps the entries of pages 12 and 19.
      - DR-41
-     - planned
+     - passes
    * - ``top_cc_init_edge_retry``
      - Edge fetches that fail two and four times downstream are retried, the
        command ends with ``INIT_CMD.DONE``, and ``DN_ERRORS`` reads 6.
      - DR-41
-     - planned
+     - passes
    * - ``top_cc_init_edge_fatal``
      - An edge fetch that fails five times ends the command with
        ``INIT_CMD.FAILED`` and locks, with ``DN_FATAL`` logged at level 0
        with the counter-line address.
      - DR-41
-     - planned
+     - passes
    * - ``top_cc_init_edge_lock``
      - An edge line with a changed written bit in DRAM ends the command with
        ``INIT_CMD.FAILED`` and locks, with ``TREE_MAC`` logged at level 1
        with the counter-line address.
      - DR-41
-     - planned
+     - passes
    * - ``top_cc_init_odd_window``
      - A 13-page window, whose last counter line holds only page 12,
        initialized whole after a cold reset and after a warm reset without a
@@ -1121,51 +1121,51 @@ and must lock the engine.
        first. Nothing locks, ``entry[1]`` of the last line stays zero, and a
        region that ends on the last page has no edge page.
      - DR-38
-     - planned
+     - passes
    * - ``top_cc_init_major_above``
      - Two commands give majors 2 and 3, older pages overflow from major 1
        to 2, below the mark, and a third command gets major 4. An overflow to
        major 5 raises the mark, and a region with edge lines then gets 6.
      - DR-42
-     - planned
+     - passes
    * - ``top_cc_attack_replay``
      - A counter line replayed with a data line of its page and that line's
        MAC line.
      - none
-     - planned
+     - passes
    * - ``top_cc_attack_splice``
      - Two counter lines swapped in DRAM.
      - none
-     - planned
+     - passes
    * - ``top_cc_attack_ext_entry``
      - The ``high`` field of a used extension entry changed from 1 to 3 in
        DRAM.
      - none
-     - planned
+     - passes
    * - ``top_cc_attack_written_bit``
      - A written bit cleared in DRAM, which would roll its line back to
        minor 0.
      - none
-     - planned
+     - passes
    * - ``top_cc_random_uneven``
      - Random traffic in groups with at most one write per tested counter
        line in each group, on seeds 1 and 2. It reaches extension entries,
        rebases and both overflow causes, and the statistics are checked
        exactly.
      - DR-40
-     - planned
+     - passes
    * - ``top_cc_random_uneven_latency``
      - The same traffic with a random latency for every DRAM read and write,
        on seeds 1 and 2.
      - DR-40
-     - planned
+     - passes
    * - ``top_cc_storage``
      - A 1 MiB window initialized, written once in every page and flushed.
        Each of its 128 counter lines holds its image, and no other address of
        the counter region is read or written, so counters take 1/128 of the
        window (1/64 in release 1.0).
      - none
-     - planned
+     - passes
 
 Measured targets
 ~~~~~~~~~~~~~~~~
@@ -1196,11 +1196,11 @@ figure of each test before compressed counters.
      - Metadata bytes over data bytes for 1 MiB of sequential reads from cold
        caches, at most 16%.
      - 14.30%
-     - planned
+     - passes
    * - ``top_meta_traffic_write``
      - The same for writes, with the final flush, at most 30%.
      - 16.10%
-     - planned
+     - passes
    * - ``top_idle_gating``
      - The AES, GHASH, walker, initialization, re-encryption and tree-top
        clock-gate enables and every storage write enable after 16 idle
@@ -1261,7 +1261,7 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        completions of two IDs leave in allocation order per ID, and a read
        fetches only after every write allocated before it to its line has
        landed with its tag.
-     - 33 s
+     - 32 s
      - passes
    * - ``tracker/data``
      - abc bmc3, 16
@@ -1273,13 +1273,13 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
      - abc bmc3, 36
      - With stand-ins that always answer, a read and a write each leave
        within 32 cycles of allocation.
-     - 56 s
+     - 57 s
      - passes
    * - ``tracker/reach``
      - cover, 16
      - A protected and a passthrough read return written data, and a read
        completes ahead of an older open read of the other ID (step 9).
-     - 49 s
+     - 43 s
      - passes
    * - ``tracker/chain``
      - abc bmc3, 17
@@ -1287,13 +1287,13 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 27 s
+     - 23 s
      - passes
    * - ``tracker/chain_reach``
      - cover, 17
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 32 s
+     - 24 s
      - passes
    * - ``ctr_cache/counter``
      - abc bmc3, 26
@@ -1302,17 +1302,17 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        every line the new major with minor zero. An increment steps the
        minor by one from the last counter, an overflow bumps the major from
        the last one, an answer carries the major it started from, and a read
-       returns the last counter. Re-encryption gets
-       the next major, and the high-water mark covers an overflow's major
-       before its answer leaves.
-     - 48 s
+       returns the last counter. Re-encryption gets the next major, and the
+       high-water mark covers an overflow's major before its answer leaves,
+       though the first hand-off to re-encryption lies past the depth.
+     - 61 s
      - passes
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
-     - 68 s
+     - 201 s
      - passes
    * - ``hwm/rise``
      - k-induction, 2
@@ -1330,15 +1330,15 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        an overflow clears only its own page and leaves the other page and its
        entries alone, and a watched line is never given the same minor twice
        under one major.
-     - planned
-     - planned
+     - 9 s
+     - passes
    * - ``tracker/merge``
      - smtbmc yices, 20
      - With MAC answers that differ freely, a partial protected write is
        stored only after its old line passed its check, as the strobed new
        bytes over the old line, and a write whose old line failed answers
        SLVERR.
-     - 109 s
+     - 106 s
      - passes
    * - ``tracker/merge_reach``
      - cover, 20
@@ -1355,27 +1355,27 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        with the tag of the new line. Every pad and hash uses the key slot of
        the page's key ID. Nothing is written once an error is reported, and
        only tag errors are reported.
-     - 190 s
+     - 173 s
      - passes
    * - ``reenc/reach``
      - cover, 18
      - A failed check is reported (step 13), and the watched line is written
        (step 14) and its tag stored (step 17).
-     - 40 s
+     - 35 s
      - passes
    * - ``init/check``
-     - smtbmc yices, 32
+     - smtbmc yices, 23
      - The mark rises once per command, to the mark at the command plus one.
        Every write follows the rise and lies in the region: data lines, MAC
        lines and counter lines of its pages, each page entry holding the new
        major and the command's key ID with base and written bits 0, and tree
        nodes wholly inside it. Data pads use the new major with minor 0.
-     - 208 s
+     - 584 s
      - passes
    * - ``init/reach``
      - cover, 31
      - The mark is raised (step 9) and a counter line is written (step 30).
-     - 84 s
+     - 54 s
      - passes
 
 Depths
@@ -1404,8 +1404,12 @@ depths were chosen as follows.
   (``tracker/chain_reach``).
 * ``ctr_cache/counter`` runs to 26 cycles. A request that misses is first
   answered after about 22 cycles (fetch, verify walk, install and replay),
-  so the depth covers a fill, the answers that follow it, an overflow and its
-  hand-off to re-encryption. Eviction, write-back and a second fetch of the
+  so the depth covers a fill, the answers that follow it and an overflow.
+  With the update stage of counter lines, the first hand-off to
+  re-encryption comes at step 27, one past the depth, so the proof's
+  re-encryption checks (old major, key ID, the watched line's old minor, one
+  request per overflow) are only shown reachable by ``ctr_cache/reach``.
+  Depths 28 and 32 did not finish. Eviction, write-back and a second fetch of the
   watched counter line take longer and are checked only in simulation, by
   ``ume_ctr_cache_props``. A copy of the counter cache with its increment
   forward path removed, so that two close increments read the same stale
@@ -1429,12 +1433,14 @@ depths were chosen as follows.
   counters. A whole page takes about 1,000 cycles in the unit test, so the
   end of a page and the claim that every other line is written are checked
   only in simulation (``a_done_all_lines``).
-* ``init/check`` runs to 32 cycles (steps 0 to 31). A command first raises
-  the mark at step 9 and writes its first counter line at step 30
-  (``init/reach``), after the drain, the drops and 19 cycles that clear the
-  on-chip nodes. The proof covers the mark and the first counter line of
-  any region of a 16-page window, which is all that the solver reaches
-  within the time limit. Data lines, MAC lines and nodes are first written
+* ``init/check`` runs to 23 cycles (steps 0 to 22). A command first raises
+  the mark at step 9, sends an edge request at step 11 and writes its first
+  counter line at step 21 (``init/reach``), after the drain, the drops, the
+  edge pages and 9 cycles that clear the on-chip nodes. The proof covers the
+  mark, the edge requests and failures and the first counter line of any
+  region of a window of 15 or 16 pages, which is all that the solver reaches
+  within the time limit. Release 1.0 ran it to 32 cycles, and depths 32 and
+  24 now run past that limit. Data lines, MAC lines and nodes are first written
   after about 55 cycles and are checked in simulation only
   (``a_data_in_region``, ``a_mac_in_region``, ``a_node_in_region``).
 

@@ -1018,9 +1018,13 @@ module tb_front_end;
     int unsigned refusals_before = early_write_refusals;
     $display("[%0d] early write of the region held in the front end", cycle);
     wr_alloc_block = 1'b1;
+
+    // Offer the read only once the write is accepted, because a read accepted
+    // first is older and may allocate ahead of it
     queue_burst(1'b1, 6'd30, prot_addr(5, 128), 8'd3, 3'd5, INCR);
+    while (aw_todo.size() != 0) @(posedge clk);
     queue_burst(1'b0, 6'd31, prot_addr(5, 128), 8'd1, 3'd5, INCR);
-    while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
+    while (ar_todo.size() != 0) @(posedge clk);
     reads_before = rd_allocs;
     repeat (8) @(posedge clk);
     if (rd_allocs != reads_before) begin

@@ -39,9 +39,9 @@ as expected" selects the rule before the fix and shows the failing case. Rows FV
 every test, with the results of the last ``make formal``.
 
 Rows DR-38 to DR-42 and FV-10, and the parts of other FV rows that changed
-with compressed counters, give the results of the runs with which each unit's
-change landed. A result marked planned is that of the first full run of tests,
-proofs and models with compressed counters, which is still to come.
+with compressed counters, give the results of the ``.ci/run`` of commit
+f68a61c, the first full run of tests and proofs with compressed counters, and
+of the protocol model runs of ``make model`` on the final models.
 
 .. list-table::
    :header-rows: 1
@@ -542,14 +542,14 @@ proofs and models with compressed counters, which is still to come.
        the window is streamed whole with that page's entry zero, so a command
        issued while no tree is valid never sends an edge page. A counter line
        is inside the window when its first page is.
-     - * ``top_cc_init_odd_window``, result planned. A 13-page window is
+     - * ``top_cc_init_odd_window`` passes. A 13-page window is
          initialized whole after a cold reset and after a warm reset without
          a granted quiesce, each time with its last counter line corrupted
          in DRAM first. Nothing locks, ``entry[1]`` of the last line stays
          zero, and a region that ends on the last page has no edge page.
        * ``init`` with a 9-page window, ``init_large`` and ``init_partial``
          with a 65-page window, and ``init_edge`` with the 9-page window
-         after a reset, result planned. Each fails if a whole-window command
+         after a reset pass. Each fails if a whole-window command
          sends an edge page.
    * - DR-39
      - A dense extension owned by one page makes the other page thrash. Page
@@ -563,7 +563,7 @@ proofs and models with compressed counters, which is still to come.
        pages. A line needs an entry only while it runs two or more writes
        ahead of its page's base, so both pages can be uneven at once, and
        only a 15th such line overflows early, by the entries-full cause.
-     - * ``top_cc_uneven_pages``, result planned. Both pages of one counter
+     - * ``top_cc_uneven_pages`` passes. Both pages of one counter
          line take entries and a rebase frees one. Then 14 lines run two or
          more ahead across the two pages, and the 15th overflows its page by
          the entries-full cause. The other page keeps its entries and is
@@ -571,7 +571,7 @@ proofs and models with compressed counters, which is still to come.
          partial write.
        * ``ctr_format`` passes. It fills the extension from both pages
          before a 15th line overflows its page.
-       * ``ctr_update_cases``, result planned. It checks the counter update
+       * ``ctr_update_cases`` passes. It checks the counter update
          against the Python model ``dv/gen/gen_ctr_update_cases.py``,
          including 14 lines over both pages and a 15th that overflows.
    * - DR-40
@@ -591,10 +591,15 @@ proofs and models with compressed counters, which is still to come.
          both pages of a line, from a hit and from a miss. The other
          ``ctr_*`` unit tests pass with the split stage.
        * ``top_cc_flat_passes``, ``top_cc_hot_line`` and
-         ``top_cc_random_uneven`` on seeds 1 and 2, result planned. Each
+         ``top_cc_random_uneven`` on seeds 1 and 2 pass. Each
          checks that no rebase is missed and the counter statistics exactly.
        * The pipeline protocol model with the split update stage and its
-         bypass, result planned.
+         bypass (``pipeline_split``), MODEL_SPLIT. It found three faults in
+         the split stage as first modelled (an MSHR freed under a joining
+         request, a hit behind a fill in the execute stage, two misses on one
+         line), which the unit tests ``ctr_split_join``,
+         ``ctr_split_hit_fill`` and ``ctr_split_two_misses`` check in the
+         design. They pass.
    * - DR-41
      - A failed edge fetch leaves a page behind its counters. The
        initialization stream zero-fills edge page 5 under the new major, and
@@ -609,18 +614,18 @@ proofs and models with compressed counters, which is still to come.
        ``INIT_CMD.FAILED``. The drain before the stream includes the
        re-encryption of a region page, so the edge page is never answered
        busy.
-     - * ``top_cc_init_edge_retry``, result planned. Edge fetches fail two
+     - * ``top_cc_init_edge_retry`` passes. Edge fetches fail two
          and four times, are retried and the command ends with
          ``INIT_CMD.DONE``.
-       * ``top_cc_init_edge_fatal``, result planned. An edge fetch that fails
+       * ``top_cc_init_edge_fatal`` passes. An edge fetch that fails
          five times ends the command with ``INIT_CMD.FAILED``, locks and logs
          ``DN_FATAL`` with the counter-line address.
-       * ``top_cc_init_edge_lock``, result planned. An edge line with a
+       * ``top_cc_init_edge_lock`` passes. An edge line with a
          changed written bit ends the command with ``INIT_CMD.FAILED``,
          locks and logs ``TREE_MAC`` at level 1.
        * ``ctr_edge`` passes, with edge lines cached, missed, retried, spent
          and failing their check, beside a page under re-encryption.
-       * ``init_edge``, result planned. No data line of an edge page may be
+       * ``init_edge`` passes. No data line of an edge page may be
          written before its edge answer, and a failed edge page or a lock
          while one waits ends the command with no write.
    * - DR-42
@@ -631,7 +636,7 @@ proofs and models with compressed counters, which is still to come.
      - major
      - Every bump raises the mark to the new major only where that is
        higher, as every initialization does.
-     - * ``top_cc_init_major_above``, result planned. Two commands give
+     - * ``top_cc_init_major_above`` passes. Two commands give
          majors 2 and 3, old pages overflow to major 2, and a
          re-initialization gets 4. An overflow to 5 then raises the mark,
          and a region with an edge page gets 6.
@@ -680,7 +685,7 @@ proofs and models with compressed counters, which is still to come.
      - * Proofs ``ctr_cache/counter``, ``hwm/rise`` and ``tracker/chain`` in
          ``make formal``. ``hwm/rise`` asserts that the mark is the highest
          of the held mark and every major raised to it, and passes.
-       * Proof ``rebase/prove`` (FV-10), result planned.
+       * Proof ``rebase/prove`` (FV-10) passes.
        * ``a_iv_from_counter``, ``a_hwm_covers``, ``a_hwm_rises``, and the
          ``a_pad_counter`` assertions of re-encryption and initialization
          run in every test.
@@ -762,11 +767,11 @@ proofs and models with compressed counters, which is still to come.
        minor limit or when the line needs an entry and none is free, by the
        rules of the specification's counter updates.
      - * Proof ``rebase/prove`` in ``make formal``, by induction at one
-         counter line with four lines per page and two extension entries,
-         result planned. Every counter line reached from reset keeps the
+         counter line with four lines per page and two extension entries.
+         Passes (9 s). Every counter line reached from reset keeps the
          format's rules, an increment steps its line's minor by one or
          overflows, a rebase changes no minor, an overflow clears only its
          own page, and a watched line is never given the same minor twice
          under one major.
        * ``ctr_update_props`` runs the same checks as concurrent assertions
-         at that size and at full size under random steps, result planned.
+         at that size and at full size under random steps, and passes.

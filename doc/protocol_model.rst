@@ -38,6 +38,14 @@ compressed``) or several at once (``make -C dv/model -j3 -k``).
 and logs go to ``$(BUILD)/model`` (``build/model`` by default). Rumur comes
 from the Debian package ``rumur``, and ``make model`` is not part of CI.
 
+On the final models every configuration was run once more from a clean
+clone, while a CI run shared the machine: ``make model THREADS=2`` passed the
+17 configurations that must pass, one after the other, and
+``make -C dv/model variants -j3 -k THREADS=1`` saw all 32 earlier-rule
+variants fail with their expected messages. Every state count matched the
+table below. Times differ with the load, for example 103 s for ``tree``,
+223 s for ``reenc_long`` and 204 s for ``pipeline_split`` in that run.
+
 The configurations in the first table must pass. They run with four threads
 unless ``THREADS`` sets another count. The figures below were measured with
 ``THREADS=1`` and three configurations at a time (``make -j3 -k``), except

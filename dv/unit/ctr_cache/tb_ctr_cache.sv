@@ -1562,20 +1562,24 @@ module tb_ctr_env #(
     int answers_before;
     index = ctr_idx_t'(8);
     page = page_of(index, 1'b0);
-    for (int delay = 0; delay <= 80; delay++) begin
-      fresh_line(index);
-      answers_before = answered;
-      send_taken(page, delay % LINES_PER_PAGE, CTR_OP_READ, tag);
-      repeat (delay) @(posedge clk);
-      send_taken(page, delay % LINES_PER_PAGE, CTR_OP_READ, tag);
-      probe_tag = tag;
-      drain("split join");
-      probe_tag = -1;
-      if (answered != answers_before + 2)
-        fail($sformatf("split join, delay %0d: %0d answers for 2 reads", delay, answered - answers_before));
-      if (fetches[index] != 1)
-        fail($sformatf("split join, delay %0d: line %0h fetched %0d times", delay, index,
-                       fetches[index]));
+
+    // Sweep again while a meeting is still missing, because the memory latency is random
+    for (int round = 0; round < 8 && (round == 0 || cov_merge == 0 || cov_hit_behind == 0); round++) begin
+      for (int delay = 0; delay <= 80; delay++) begin
+        fresh_line(index);
+        answers_before = answered;
+        send_taken(page, delay % LINES_PER_PAGE, CTR_OP_READ, tag);
+        repeat (delay) @(posedge clk);
+        send_taken(page, delay % LINES_PER_PAGE, CTR_OP_READ, tag);
+        probe_tag = tag;
+        drain("split join");
+        probe_tag = -1;
+        if (answered != answers_before + 2)
+          fail($sformatf("split join, delay %0d: %0d answers for 2 reads", delay, answered - answers_before));
+        if (fetches[index] != 1)
+          fail($sformatf("split join, delay %0d: line %0h fetched %0d times", delay, index,
+                         fetches[index]));
+      end
     end
     $display("%s: split join, second read joined %0d times (%0d as the last waiter left), hit behind the first %0d times, after it %0d times",
              NAME, cov_merge, cov_join_release, cov_hit_behind, cov_hit_after);

@@ -61,13 +61,14 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone of commit dc0872b. It
-passed all 258 runs of tests and seeds, and ``dv/known_issues.txt`` lists no
-test. A test passes only
-when it passes on every seed. That run predates compressed counters, so the
-rows of tests changed with them describe the changed test and give the result
-of its earlier form. A test marked planned does not exist yet, or it came
-with compressed counters and has not been part of a full run yet.
+committed design, run by ``.ci/run`` from a clean clone of commit f68a61c,
+whose RTL is that of the committed design. It passed all 295 runs of tests
+and seeds, and ``dv/known_issues.txt`` lists no test. A test passes only when
+it passes on every seed. The three split-stage tests of the counter cache
+(``ctr_split_join``, ``ctr_split_two_misses``, ``ctr_split_hit_fill``) came
+later and passed in a run of the counter cache's unit tests alone, in the
+simulator and in the coverage build. A test marked planned does not exist
+yet.
 
 Unit tests
 ----------
@@ -1903,23 +1904,23 @@ one retry.
      - hit
    * - ``cp_ctr_uneven``
      - A page in the flat format takes its first extension entry.
-     - planned
+     - hit
    * - ``cp_ctr_flat_rebase``
      - A rebase frees the last extension entry of a page, so that it returns
        to the flat format.
-     - planned
+     - hit
    * - ``cp_ctr_overflow_cause``
      - A page overflows by the minor-limit cause, and a page overflows by the
        entries-full cause.
-     - planned
+     - hit
    * - ``cp_ctr_entries_full``
      - An increment is applied while all 14 extension entries of its counter
        line are used.
-     - planned
+     - hit
    * - ``cp_init_edge``
      - Initialization sends an edge page to the counter cache, the rewrite is
        done, and an edge fetch fails.
-     - planned
+     - hit
 
 The missed cover points are listed in ``dv/cov/known_issues.txt`` with their
 reasons, so ``make coverage`` reports them without failing. An update that
@@ -1935,9 +1936,17 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone of commit dc0872b on 8 cores.
-It took 946 s and ran every test and seed. All 258 passed, and every cover
-point outside ``dv/cov/known_issues.txt`` was hit. The unit ``top`` holds
+a clean clone of commit f68a61c on 8 cores shared with other jobs. It took
+1,658 s and ran every test and seed then in the suite. Every cover point
+outside ``dv/cov/known_issues.txt`` was hit, but three of the 295 runs failed,
+so the target failed. ``front_end`` on seed 3 offered its region read before
+its write had been accepted, which the testbench now prevents, and
+``top_ctr_refetch_races_update_walk`` and
+``top_node_refetch_races_update_walk`` ran past the 900 s limit of one run.
+Their figures are not in the table. After the testbench fix, ``front_end``
+passed on its three seeds in the coverage build, and the two scenarios passed
+there in 499 s and 489 s with nothing else running beside them. CI now gives a
+coverage run 2,400 s. The unit ``top`` holds
 ``ume_top`` and ``rtl/top``.
 The per-module figures are in the output of ``make coverage``.
 
@@ -1958,14 +1967,14 @@ The per-module figures are in the output of ``make coverage``.
      - 1159 of 1167, 99.3%
      - 432 of 434, 99.5%
    * - init
-     - 721 of 722, 99.9%
-     - 308 of 310, 99.4%
+     - 741 of 742, 99.9%
+     - 330 of 332, 99.4%
    * - lib
      - 28 of 28, 100%
      - 16 of 16, 100%
    * - meta
-     - 1093 of 1102, 99.2%
-     - 411 of 412, 99.8%
+     - 1301 of 1315, 98.9%
+     - 465 of 470, 98.9%
    * - reenc
      - 339 of 340, 99.7%
      - 143 of 144, 99.3%
@@ -1973,14 +1982,14 @@ The per-module figures are in the output of ``make coverage``.
      - 268 of 269, 99.6%
      - 89 of 92, 96.7%
    * - top
-     - 97 of 97, 100%
+     - 100 of 100, 100%
      - 42 of 42, 100%
    * - tree
-     - 1230 of 1289, 95.4%
-     - 353 of 360, 98.1%
+     - 1229 of 1288, 95.4%
+     - 351 of 358, 98.0%
    * - Total
-     - 5488 of 5567, 98.6%
-     - 2056 of 2072, 99.2%
+     - 5718 of 5802, 98.6%
+     - 2130 of 2150, 99.1%
 
 Runs outside the tests
 ----------------------

@@ -1946,7 +1946,10 @@ its write had been accepted, which the testbench now prevents, and
 Their figures are not in the table. After the testbench fix, ``front_end``
 passed on its three seeds in the coverage build, and the two scenarios passed
 there in 499 s and 489 s with nothing else running beside them. CI now gives a
-coverage run 2,400 s. The unit ``top`` holds
+coverage run 2,400 s. A second ``.ci/run`` from a clean clone of commit
+32b1b07, with the same RTL, the fixes and the three split-stage tests, passed
+``make coverage`` in 1,474 s with all 304 runs, the same figures as the table
+and every cover point outside ``dv/cov/known_issues.txt`` hit. The unit ``top`` holds
 ``ume_top`` and ``rtl/top``.
 The per-module figures are in the output of ``make coverage``.
 

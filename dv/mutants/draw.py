@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults for a unit and append them to mutants.tsv.
 
-Usage: draw.py UNIT TESTS COUNT [SEED]
+Usage: draw.py UNIT TESTS COUNT [SEED] [--since REV]
 
 TESTS is one test name or a comma-separated list; a mutant is killed when
-any of them fails.
+any of them fails. With --since, only the lines that changed since REV are
+candidates, so that a later draw lands on the lines a feature changed.
 
 Candidate lines of the unit's RTL (rtl/<unit>/*.sv, assertions and
 declarations left out) are split into control and data lines, shuf picks
@@ -47,8 +48,33 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|loc
                   r"else\s*begin\s*$|always|initial|for\s*\()|\$(error|fatal|display)|\|->|\|=>")
 
 
-def candidates(unit):
+def changed_lines(unit, since):
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", os.path.join("rtl", unit)],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and path:
+            first, count = int(hunk.group(1)), int(hunk.group(2) or "1")
+            lines.update((path, number) for number in range(first, first + count))
+    return lines
+
+
+def taken_lines():
+    if not os.path.exists(TABLE):
+        return set()
+    with open(TABLE) as handle:
+        rows = [line.split("\t") for line in handle.read().splitlines()[1:] if line]
+    return {(row[2], int(row[3])) for row in rows}
+
+
+def candidates(unit, since=None):
     folder = os.path.join(ROOT, "rtl", unit)
+    changed = changed_lines(unit, since) if since else None
+    taken = taken_lines()
     rows = []
     for name in sorted(os.listdir(folder)):
         if not name.endswith(".sv"):
@@ -60,6 +86,8 @@ def candidates(unit):
                 if re.search(r"\bassert\b|\bproperty\b", text):
                     in_assertions = True
                 if in_assertions or SKIP.search(text) or not text.strip():
+                    continue
+                if (path, number) in taken or (changed is not None and (path, number) not in changed):
                     continue
                 code = text.split("//")[0]
                 for pattern, _ in OPERATORS:
@@ -94,9 +122,15 @@ def shuf(lines, count, seed):
 
 
 def main():
-    unit, test, count = sys.argv[1], sys.argv[2], int(sys.argv[3])
-    seed = sys.argv[4] if len(sys.argv) > 4 else unit
-    rows = candidates(unit)
+    args = sys.argv[1:]
+    since = None
+    if "--since" in args:
+        at = args.index("--since")
+        since = args[at + 1]
+        del args[at:at + 2]
+    unit, test, count = args[0], args[1], int(args[2])
+    seed = args[3] if len(args) > 3 else unit
+    rows = candidates(unit, since)
     keys = {f"{path}:{number}": (path, number, kind, code) for path, number, kind, code in rows}
     control = [k for k, v in keys.items() if v[2] == "control"]
     data = [k for k, v in keys.items() if v[2] == "data"]

@@ -18,6 +18,7 @@ broken=0
 while IFS=$'\t' read -r id unit file line kind old new test; do
   [ "$id" = id ] && continue
   [ -n "$id" ] || continue
+  if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then continue; fi
   copy=$build/$id
   rm -rf "$copy"
   mkdir -p "$copy"

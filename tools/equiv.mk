@@ -6,6 +6,9 @@ EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQUIV_HINTS ?= $(firstword $(wildcard $(BUILD)/synth/$(EQUIV_TOP)/stages $(BUILD)/synth/$(EQUIV_TOP)/hints))
 EQUIV_WORK = $(CURDIR)/$(BUILD)/equiv/$(EQUIV_TOP)
 EQUIV_BUDGET ?= 3600
+# Resets held low at the start of the proof, for example "i_rst_n i_warm_rst_n"
+EQUIV_RESETS ?=
+EQUIV_RESET_CYCLES ?= 2
 EQUIV_LIBS = $(SYNTH_UNIT_LIBS)
 
 # Units whose reference holds no unknown value; gatesyn ref finding one fails
@@ -44,6 +47,9 @@ equiv:
 	    echo "log_file: 'eqcheck.log'"; \
 	    echo "threads: $(JOBS)"; \
 	    echo "budget_wall_s: $(EQUIV_BUDGET)"; \
+	    if [ -n "$(strip $(EQUIV_RESETS))" ]; then \
+	      echo "reset: {$$(printf '%s: 0, ' $(EQUIV_RESETS) | sed 's/, $$//')}"; \
+	      echo "reset_cycles: $(EQUIV_RESET_CYCLES)"; fi; \
 	    if [ -d $(EQUIV_WORK)/in/hints ]; then echo "hints: ['in/hints']"; fi; \
 	    if grep -q -s 'clock_gates: as_enables' $(EQUIV_WORK)/in/hints/hints.lec; then \
 	      echo "clock_gates: as_enables"; fi; \

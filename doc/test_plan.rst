@@ -1693,10 +1693,21 @@ so these four rows left the table with their lines, together with the waiver
 of M12. ``draw.py`` then added M31 and M32 in the register block and M33 and
 M34 in meta. The line of M18 left with the AES round rewrite and that of M24
 with the tracker's counter request queue, so both rows and the waiver of M24
-left the table, and ``draw.py`` added M35 in crypto and M36 in front. The last
-full run, by ``.ci/run``, took all 30 rows: 29 mutants were killed, and M32
-survived and is waived. M32 is equivalent (its cast keeps every bit of a
-register that is already that narrow).
+left the table, and ``draw.py`` added M35 in crypto and M36 in front.
+
+Compressed counters added 12 rows, M37 to M48, drawn by ``draw.py --since
+d9f42c3`` over the lines changed since release 1.0: six in meta (counter-line
+update, execute stage, fill and MAC cache), three in the initialization
+engine, two in the walker's slot table and one in the re-encryption engine,
+six of them in control logic. The tree top's changed lines hold no line that
+an operator of the fixed list fits. A first run of the 12 new rows alone
+(``MUTANT_IDS``) killed 11. M41 survived: it ties high the execute stage's
+``i_rec_hit`` in the MAC cache, whose stage is built without the counter
+branch that reads it. ``dv/mutants/equiv_m41.ys`` proves by induction that
+the stage at the MAC cache's parameters is the same with the input tied low
+or high, so M41 is waived as equivalent. M32 is equivalent too (its cast keeps
+every bit of a register that is already that narrow). These two are the only
+waivers of the 42 rows.
 
 .. list-table::
    :header-rows: 1
@@ -1715,9 +1726,17 @@ register that is already that narrow).
      - M10, M11, M13, M33, M34
      - ``ctr_evict``, ``ctr_basic``, ``ctr_errors``
      - all killed
+   * - meta (counter lines)
+     - M37 to M42
+     - ``ctr_update_cases``, ``ctr_basic``, ``ctr_edge``
+     - M41 waived, the others killed
    * - tree
      - M27 to M30
      - ``walker``
+     - all killed
+   * - tree (counter lines)
+     - M46, M47
+     - ``walker_small``, ``walker``
      - all killed
    * - front
      - M22, M23, M25, M26, M36
@@ -1727,6 +1746,10 @@ register that is already that narrow).
      - M20, M21
      - ``reenc_clean``, ``reenc_mac_error_next``
      - all killed
+   * - reenc (counter lines)
+     - M48
+     - ``reenc_clean``
+     - killed
    * - dn
      - M01 to M03
      - ``dn_arbiter``
@@ -1738,6 +1761,10 @@ register that is already that narrow).
    * - init
      - M07 to M09
      - ``init``
+     - all killed
+   * - init (counter lines)
+     - M43 to M45
+     - ``init_edge``, ``init``
      - all killed
 
 Coverage and cover points

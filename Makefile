@@ -18,7 +18,12 @@ RTL_SRCS := $(shell expand() { while read -r word path; do if [ "$$word" = -f ];
 UNIT_TOPS := $(filter-out ume_clock_gate,$(shell sed -n 's/^module \(ume_[a-z0-9_]*\).*/\1/p' $(filter-out rtl/ume_pkg.sv,$(RTL_SRCS))))
 CASE_GENS := $(wildcard dv/gen/*.py)
 
-.PHONY: all lint test elab cases model mutants formal synth pnr clean
+# Check the top level first, because it takes longest
+CHECK_TOPS := $(filter ume_top,$(UNIT_TOPS)) $(filter-out ume_top,$(UNIT_TOPS))
+UNIT_LINTS := $(addprefix lint-,$(CHECK_TOPS))
+UNIT_ELABS := $(addprefix elab-,$(CHECK_TOPS))
+
+.PHONY: all lint test elab cases model mutants formal synth pnr clean $(UNIT_LINTS) $(UNIT_ELABS)
 
 all: lint test elab
 
@@ -27,28 +32,32 @@ cases:
 	@for gen in $(CASE_GENS); do echo "cases: $$gen"; $(PYTHON) $$gen || exit 1; done
 	@echo "cases: rtl/crypto/gen_aes_mix_pkg.py"; $(PYTHON) rtl/crypto/gen_aes_mix_pkg.py
 
-# Verilator -Wall and slang on every module as top
+# Verilator -Wall and slang on every module as top, JOBS modules at a time
 lint:
 	@mkdir -p $(BUILD)/lint
-	@fail=0; for top in $(UNIT_TOPS); do \
-	  echo "lint: $$top"; \
-	  verilator --lint-only -Wall --timing -Wno-fatal --top-module $$top rtl/lint/waivers.vlt \
-	    -f $(RTL_F) -f $(MODELS_F) > $(BUILD)/lint/$$top.verilator.log 2>&1; \
-	  if grep -q '%\(Warning\|Error\)' $(BUILD)/lint/$$top.verilator.log; then \
-	    cat $(BUILD)/lint/$$top.verilator.log; fail=1; fi; \
-	  slang --quiet --top $$top -f $(RTL_F) -f $(MODELS_F) > $(BUILD)/lint/$$top.slang.log 2>&1 \
-	    || { cat $(BUILD)/lint/$$top.slang.log; fail=1; }; \
-	done; exit $$fail
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(UNIT_LINTS)
+
+$(UNIT_LINTS): lint-%:
+	@echo "lint: $*"
+	@fail=0; \
+	verilator --lint-only -Wall --timing -Wno-fatal --top-module $* rtl/lint/waivers.vlt \
+	  -f $(RTL_F) -f $(MODELS_F) > $(BUILD)/lint/$*.verilator.log 2>&1; \
+	if grep -q '%\(Warning\|Error\)' $(BUILD)/lint/$*.verilator.log; then \
+	  cat $(BUILD)/lint/$*.verilator.log; fail=1; fi; \
+	slang --quiet --top $* -f $(RTL_F) -f $(MODELS_F) > $(BUILD)/lint/$*.slang.log 2>&1 \
+	  || { cat $(BUILD)/lint/$*.slang.log; fail=1; }; \
+	exit $$fail
 
 # Synthesis reader: no latch, loop, undriven or multiply driven net
 elab:
 	@mkdir -p $(BUILD)/elab
-	@fail=0; for top in $(UNIT_TOPS); do \
-	  echo "elab: $$top"; \
-	  $(ELAB) --top $$top $(ELAB_FLAGS) --ours rtl/models/fakeram7_256x256.sv \
-	    --ours rtl/models/fakeram7_64x256.sv --ours rtl/models/fakeregfile_64x64.sv \
-	    $(RTL_SRCS) > $(BUILD)/elab/$$top.log 2>&1 || { cat $(BUILD)/elab/$$top.log; fail=1; }; \
-	done; exit $$fail
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(UNIT_ELABS)
+
+$(UNIT_ELABS): elab-%:
+	@echo "elab: $*"
+	@$(ELAB) --top $* $(ELAB_FLAGS) --ours rtl/models/fakeram7_256x256.sv \
+	  --ours rtl/models/fakeram7_64x256.sv --ours rtl/models/fakeregfile_64x64.sv \
+	  $(RTL_SRCS) > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 
 # Unit and top-level tests in the simulator
 test: cases
@@ -61,7 +70,8 @@ coverage: cases
 
 # Deliberate one-line faults applied to copies of the RTL
 mutants:
-	@SIM="$(SIM) $(SIM_FLAGS)" SIM_ELAB="$(SIM_ELAB)" BUILD=$(CURDIR)/$(BUILD)/mutants dv/mutants/run.sh
+	@SIM="$(SIM) $(SIM_FLAGS)" SIM_ELAB="$(SIM_ELAB)" BUILD=$(CURDIR)/$(BUILD)/mutants JOBS=$(JOBS) \
+	  dv/mutants/run.sh
 
 model:
 	@$(MAKE) -C dv/model

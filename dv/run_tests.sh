@@ -9,18 +9,30 @@ filter=${1:-}
 limit=${TEST_TIMEOUT:-900}
 mkdir -p "$build"
 
+# Rank the top-level tests first, and the refetch races and random scenarios
+# ahead of them, so that no long run is left to start last
+rank() {
+  case "$1:$2" in
+    dv/top/*:*refetch_race*) echo 0 ;;
+    dv/top/*:*random*) echo 1 ;;
+    dv/top/*) echo 2 ;;
+    *) echo 3 ;;
+  esac
+}
+
 known=dv/known_issues.txt
 runs=$build/runs.txt
-: > "$runs"
+: > "$runs.ranked"
 while read -r list; do
   while read -r name top flist seeds; do
     case "$name" in ''|'#'*) continue ;; esac
     if [ -n "$filter" ] && [[ "$name" != $filter ]]; then continue; fi
     for seed in $seeds; do
-      echo "$name $top $flist $seed" >> "$runs"
+      echo "$(rank "$list" "$name") $name $top $flist $seed" >> "$runs.ranked"
     done
   done < "$list"
 done < <(find dv -name tests.txt | sort)
+sort -s -n -k 1,1 "$runs.ranked" | cut -d ' ' -f 2- > "$runs"
 
 total=$(wc -l < "$runs")
 if [ "$total" -eq 0 ]; then

@@ -4,6 +4,8 @@
 import concurrent.futures
 import fnmatch
 import hashlib
+import heapq
+import itertools
 import os
 import re
 import shutil
@@ -115,6 +117,16 @@ def known_issues():
     return known
 
 
+# Rank the top-level tests first, and the refetch races and random scenarios
+# ahead of them, as the test target does
+def rank(tests, name):
+    if tests.parent.name != "top":
+        return 3
+    if "refetch_race" in name:
+        return 0
+    return 1 if "random" in name else 2
+
+
 # Read every run of dv/**/tests.txt, as the test target does
 def collect_runs():
     known = known_issues()
@@ -134,7 +146,7 @@ def collect_runs():
             for seed in seeds:
                 runs.append(dict(name=name, top=top, seed=seed, key=key, sources=sources,
                                  defines=sorted(set(defines)), plusargs=plusargs,
-                                 known=name in known))
+                                 known=name in known, rank=rank(tests, name)))
     return runs
 
 
@@ -341,11 +353,24 @@ def main():
     run_pool = concurrent.futures.ThreadPoolExecutor(JOBS)
     run_futures = []
 
+    # Each free job takes the best-ranked waiting run, so that the top-level
+    # runs overtake unit runs that were queued while the top level was built
+    waiting = []
+    sequence = itertools.count()
+    queue_lock = threading.Lock()
+
+    def run_next():
+        with queue_lock:
+            _, _, run, binary = heapq.heappop(waiting)
+        return run_one(run, binary)
+
     def build_and_queue(key, jobs, runtime=()):
         binary = build(key, groups[key][0], jobs, vlt, runtime)
         if binary:
             for run in groups[key]:
-                run_futures.append(run_pool.submit(run_one, run, binary))
+                with queue_lock:
+                    heapq.heappush(waiting, (run["rank"], next(sequence), run, binary))
+                run_futures.append(run_pool.submit(run_next))
 
     with concurrent.futures.ThreadPoolExecutor(JOBS) as build_pool:
         build_pool.submit(build_and_queue, order[0], JOBS)

@@ -3,29 +3,17 @@
 # These are deliberate test bugs; the product RTL is never changed.
 # A mutant is killed when its test fails; one that does not build is reported
 # for removal from the table, and a survivor fails the run unless waivers.txt
-# names it with a reason.
+# names it with a reason. Rows run JOBS at a time, each in its own copy.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build/mutants}
+jobs=${JOBS:-2}
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.txt
 mkdir -p "$build"
 
-killed=0
-survived=0
-waived=0
-broken=0
-while IFS=$'\t' read -r id unit file line kind old new test; do
-  [ "$id" = id ] && continue
-  [ -n "$id" ] || continue
-  if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then continue; fi
-  copy=$build/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$copy/"
-
-  # Swap exactly the recorded text on the recorded line
-  if ! OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
+# Swap exactly the recorded text on the recorded line
+swap=$(cat <<'PY'
 import os, sys
 path = sys.argv[1]
 lines = open(path).read().split("\n")
@@ -37,21 +25,31 @@ indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  then
+)
+
+mutate_one() {
+  local id=$1 unit file line kind old new test
+  IFS=$'\t' read -r _ unit file line kind old new test \
+    < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  local copy=$build/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$copy/"
+
+  # Apply the row
+  if ! OLD="$old" NEW="$new" LINE="$line" python3 -c "$swap" "$copy/$file"; then
     echo "GONE $id $file:$line no longer holds its text; remove the row"
-    broken=$((broken + 1))
-    continue
+    return
   fi
 
   # Build against the first test, then run each named test until one fails
-  first=${test%%,*}
+  local first=${test%%,*} top flist seeds seed name rc
   read -r _ top flist _ < <(grep -h "^$first " $(find "$copy/dv" -name tests.txt))
   if ! (cd "$copy" && $SIM_ELAB -f "$flist" --top "$top" > "$copy/elab.log" 2>&1); then
     echo "NOBUILD $id $file:$line does not build; remove the row"
-    broken=$((broken + 1))
-    continue
+    return
   fi
-  verdict=survived
+  local verdict=survived
   for name in ${test//,/ }; do
     read -r _ top flist seeds < <(grep -h "^$name " $(find "$copy/dv" -name tests.txt))
     seed=${seeds%% *}
@@ -67,15 +65,55 @@ PY
   done
   if [ "$verdict" != survived ]; then
     echo "KILLED $id $unit $file:$line $verdict"
-    killed=$((killed + 1))
   elif [ -f "$waivers" ] && grep -q "^$id[[:space:]]" "$waivers"; then
     echo "WAIVED $id $unit $file:$line: $(grep "^$id[[:space:]]" "$waivers" | cut -f2-)"
-    waived=$((waived + 1))
   else
     echo "SURVIVED $id $unit $file:$line '$old' -> '$new' under $test"
-    survived=$((survived + 1))
   fi
+}
+
+# Run one row and print its lines together once it ends
+run_row() {
+  local id=$1
+  mutate_one "$id" > "$build/$id.verdict" 2>&1
+  cat "$build/$id.verdict"
+}
+export -f mutate_one run_row
+export root build table waivers swap
+
+# Select the rows
+ids=()
+while IFS=$'\t' read -r id _; do
+  [ "$id" = id ] && continue
+  [ -n "$id" ] || continue
+  if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then continue; fi
+  rm -f "$build/$id.verdict"
+  ids+=("$id")
 done < "$table"
+echo "mutants: running ${#ids[@]} rows on $jobs jobs"
+
+if [ "${#ids[@]}" -gt 0 ]; then
+  printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 bash -c 'run_row "$1"' _
+fi
+
+# Count the verdicts
+killed=0
+survived=0
+waived=0
+broken=0
+missing=0
+for id in "${ids[@]}"; do
+  case $(grep -v '^TIMEOUT ' "$build/$id.verdict" 2>/dev/null | tail -n 1 | cut -d ' ' -f 1) in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED) survived=$((survived + 1)) ;;
+    WAIVED) waived=$((waived + 1)) ;;
+    GONE|NOBUILD) broken=$((broken + 1)) ;;
+    *)
+      echo "mutants: $id gave no verdict"
+      missing=$((missing + 1))
+      ;;
+  esac
+done
 
 echo "mutants: $killed killed, $survived survived, $waived waived, $broken to remove"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$missing" -eq 0 ]

@@ -61,14 +61,10 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone of commit f68a61c,
-whose RTL is that of the committed design. It passed all 295 runs of tests
-and seeds, and ``dv/known_issues.txt`` lists no test. A test passes only when
-it passes on every seed. The three split-stage tests of the counter cache
-(``ctr_split_join``, ``ctr_split_two_misses``, ``ctr_split_hit_fill``) came
-later and passed in a run of the counter cache's unit tests alone, in the
-simulator and in the coverage build. A test marked planned does not exist
-yet.
+committed design, run by ``.ci/run`` from a clean clone of commit e743f09,
+whose RTL and tests are those of the committed design. It passed all 304 runs
+of tests and seeds, and ``dv/known_issues.txt`` lists no test. A test passes
+only when it passes on every seed. A test marked planned does not exist yet.
 
 Unit tests
 ----------
@@ -1241,11 +1237,9 @@ Results
 
 The time column gives the wall-clock time of each proof, model build included,
 in the last ``make formal``, run by ``.ci/run`` from a clean clone of commit
-dc0872b (the RTL of commit f99367f) on four jobs of the eight-core machine.
-It passed all 15 proofs. The rows of ``hwm/rise`` and ``reenc/check`` give
-those proofs as changed for compressed counters, with the time of each run
-alone on the changed unit. ``rebase/prove`` is new and has not run in
-``make formal`` yet.
+e743f09 (the RTL of commit f68a61c, release 1.1's RTL) on four jobs of the
+eight-core machine, beside the test suite, the mutants and coverage. It
+passed all 16 proofs.
 
 .. list-table::
    :header-rows: 1
@@ -1262,25 +1256,25 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        completions of two IDs leave in allocation order per ID, and a read
        fetches only after every write allocated before it to its line has
        landed with its tag.
-     - 32 s
+     - 20 s
      - passes
    * - ``tracker/data``
      - abc bmc3, 16
      - Reads return the data of the last write allocated before them, with
        two IDs and per-ID order asserted (three reads and two writes).
-     - 52 s
+     - 41 s
      - passes
    * - ``tracker/live``
      - abc bmc3, 36
      - With stand-ins that always answer, a read and a write each leave
        within 32 cycles of allocation.
-     - 57 s
+     - 36 s
      - passes
    * - ``tracker/reach``
      - cover, 16
      - A protected and a passthrough read return written data, and a read
        completes ahead of an older open read of the other ID (step 9).
-     - 43 s
+     - 27 s
      - passes
    * - ``tracker/chain``
      - abc bmc3, 17
@@ -1288,13 +1282,13 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 23 s
+     - 14 s
      - passes
    * - ``tracker/chain_reach``
      - cover, 17
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 24 s
+     - 14 s
      - passes
    * - ``ctr_cache/counter``
      - abc bmc3, 26
@@ -1306,21 +1300,21 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        returns the last counter. Re-encryption gets the next major, and the
        high-water mark covers an overflow's major before its answer leaves,
        though the first hand-off to re-encryption lies past the depth.
-     - 61 s
+     - 46 s
      - passes
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
-     - 201 s
+     - 131 s
      - passes
    * - ``hwm/rise``
      - k-induction, 2
      - The high-water mark never falls outside a cold reset, and it equals
        the highest of the mark it held and every major raised to it, with two
        sources that can raise it in the same cycle.
-     - 11 s
+     - 3 s
      - passes
    * - ``rebase/prove``
      - k-induction, 1
@@ -1331,7 +1325,7 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        an overflow clears only its own page and leaves the other page and its
        entries alone, and a watched line is never given the same minor twice
        under one major.
-     - 9 s
+     - 4 s
      - passes
    * - ``tracker/merge``
      - smtbmc yices, 20
@@ -1339,13 +1333,13 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        stored only after its old line passed its check, as the strobed new
        bytes over the old line, and a write whose old line failed answers
        SLVERR.
-     - 106 s
+     - 73 s
      - passes
    * - ``tracker/merge_reach``
      - cover, 20
      - A partial write is stored over free old data (step 19), and one over
        a failed line answers SLVERR (step 16).
-     - 38 s
+     - 18 s
      - passes
    * - ``reenc/check``
      - abc bmc3, 18
@@ -1356,13 +1350,13 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        with the tag of the new line. Every pad and hash uses the key slot of
        the page's key ID. Nothing is written once an error is reported, and
        only tag errors are reported.
-     - 173 s
+     - 155 s
      - passes
    * - ``reenc/reach``
      - cover, 18
      - A failed check is reported (step 13), and the watched line is written
        (step 14) and its tag stored (step 17).
-     - 35 s
+     - 27 s
      - passes
    * - ``init/check``
      - smtbmc yices, 23
@@ -1371,12 +1365,12 @@ alone on the changed unit. ``rebase/prove`` is new and has not run in
        lines and counter lines of its pages, each page entry holding the new
        major and the command's key ID with base and written bits 0, and tree
        nodes wholly inside it. Data pads use the new major with minor 0.
-     - 584 s
+     - 440 s
      - passes
    * - ``init/reach``
      - cover, 31
      - The mark is raised (step 9) and a counter line is written (step 30).
-     - 54 s
+     - 29 s
      - passes
 
 Depths
@@ -1963,20 +1957,15 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone of commit f68a61c on 8 cores shared with other jobs. It took
-1,658 s and ran every test and seed then in the suite. Every cover point
-outside ``dv/cov/known_issues.txt`` was hit, but three of the 295 runs failed,
-so the target failed. ``front_end`` on seed 3 offered its region read before
-its write had been accepted, which the testbench now prevents, and
-``top_ctr_refetch_races_update_walk`` and
-``top_node_refetch_races_update_walk`` ran past the 900 s limit of one run.
-Their figures are not in the table. After the testbench fix, ``front_end``
-passed on its three seeds in the coverage build, and the two scenarios passed
-there in 499 s and 489 s with nothing else running beside them. CI now gives a
-coverage run 2,400 s. A second ``.ci/run`` from a clean clone of commit
-32b1b07, with the same RTL, the fixes and the three split-stage tests, passed
-``make coverage`` in 1,474 s with all 304 runs, the same figures as the table
-and every cover point outside ``dv/cov/known_issues.txt`` hit. The unit ``top`` holds
+a clean clone of commit e743f09 (release 1.1's RTL and tests) on 8 cores
+shared with the other CI targets. It took 990 s and passed all 304 runs, and
+every cover point outside ``dv/cov/known_issues.txt`` was hit. The two
+refetch-race scenarios were its longest runs, at 702 s and 703 s. The
+``.ci/run`` of commit f68a61c before it had failed this target on three runs
+(``front_end`` on seed 3, whose testbench offered its region read before its
+write had been accepted, and the two refetch-race scenarios, which ran past
+the 900 s limit of one run). The testbench was fixed, and CI now gives a
+coverage run 2,400 s. The unit ``top`` holds
 ``ume_top`` and ``rtl/top``.
 The per-module figures are in the output of ``make coverage``.
 
@@ -2027,8 +2016,10 @@ Runs outside the tests
 Each unit is synthesized alone at the slow corner against the 2.60 ns clock
 with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
 of each. The AES lanes run two rounds per stage (DR-14). One lane alone meets
-the clock by 99.0 ps and the pool by 29.5 ps, but ``make synth`` of the whole
-design (``JOBS=3``) misses it by 50.3 ps on 18 endpoints inside the lanes.
-Each unit is laid out alone by ``make pnr PNR_TOP=<unit>``, and the whole
-design by ``make pnr``, with no negative slack at either corner. The README
-gives the figures.
+the clock by 99.0 ps and the pool by 29.5 ps. ``make synth`` of the whole
+design meets it by 57.9 ps on release 1.1's RTL, with the AES pool as its
+worst pair of units. Each unit is laid out alone by ``make pnr
+PNR_TOP=<unit>``, and the whole design by ``make pnr``, with no negative slack
+at either corner, and every routed netlist, the whole design's included, is
+proved equal to its RTL. The synthesized netlist passes ``make gate-sim``. The
+README gives the figures.

@@ -1291,16 +1291,15 @@ passed all 16 proofs.
      - 14 s
      - passes
    * - ``ctr_cache/counter``
-     - abc bmc3, 26
+     - smtbmc bitwuzla, 28
      - For one watched line, every counter handed out by an increment is
        above the last one of the line, where an overflow on the page gives
        every line the new major with minor zero. An increment steps the
        minor by one from the last counter, an overflow bumps the major from
        the last one, an answer carries the major it started from, and a read
        returns the last counter. Re-encryption gets the next major, and the
-       high-water mark covers an overflow's major before its answer leaves,
-       though the first hand-off to re-encryption lies past the depth.
-     - 46 s
+       high-water mark covers an overflow's major before its answer leaves.
+     - 666 s
      - passes
    * - ``ctr_cache/reach``
      - cover, 30
@@ -1397,18 +1396,21 @@ depths were chosen as follows.
 * ``tracker/chain`` runs to 17 cycles (steps 0 to 16). Step 16 is the
   first at which a protected read completes with either answer
   (``tracker/chain_reach``).
-* ``ctr_cache/counter`` runs to 26 cycles. A request that misses is first
-  answered after about 22 cycles (fetch, verify walk, install and replay),
-  so the depth covers a fill, the answers that follow it and an overflow.
-  With the update stage of counter lines, the first hand-off to
-  re-encryption comes at step 27, one past the depth, so the proof's
-  re-encryption checks (old major, key ID, the watched line's old minor, one
-  request per overflow) are only shown reachable by ``ctr_cache/reach``.
-  Depths 28 and 32 did not finish. Eviction, write-back and a second fetch of the
+* ``ctr_cache/counter`` runs to 28 cycles (steps 0 to 27). A request that
+  misses is first answered after about 22 cycles (fetch, verify walk,
+  install and replay), so the depth covers a fill, the answers that follow it
+  and an overflow. With the update stage of counter lines, the first
+  hand-off to re-encryption comes at step 27, so the proof's re-encryption
+  checks (old major, key ID, the watched line's old minor, one request per
+  overflow) hold for that first hand-off. With abc bmc3 the proof ran to 26
+  cycles only, and depths 28 and 32 did not finish. With smtbmc and bitwuzla
+  depth 28 takes about 11 minutes of processor time, so it is the longest
+  proof of ``make formal``, which CI runs beside the test suite. Eviction, write-back and a second fetch of the
   watched counter line take longer and are checked only in simulation, by
   ``ume_ctr_cache_props``. A copy of the counter cache with its increment
   forward path removed, so that two close increments read the same stale
-  block, fails this proof at step 25.
+  block, failed this proof at step 25 when it ran to 26 cycles with abc bmc3.
+That copy has not been run against the proof at depth 28.
 * ``hwm/rise`` is an unbounded proof by induction.
 * ``rebase/prove`` is an unbounded proof by induction over the counter
   update alone. Its harness applies one increment of a free page and line per

@@ -4,12 +4,12 @@ reach
 
 [options]
 counter: mode bmc
-counter: depth 26
+counter: depth 28
 reach: mode cover
 reach: depth 30
 
 [engines]
-counter: abc bmc3
+counter: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

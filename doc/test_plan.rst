@@ -1358,13 +1358,13 @@ passed all 16 proofs.
      - 27 s
      - passes
    * - ``init/check``
-     - smtbmc yices, 23
+     - abc bmc3, 32
      - The mark rises once per command, to the mark at the command plus one.
        Every write follows the rise and lies in the region: data lines, MAC
        lines and counter lines of its pages, each page entry holding the new
        major and the command's key ID with base and written bits 0, and tree
        nodes wholly inside it. Data pads use the new major with minor 0.
-     - 440 s
+     - 1,580 s alone
      - passes
    * - ``init/reach``
      - cover, 31
@@ -1430,14 +1430,16 @@ That copy has not been run against the proof at depth 28.
   counters. A whole page takes about 1,000 cycles in the unit test, so the
   end of a page and the claim that every other line is written are checked
   only in simulation (``a_done_all_lines``).
-* ``init/check`` runs to 23 cycles (steps 0 to 22). A command first raises
-  the mark at step 9, sends an edge request at step 11 and writes its first
-  counter line at step 21 (``init/reach``), after the drain, the drops, the
-  edge pages and 9 cycles that clear the on-chip nodes. The proof covers the
-  mark, the edge requests and failures and the first counter line of any
-  region of a window of 15 or 16 pages, which is all that the solver reaches
-  within the time limit. Release 1.0 ran it to 32 cycles, and depths 32 and
-  24 now run past that limit. Data lines, MAC lines and nodes are first written
+* ``init/check`` runs to 32 cycles (steps 0 to 31), as in release 1.0. A
+  command first raises the mark at step 9, sends an edge request at step 11
+  and writes its first counter line at step 21 (``init/reach``), after the
+  drain, the drops, the edge pages and 9 cycles that clear the on-chip nodes.
+  The proof covers the mark, the edge requests and failures and the counter
+  lines written up to step 31 of any region of a window of 15 or 16 pages.
+  With smtbmc and yices it reached only 23 cycles within its time limit, and
+  depths 24 and 32 ran past it. With abc bmc3, depth 32 took 1,580 s of
+  processor time in a run outside CI, so it is the longest proof of
+  ``make formal`` and has a limit of 3,600 s. Data lines, MAC lines and nodes are first written
   after about 55 cycles and are checked in simulation only
   (``a_data_in_region``, ``a_mac_in_region``, ``a_node_in_region``).
 

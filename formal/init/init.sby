@@ -4,12 +4,12 @@ reach
 
 [options]
 check: mode bmc
-check: depth 23
+check: depth 32
 reach: mode cover
 reach: depth 31
 
 [engines]
-check: smtbmc yices
+check: abc bmc3
 reach: smtbmc yices
 
 [script]

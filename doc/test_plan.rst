@@ -61,7 +61,7 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone of commit e743f09,
+committed design, run by ``.ci/run`` from a clean clone of commit c191dde,
 whose RTL and tests are those of the committed design. It passed all 304 runs
 of tests and seeds, and ``dv/known_issues.txt`` lists no test. A test passes
 only when it passes on every seed. A test marked planned does not exist yet.
@@ -1237,7 +1237,7 @@ Results
 
 The time column gives the wall-clock time of each proof, model build included,
 in the last ``make formal``, run by ``.ci/run`` from a clean clone of commit
-e743f09 (the RTL of commit f68a61c, release 1.1's RTL) on four jobs of the
+c191dde (the RTL of commit f68a61c, release 1.1's RTL) on four jobs of the
 eight-core machine, beside the test suite, the mutants and coverage. It
 passed all 16 proofs.
 
@@ -1256,25 +1256,25 @@ passed all 16 proofs.
        completions of two IDs leave in allocation order per ID, and a read
        fetches only after every write allocated before it to its line has
        landed with its tag.
-     - 20 s
+     - 21 s
      - passes
    * - ``tracker/data``
      - abc bmc3, 16
      - Reads return the data of the last write allocated before them, with
        two IDs and per-ID order asserted (three reads and two writes).
-     - 41 s
+     - 38 s
      - passes
    * - ``tracker/live``
      - abc bmc3, 36
      - With stand-ins that always answer, a read and a write each leave
        within 32 cycles of allocation.
-     - 36 s
+     - 38 s
      - passes
    * - ``tracker/reach``
      - cover, 16
      - A protected and a passthrough read return written data, and a read
        completes ahead of an older open read of the other ID (step 9).
-     - 27 s
+     - 28 s
      - passes
    * - ``tracker/chain``
      - abc bmc3, 17
@@ -1282,13 +1282,13 @@ passed all 16 proofs.
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 14 s
+     - 15 s
      - passes
    * - ``tracker/chain_reach``
      - cover, 17
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 14 s
+     - 15 s
      - passes
    * - ``ctr_cache/counter``
      - smtbmc bitwuzla, 28
@@ -1299,21 +1299,21 @@ passed all 16 proofs.
        the last one, an answer carries the major it started from, and a read
        returns the last counter. Re-encryption gets the next major, and the
        high-water mark covers an overflow's major before its answer leaves.
-     - 666 s
+     - 699 s
      - passes
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
-     - 131 s
+     - 132 s
      - passes
    * - ``hwm/rise``
      - k-induction, 2
      - The high-water mark never falls outside a cold reset, and it equals
        the highest of the mark it held and every major raised to it, with two
        sources that can raise it in the same cycle.
-     - 3 s
+     - 4 s
      - passes
    * - ``rebase/prove``
      - k-induction, 1
@@ -1324,7 +1324,7 @@ passed all 16 proofs.
        an overflow clears only its own page and leaves the other page and its
        entries alone, and a watched line is never given the same minor twice
        under one major.
-     - 4 s
+     - 5 s
      - passes
    * - ``tracker/merge``
      - smtbmc yices, 20
@@ -1332,13 +1332,13 @@ passed all 16 proofs.
        stored only after its old line passed its check, as the strobed new
        bytes over the old line, and a write whose old line failed answers
        SLVERR.
-     - 73 s
+     - 69 s
      - passes
    * - ``tracker/merge_reach``
      - cover, 20
      - A partial write is stored over free old data (step 19), and one over
        a failed line answers SLVERR (step 16).
-     - 18 s
+     - 20 s
      - passes
    * - ``reenc/check``
      - abc bmc3, 18
@@ -1349,13 +1349,13 @@ passed all 16 proofs.
        with the tag of the new line. Every pad and hash uses the key slot of
        the page's key ID. Nothing is written once an error is reported, and
        only tag errors are reported.
-     - 155 s
+     - 163 s
      - passes
    * - ``reenc/reach``
      - cover, 18
      - A failed check is reported (step 13), and the watched line is written
        (step 14) and its tag stored (step 17).
-     - 27 s
+     - 25 s
      - passes
    * - ``init/check``
      - abc bmc3, 32
@@ -1364,12 +1364,12 @@ passed all 16 proofs.
        lines and counter lines of its pages, each page entry holding the new
        major and the command's key ID with base and written bits 0, and tree
        nodes wholly inside it. Data pads use the new major with minor 0.
-     - 1,580 s alone
+     - 1,728 s
      - passes
    * - ``init/reach``
      - cover, 31
      - The mark is raised (step 9) and a counter line is written (step 30).
-     - 29 s
+     - 33 s
      - passes
 
 Depths
@@ -1961,10 +1961,10 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone of commit e743f09 (release 1.1's RTL and tests) on 8 cores
-shared with the other CI targets. It took 990 s and passed all 304 runs, and
-every cover point outside ``dv/cov/known_issues.txt`` was hit. The two
-refetch-race scenarios were its longest runs, at 702 s and 703 s. The
+a clean clone of commit c191dde (release 1.1's RTL and tests) on 8 cores
+shared with the other CI targets. It took 1,207 s and passed all 304 runs,
+and every cover point outside ``dv/cov/known_issues.txt`` was hit. The two
+refetch-race scenarios were its longest runs, at 846 s and 849 s. The
 ``.ci/run`` of commit f68a61c before it had failed this target on three runs
 (``front_end`` on seed 3, whose testbench offered its region read before its
 write had been accepted, and the two refetch-race scenarios, which ran past

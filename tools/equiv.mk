@@ -6,8 +6,8 @@ EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQUIV_HINTS ?= $(firstword $(wildcard $(BUILD)/synth/$(EQUIV_TOP)/stages $(BUILD)/synth/$(EQUIV_TOP)/hints))
 EQUIV_WORK = $(CURDIR)/$(BUILD)/equiv/$(EQUIV_TOP)
 EQUIV_BUDGET ?= 3600
-# Resets held low at the start of the proof. The whole design needs both named,
-# or the checker finds no relation between its registers.
+# Resets held low at the start of the proof. The whole design was proved only
+# with both named; the units are proved without.
 EQUIV_RESETS ?= $(if $(filter ume_top,$(EQUIV_TOP)),i_rst_n i_warm_rst_n)
 EQUIV_RESET_CYCLES ?= 2
 EQUIV_LIBS = $(SYNTH_UNIT_LIBS)

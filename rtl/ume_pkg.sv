@@ -109,17 +109,17 @@ package ume_pkg;
     ctr_high_t high;
   } ctr_ext_t;
 
-  localparam int unsigned CTR_USED_W = PAGES_PER_CTR * $bits(ctr_page_t) + CTR_EXT_ENTRIES * CTR_EXT_W;
+  localparam int unsigned CTR_USED_W = PAGES_PER_CTR * $bits(
+      ctr_page_t
+  ) + CTR_EXT_ENTRIES * CTR_EXT_W;
 
   typedef struct packed {
     logic [LINE_BITS-CTR_USED_W-1:0] zero;
-    ctr_ext_t [CTR_EXT_ENTRIES-1:0] ext;
-    ctr_page_t [PAGES_PER_CTR-1:0] entry;
+    ctr_ext_t [CTR_EXT_ENTRIES-1:0]  ext;
+    ctr_page_t [PAGES_PER_CTR-1:0]   entry;
   } ctr_line_t;
 
-  typedef struct packed {
-    logic [TREE_ARITY-1:0][MAC_W-1:0] entry;
-  } tree_node_t;
+  typedef struct packed {logic [TREE_ARITY-1:0][MAC_W-1:0] entry;} tree_node_t;
 
   // Register map
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -139,6 +139,7 @@ package ume_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_ARB_SHARE = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_CHANNELS = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_BASE = 12'h080;
   localparam logic [31:0] ID_VALUE = 32'h554D_4501;
 
@@ -161,6 +162,10 @@ package ume_pkg;
     STAT_OVF_FULL,
     STAT_REBASES,
     STAT_UNEVEN,
+    STAT_CH0_RD_LINES,
+    STAT_CH0_WR_LINES,
+    STAT_CH1_RD_LINES,
+    STAT_CH1_WR_LINES,
     STAT_COUNT
   } stat_e;
 
@@ -208,7 +213,7 @@ package ume_pkg;
 
   // AXI response codes
   typedef enum logic [1:0] {
-    RESP_OKAY = 2'b00,
+    RESP_OKAY   = 2'b00,
     RESP_EXOKAY = 2'b01,
     RESP_SLVERR = 2'b10,
     RESP_DECERR = 2'b11
@@ -411,6 +416,23 @@ package ume_pkg;
   } dn_src_e;
 
   localparam int unsigned DN_SOURCES = 6;
+
+  // Downstream channels and their setting, captured from the straps
+  localparam int unsigned CHANNELS = 2;
+
+  typedef struct packed {
+    logic two;
+    logic [1:0] granule;
+  } chan_setting_t;
+
+  // Channel of a line: a[G] ^ a[G+8] ^ a[G+16] for a granule of 2^G bytes, G = 7 + granule
+  function automatic logic line_channel(input line_addr_t line_addr, input chan_setting_t setting);
+    logic [2:0] bits;
+    for (int k = 0; k < 3; k++) begin
+      bits[k] = line_addr[k+1] ^ line_addr[k+9] ^ line_addr[k+17];
+    end
+    return setting.two && bits[setting.granule];
+  endfunction
 
   // One request moves one whole line in two beats
   typedef struct packed {

@@ -56,48 +56,95 @@ module ume_top
     output logic [       1:0] o_s_rresp,
     output logic              o_s_rlast,
 
-    // Downstream AXI4 master: write address
-    output logic              o_m_awvalid,
-    input  logic              i_m_awready,
-    output logic [M_ID_W-1:0] o_m_awid,
-    output logic [ADDR_W-1:0] o_m_awaddr,
-    output logic [       7:0] o_m_awlen,
-    output logic [       2:0] o_m_awsize,
-    output logic [       1:0] o_m_awburst,
-    output logic [       3:0] o_m_awcache,
-    output logic [       2:0] o_m_awprot,
+    // Channel straps, captured in a cold reset
+    input logic       i_strap_channels,
+    input logic [1:0] i_strap_granule,
 
-    // Downstream AXI4 master: write data
-    output logic              o_m_wvalid,
-    input  logic              i_m_wready,
-    output logic [DATA_W-1:0] o_m_wdata,
-    output logic [STRB_W-1:0] o_m_wstrb,
-    output logic              o_m_wlast,
+    // Downstream AXI4 master of channel 0: write address
+    output logic              o_m0_awvalid,
+    input  logic              i_m0_awready,
+    output logic [M_ID_W-1:0] o_m0_awid,
+    output logic [ADDR_W-1:0] o_m0_awaddr,
+    output logic [       7:0] o_m0_awlen,
+    output logic [       2:0] o_m0_awsize,
+    output logic [       1:0] o_m0_awburst,
+    output logic [       3:0] o_m0_awcache,
+    output logic [       2:0] o_m0_awprot,
 
-    // Downstream AXI4 master: write response
-    input  logic              i_m_bvalid,
-    output logic              o_m_bready,
-    input  logic [M_ID_W-1:0] i_m_bid,
-    input  logic [       1:0] i_m_bresp,
+    // Downstream AXI4 master of channel 0: write data
+    output logic              o_m0_wvalid,
+    input  logic              i_m0_wready,
+    output logic [DATA_W-1:0] o_m0_wdata,
+    output logic [STRB_W-1:0] o_m0_wstrb,
+    output logic              o_m0_wlast,
 
-    // Downstream AXI4 master: read address
-    output logic              o_m_arvalid,
-    input  logic              i_m_arready,
-    output logic [M_ID_W-1:0] o_m_arid,
-    output logic [ADDR_W-1:0] o_m_araddr,
-    output logic [       7:0] o_m_arlen,
-    output logic [       2:0] o_m_arsize,
-    output logic [       1:0] o_m_arburst,
-    output logic [       3:0] o_m_arcache,
-    output logic [       2:0] o_m_arprot,
+    // Downstream AXI4 master of channel 0: write response
+    input  logic              i_m0_bvalid,
+    output logic              o_m0_bready,
+    input  logic [M_ID_W-1:0] i_m0_bid,
+    input  logic [       1:0] i_m0_bresp,
 
-    // Downstream AXI4 master: read data
-    input  logic              i_m_rvalid,
-    output logic              o_m_rready,
-    input  logic [M_ID_W-1:0] i_m_rid,
-    input  logic [DATA_W-1:0] i_m_rdata,
-    input  logic [       1:0] i_m_rresp,
-    input  logic              i_m_rlast,
+    // Downstream AXI4 master of channel 0: read address
+    output logic              o_m0_arvalid,
+    input  logic              i_m0_arready,
+    output logic [M_ID_W-1:0] o_m0_arid,
+    output logic [ADDR_W-1:0] o_m0_araddr,
+    output logic [       7:0] o_m0_arlen,
+    output logic [       2:0] o_m0_arsize,
+    output logic [       1:0] o_m0_arburst,
+    output logic [       3:0] o_m0_arcache,
+    output logic [       2:0] o_m0_arprot,
+
+    // Downstream AXI4 master of channel 0: read data
+    input  logic              i_m0_rvalid,
+    output logic              o_m0_rready,
+    input  logic [M_ID_W-1:0] i_m0_rid,
+    input  logic [DATA_W-1:0] i_m0_rdata,
+    input  logic [       1:0] i_m0_rresp,
+    input  logic              i_m0_rlast,
+
+    // Downstream AXI4 master of channel 1: write address
+    output logic              o_m1_awvalid,
+    input  logic              i_m1_awready,
+    output logic [M_ID_W-1:0] o_m1_awid,
+    output logic [ADDR_W-1:0] o_m1_awaddr,
+    output logic [       7:0] o_m1_awlen,
+    output logic [       2:0] o_m1_awsize,
+    output logic [       1:0] o_m1_awburst,
+    output logic [       3:0] o_m1_awcache,
+    output logic [       2:0] o_m1_awprot,
+
+    // Downstream AXI4 master of channel 1: write data
+    output logic              o_m1_wvalid,
+    input  logic              i_m1_wready,
+    output logic [DATA_W-1:0] o_m1_wdata,
+    output logic [STRB_W-1:0] o_m1_wstrb,
+    output logic              o_m1_wlast,
+
+    // Downstream AXI4 master of channel 1: write response
+    input  logic              i_m1_bvalid,
+    output logic              o_m1_bready,
+    input  logic [M_ID_W-1:0] i_m1_bid,
+    input  logic [       1:0] i_m1_bresp,
+
+    // Downstream AXI4 master of channel 1: read address
+    output logic              o_m1_arvalid,
+    input  logic              i_m1_arready,
+    output logic [M_ID_W-1:0] o_m1_arid,
+    output logic [ADDR_W-1:0] o_m1_araddr,
+    output logic [       7:0] o_m1_arlen,
+    output logic [       2:0] o_m1_arsize,
+    output logic [       1:0] o_m1_arburst,
+    output logic [       3:0] o_m1_arcache,
+    output logic [       2:0] o_m1_arprot,
+
+    // Downstream AXI4 master of channel 1: read data
+    input  logic              i_m1_rvalid,
+    output logic              o_m1_rready,
+    input  logic [M_ID_W-1:0] i_m1_rid,
+    input  logic [DATA_W-1:0] i_m1_rdata,
+    input  logic [       1:0] i_m1_rresp,
+    input  logic              i_m1_rlast,
 
     // APB4 registers
     input  logic                  i_psel,
@@ -141,7 +188,7 @@ module ume_top
   localparam int unsigned MARK_INIT = 1;
   localparam int unsigned INT_COUNT = 5;
   localparam int unsigned STATS = int'(STAT_COUNT);
-  localparam int unsigned STAT_INC_W = 2;
+  localparam int unsigned STAT_INC_W = 3;
   localparam int unsigned TOP_IDX_W = $clog2(L6_NODES);
   localparam int unsigned POW_OPERANDS = 4;
   localparam int unsigned POW_RESULTS = 2;
@@ -150,6 +197,14 @@ module ume_top
   // Retained state takes the cold reset alone, everything else either reset.
   logic rst_n;
   logic cold_rst_n;
+  chan_setting_t chan;
+  logic dn1_clk_en;
+  logic trk_dn_valid;
+  logic trk_dn_ready;
+  dn_req_t trk_dn;
+  logic [CHANNELS-1:0] trk_dn_req_valid;
+  logic [CHANNELS-1:0] trk_dn_req_ready;
+  dn_req_t [CHANNELS-1:0] trk_dn_req;
 
   assign cold_rst_n = i_rst_n;
 
@@ -398,9 +453,11 @@ module ume_top
   logic mac_stat_miss;
   logic node_stat_hit;
   logic node_stat_miss;
-  logic dn_stat_meta_rd;
-  logic dn_stat_meta_wr;
-  logic [1:0] dn_stat_errors;
+  logic [1:0] dn_stat_meta_rd;
+  logic [1:0] dn_stat_meta_wr;
+  logic [2:0] dn_stat_errors;
+  logic [CHANNELS-1:0] dn_stat_rd_line;
+  logic [CHANNELS-1:0] dn_stat_wr_line;
   logic [STATS-1:0][STAT_INC_W-1:0] stat_event;
   logic [INT_COUNT-1:0] int_event;
   logic [AES_LANES-1:0] aes_clk_en;
@@ -420,11 +477,11 @@ module ume_top
   logic s_bvalid;
   logic s_arready;
   logic s_rvalid;
-  logic m_awvalid;
-  logic m_wvalid;
-  logic m_bready;
-  logic m_arvalid;
-  logic m_rready;
+  logic [CHANNELS-1:0] m_awvalid;
+  logic [CHANNELS-1:0] m_wvalid;
+  logic [CHANNELS-1:0] m_bready;
+  logic [CHANNELS-1:0] m_arvalid;
+  logic [CHANNELS-1:0] m_rready;
   logic pready;
   logic key_ready;
   logic [NUM_KEYS-1:0] slot_start;
@@ -443,10 +500,10 @@ module ume_top
   logic ctr_req_fire;
   logic ctr_rsp_fire;
   logic reenc_pending;
-  logic m_ar_fire;
-  logic m_r_last_fire;
-  logic m_aw_fire;
-  logic m_b_fire;
+  logic [CHANNELS-1:0] m_ar_fire;
+  logic [CHANNELS-1:0] m_r_last_fire;
+  logic [CHANNELS-1:0] m_aw_fire;
+  logic [CHANNELS-1:0] m_b_fire;
   cause_e err_cause;
   level_t err_level;
   logic [ADDR_W-1:0] err_addr;
@@ -602,9 +659,9 @@ module ume_top
       .i_gh_rsp_valid  (gh_rsp_valid[GH_CL_TRACKER]),
       .o_gh_rsp_ready  (gh_rsp_ready[GH_CL_TRACKER]),
       .i_gh_rsp        (gh_rsp),
-      .o_dn_req_valid  (dn_req_valid[DN_SRC_TRACKER]),
-      .i_dn_req_ready  (dn_req_ready[DN_SRC_TRACKER]),
-      .o_dn_req        (dn_req[DN_SRC_TRACKER]),
+      .o_dn_req_valid  (trk_dn_valid),
+      .i_dn_req_ready  (trk_dn_ready),
+      .o_dn_req        (trk_dn),
       .i_dn_rsp_valid  (dn_rsp_valid[DN_SRC_TRACKER]),
       .i_dn_rsp        (dn_rsp[DN_SRC_TRACKER]),
       .o_err_valid     (err_valid[ERR_TRACKER]),
@@ -1083,50 +1140,147 @@ module ume_top
       .o_clk_en       (reenc_clk_en)
   );
 
-  // Downstream arbiter
-  ume_dn_arbiter u_dn_arbiter (
+  // Downstream ports as arrays by channel
+  logic [CHANNELS-1:0][M_ID_W-1:0] m_awid;
+  logic [CHANNELS-1:0][ADDR_W-1:0] m_awaddr;
+  logic [CHANNELS-1:0][7:0] m_awlen;
+  logic [CHANNELS-1:0][2:0] m_awsize;
+  logic [CHANNELS-1:0][1:0] m_awburst;
+  logic [CHANNELS-1:0][3:0] m_awcache;
+  logic [CHANNELS-1:0][2:0] m_awprot;
+  logic [CHANNELS-1:0][DATA_W-1:0] m_wdata;
+  logic [CHANNELS-1:0][STRB_W-1:0] m_wstrb;
+  logic [CHANNELS-1:0] m_wlast;
+  logic [CHANNELS-1:0][M_ID_W-1:0] m_arid;
+  logic [CHANNELS-1:0][ADDR_W-1:0] m_araddr;
+  logic [CHANNELS-1:0][7:0] m_arlen;
+  logic [CHANNELS-1:0][2:0] m_arsize;
+  logic [CHANNELS-1:0][1:0] m_arburst;
+  logic [CHANNELS-1:0][3:0] m_arcache;
+  logic [CHANNELS-1:0][2:0] m_arprot;
+  logic [CHANNELS-1:0] m_awready;
+  logic [CHANNELS-1:0] m_wready;
+  logic [CHANNELS-1:0] m_bvalid;
+  logic [CHANNELS-1:0][M_ID_W-1:0] m_bid;
+  logic [CHANNELS-1:0][1:0] m_bresp;
+  logic [CHANNELS-1:0] m_arready;
+  logic [CHANNELS-1:0] m_rvalid;
+  logic [CHANNELS-1:0][M_ID_W-1:0] m_rid;
+  logic [CHANNELS-1:0][DATA_W-1:0] m_rdata;
+  logic [CHANNELS-1:0][1:0] m_rresp;
+  logic [CHANNELS-1:0] m_rlast;
+
+  assign o_m0_awid = m_awid[0];
+  assign o_m1_awid = m_awid[1];
+  assign o_m0_awaddr = m_awaddr[0];
+  assign o_m1_awaddr = m_awaddr[1];
+  assign o_m0_awlen = m_awlen[0];
+  assign o_m1_awlen = m_awlen[1];
+  assign o_m0_awsize = m_awsize[0];
+  assign o_m1_awsize = m_awsize[1];
+  assign o_m0_awburst = m_awburst[0];
+  assign o_m1_awburst = m_awburst[1];
+  assign o_m0_awcache = m_awcache[0];
+  assign o_m1_awcache = m_awcache[1];
+  assign o_m0_awprot = m_awprot[0];
+  assign o_m1_awprot = m_awprot[1];
+  assign o_m0_wdata = m_wdata[0];
+  assign o_m1_wdata = m_wdata[1];
+  assign o_m0_wstrb = m_wstrb[0];
+  assign o_m1_wstrb = m_wstrb[1];
+  assign o_m0_wlast = m_wlast[0];
+  assign o_m1_wlast = m_wlast[1];
+  assign o_m0_arid = m_arid[0];
+  assign o_m1_arid = m_arid[1];
+  assign o_m0_araddr = m_araddr[0];
+  assign o_m1_araddr = m_araddr[1];
+  assign o_m0_arlen = m_arlen[0];
+  assign o_m1_arlen = m_arlen[1];
+  assign o_m0_arsize = m_arsize[0];
+  assign o_m1_arsize = m_arsize[1];
+  assign o_m0_arburst = m_arburst[0];
+  assign o_m1_arburst = m_arburst[1];
+  assign o_m0_arcache = m_arcache[0];
+  assign o_m1_arcache = m_arcache[1];
+  assign o_m0_arprot = m_arprot[0];
+  assign o_m1_arprot = m_arprot[1];
+
+  assign m_awready = {i_m1_awready, i_m0_awready};
+  assign m_wready = {i_m1_wready, i_m0_wready};
+  assign m_bvalid = {i_m1_bvalid, i_m0_bvalid};
+  assign m_bid = {i_m1_bid, i_m0_bid};
+  assign m_bresp = {i_m1_bresp, i_m0_bresp};
+  assign m_arready = {i_m1_arready, i_m0_arready};
+  assign m_rvalid = {i_m1_rvalid, i_m0_rvalid};
+  assign m_rid = {i_m1_rid, i_m0_rid};
+  assign m_rdata = {i_m1_rdata, i_m0_rdata};
+  assign m_rresp = {i_m1_rresp, i_m0_rresp};
+  assign m_rlast = {i_m1_rlast, i_m0_rlast};
+
+  // Steer the tracker's requests by address
+  logic trk_dn_channel;
+
+  assign trk_dn_channel = line_channel(trk_dn.line_addr, chan);
+  assign trk_dn_req_valid = {trk_dn_valid && trk_dn_channel, trk_dn_valid && !trk_dn_channel};
+  assign trk_dn_req = {trk_dn, trk_dn};
+  assign trk_dn_ready = trk_dn_req_ready[trk_dn_channel];
+
+  // The tracker has its own port per channel
+  assign dn_req_valid[DN_SRC_TRACKER] = 1'b0;
+  assign dn_req[DN_SRC_TRACKER] = '0;
+
+  // Downstream channels
+  ume_dn_channels u_dn (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
+      .i_test_en       (i_test_en),
       .i_cfg           (cfg),
+      .i_chan          (chan),
       .i_locked        (locked),
+      .i_trk_req_valid (trk_dn_req_valid),
+      .o_trk_req_ready (trk_dn_req_ready),
+      .i_trk_req       (trk_dn_req),
       .i_req_valid     (dn_req_valid),
       .o_req_ready     (dn_req_ready),
       .i_req           (dn_req),
       .o_rsp_valid     (dn_rsp_valid),
       .o_rsp           (dn_rsp),
       .o_m_awvalid     (m_awvalid),
-      .i_m_awready     (i_m_awready),
-      .o_m_awid        (o_m_awid),
-      .o_m_awaddr      (o_m_awaddr),
-      .o_m_awlen       (o_m_awlen),
-      .o_m_awsize      (o_m_awsize),
-      .o_m_awburst     (o_m_awburst),
-      .o_m_awcache     (o_m_awcache),
-      .o_m_awprot      (o_m_awprot),
+      .i_m_awready     (m_awready),
+      .o_m_awid        (m_awid),
+      .o_m_awaddr      (m_awaddr),
+      .o_m_awlen       (m_awlen),
+      .o_m_awsize      (m_awsize),
+      .o_m_awburst     (m_awburst),
+      .o_m_awcache     (m_awcache),
+      .o_m_awprot      (m_awprot),
       .o_m_wvalid      (m_wvalid),
-      .i_m_wready      (i_m_wready),
-      .o_m_wdata       (o_m_wdata),
-      .o_m_wstrb       (o_m_wstrb),
-      .o_m_wlast       (o_m_wlast),
-      .i_m_bvalid      (i_m_bvalid),
+      .i_m_wready      (m_wready),
+      .o_m_wdata       (m_wdata),
+      .o_m_wstrb       (m_wstrb),
+      .o_m_wlast       (m_wlast),
+      .i_m_bvalid      (m_bvalid),
       .o_m_bready      (m_bready),
-      .i_m_bid         (i_m_bid),
-      .i_m_bresp       (i_m_bresp),
+      .i_m_bid         (m_bid),
+      .i_m_bresp       (m_bresp),
       .o_m_arvalid     (m_arvalid),
-      .i_m_arready     (i_m_arready),
-      .o_m_arid        (o_m_arid),
-      .o_m_araddr      (o_m_araddr),
-      .o_m_arlen       (o_m_arlen),
-      .o_m_arsize      (o_m_arsize),
-      .o_m_arburst     (o_m_arburst),
-      .o_m_arcache     (o_m_arcache),
-      .o_m_arprot      (o_m_arprot),
-      .i_m_rvalid      (i_m_rvalid),
+      .i_m_arready     (m_arready),
+      .o_m_arid        (m_arid),
+      .o_m_araddr      (m_araddr),
+      .o_m_arlen       (m_arlen),
+      .o_m_arsize      (m_arsize),
+      .o_m_arburst     (m_arburst),
+      .o_m_arcache     (m_arcache),
+      .o_m_arprot      (m_arprot),
+      .i_m_rvalid      (m_rvalid),
       .o_m_rready      (m_rready),
-      .i_m_rid         (i_m_rid),
-      .i_m_rdata       (i_m_rdata),
-      .i_m_rresp       (i_m_rresp),
-      .i_m_rlast       (i_m_rlast),
+      .i_m_rid         (m_rid),
+      .i_m_rdata       (m_rdata),
+      .i_m_rresp       (m_rresp),
+      .i_m_rlast       (m_rlast),
+      .o_ch1_clk_en    (dn1_clk_en),
+      .o_stat_rd_line  (dn_stat_rd_line),
+      .o_stat_wr_line  (dn_stat_wr_line),
       .o_stat_meta_rd  (dn_stat_meta_rd),
       .o_stat_meta_wr  (dn_stat_meta_wr),
       .o_stat_dn_errors(dn_stat_errors)
@@ -1225,7 +1379,8 @@ module ume_top
       .o_irq           (irq),
       .i_stat_event    (stat_event),
       .i_qreq_n_sync   (qreq_n_sync),
-      .i_quiesced      (q_quiesced)
+      .i_quiesced      (q_quiesced),
+      .i_chan          (chan)
   );
 
   // Resets, port gating, events and the links between units
@@ -1238,6 +1393,9 @@ module ume_top
       .i_rst_n              (i_rst_n),
       .i_warm_rst_n         (i_warm_rst_n),
       .o_rst_n              (rst_n),
+      .i_strap_channels     (i_strap_channels),
+      .i_strap_granule      (i_strap_granule),
+      .o_chan               (chan),
       .i_s_arvalid          (i_s_arvalid),
       .i_s_awvalid          (i_s_awvalid),
       .i_s_wvalid           (i_s_wvalid),
@@ -1262,20 +1420,20 @@ module ume_top
       .o_s_bvalid           (o_s_bvalid),
       .o_s_arready          (o_s_arready),
       .o_s_rvalid           (o_s_rvalid),
-      .o_m_awvalid          (o_m_awvalid),
-      .o_m_wvalid           (o_m_wvalid),
-      .o_m_bready           (o_m_bready),
-      .o_m_arvalid          (o_m_arvalid),
-      .o_m_rready           (o_m_rready),
+      .o_m_awvalid          ({o_m1_awvalid, o_m0_awvalid}),
+      .o_m_wvalid           ({o_m1_wvalid, o_m0_wvalid}),
+      .o_m_bready           ({o_m1_bready, o_m0_bready}),
+      .o_m_arvalid          ({o_m1_arvalid, o_m0_arvalid}),
+      .o_m_rready           ({o_m1_rready, o_m0_rready}),
       .o_pready             (o_pready),
       .o_key_ready          (o_key_ready),
       .o_irq                (o_irq),
       .o_qdeny              (o_qdeny),
-      .i_m_awready          (i_m_awready),
-      .i_m_bvalid           (i_m_bvalid),
-      .i_m_arready          (i_m_arready),
-      .i_m_rvalid           (i_m_rvalid),
-      .i_m_rlast            (i_m_rlast),
+      .i_m_awready          (m_awready),
+      .i_m_bvalid           (m_bvalid),
+      .i_m_arready          (m_arready),
+      .i_m_rvalid           (m_rvalid),
+      .i_m_rlast            (m_rlast),
       .o_m_ar_fire          (m_ar_fire),
       .o_m_r_last_fire      (m_r_last_fire),
       .o_m_aw_fire          (m_aw_fire),
@@ -1405,6 +1563,8 @@ module ume_top
       .i_dn_stat_meta_rd    (dn_stat_meta_rd),
       .i_dn_stat_meta_wr    (dn_stat_meta_wr),
       .i_dn_stat_errors     (dn_stat_errors),
+      .i_dn_stat_rd_line    (dn_stat_rd_line),
+      .i_dn_stat_wr_line    (dn_stat_wr_line),
       .o_int_event          (int_event),
       .o_stat_event         (stat_event)
   );
@@ -1421,7 +1581,9 @@ module ume_top
       wr_alloc_early,
       init_front_early,
       aes_clk_en,
-      ghash_clk_en
+      ghash_clk_en,
+      dn1_clk_en,
+      dn_req_ready[DN_SRC_TRACKER]
   };
 
   // Edge pages between initialization and the counter cache

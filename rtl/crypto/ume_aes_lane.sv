@@ -80,8 +80,9 @@ module ume_aes_lane
 
   // Clock each stage register only when a block moves into it
   // Each stage register has its own clock gate instead of a load enable. This keeps the enable
-  // multiplexer off the end of the two-round paths.
-  assign stage_load = {valid_r[STAGES-2:0], i_valid} & {STAGES{advance}};
+  // multiplexer off the end of the two-round paths. Like every gate of the block, these are
+  // open while either reset is asserted.
+  assign stage_load = ({valid_r[STAGES-2:0], i_valid} & {STAGES{advance}}) | {STAGES{!i_rst_n}};
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage_gate
     ume_clock_gate u_clock_gate (

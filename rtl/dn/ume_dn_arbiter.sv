@@ -22,6 +22,7 @@ module ume_dn_arbiter
     input  dn_req_t [SOURCES-1:0] i_req,
     output logic    [SOURCES-1:0] o_rsp_valid,
     output dn_rsp_t [SOURCES-1:0] o_rsp,
+    input  logic    [SOURCES-1:0] i_rsp_hold,
 
     // AXI4 master write address
     output logic              o_m_awvalid,
@@ -66,7 +67,10 @@ module ume_dn_arbiter
     input  logic [       1:0] i_m_rresp,
     input  logic              i_m_rlast,
 
-    // Statistics events
+    // Activity and statistics events
+    output logic       o_busy,
+    output logic       o_stat_rd_line,
+    output logic       o_stat_wr_line,
     output logic       o_stat_meta_rd,
     output logic       o_stat_meta_wr,
     output logic [1:0] o_stat_dn_errors
@@ -511,8 +515,12 @@ module ume_dn_arbiter
   assign o_m_wlast = w_beat_r;
   assign w_pop = w_valid && i_m_wready && w_beat_r;
 
-  // Capture R and B, always ready outside reset
-  assign o_m_rready = i_rst_n;
+  // Capture R and B, ready outside reset
+  // A beat held by the response merge stays in the capture register, so
+  // RREADY drops for that cycle and the next beat waits on the port.
+  logic r_hold;
+
+  assign o_m_rready = i_rst_n && !r_hold;
   assign o_m_bready = i_rst_n;
 
   logic r_valid_r;
@@ -531,15 +539,17 @@ module ume_dn_arbiter
       r_hit_r   <= '0;
       b_valid_r <= 1'b0;
     end else begin
-      r_valid_r <= i_m_rvalid;
-      r_hit_r   <= i_m_rvalid ? SOURCES'(1) << rd_src_r[RD_ID_W'(i_m_rid)] : '0;
+      if (!r_hold) begin
+        r_valid_r <= i_m_rvalid;
+        r_hit_r   <= i_m_rvalid ? SOURCES'(1) << rd_src_r[RD_ID_W'(i_m_rid)] : '0;
+      end
       b_valid_r <= i_m_bvalid;
     end
   end
 
   // Look up owner and tag on capture, because the ID stays allocated until its last beat
   always_ff @(posedge i_clk) begin
-    if (i_m_rvalid) begin
+    if (i_m_rvalid && o_m_rready) begin
       r_id_r   <= RD_ID_W'(i_m_rid);
       r_tag_r  <= rd_tag_r[RD_ID_W'(i_m_rid)];
       r_data_r <= i_m_rdata;
@@ -554,14 +564,15 @@ module ume_dn_arbiter
   // Read beats go straight back to their source
   logic r_error;
 
+  assign r_hold = |(r_hit_r & i_rsp_hold);
   assign r_error = (r_resp_r != RESP_OKAY);
-  assign rd_release = r_valid_r && r_last_r;
+  assign rd_release = r_valid_r && r_last_r && !r_hold;
   assign rd_release_id = r_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_err_r <= '0;
-    end else if (r_valid_r) begin
+    end else if (r_valid_r && !r_hold) begin
       rd_err_r[r_id_r] <= r_error && !r_last_r;
     end
   end
@@ -598,7 +609,7 @@ module ume_dn_arbiter
 
   // Move the head into the output register, so responses leave from flops
   // The ID is freed on this move, because the register carries its source and tag.
-  assign b_blocked = |(r_hit_r & b_out_hit_r);
+  assign b_blocked = |((r_hit_r | i_rsp_hold) & b_out_hit_r);
   assign b_send = b_out_valid_r && !b_blocked;
   assign b_pop = b_head_valid && (!b_out_valid_r || b_send);
   assign wr_release = b_pop;
@@ -707,7 +718,7 @@ module ume_dn_arbiter
         o_rsp[s].tag   = drop_tag_r[s];
         o_rsp[s].resp  = RESP_SLVERR;
       end
-      drop_sent[s] = drop_pending_r[s] && !r_hit_r[s] && !b_out_hit_r[s];
+      drop_sent[s] = drop_pending_r[s] && !r_hit_r[s] && !b_out_hit_r[s] && !i_rsp_hold[s];
     end
   end
 
@@ -720,15 +731,24 @@ module ume_dn_arbiter
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      o_stat_rd_line   <= 1'b0;
+      o_stat_wr_line   <= 1'b0;
       o_stat_meta_rd   <= 1'b0;
       o_stat_meta_wr   <= 1'b0;
       o_stat_dn_errors <= '0;
     end else begin
+      o_stat_rd_line   <= ar_pop;
+      o_stat_wr_line   <= aw_pop;
       o_stat_meta_rd   <= (|rd_grant) && rd_pick_meta;
       o_stat_meta_wr   <= (|wr_grant) && wr_pick_meta;
       o_stat_dn_errors <= 2'(rd_line_error) + 2'(wr_line_error);
     end
   end
+
+  // Anything queued, outstanding or waiting to answer
+  assign o_busy = ar_valid || aw_valid || w_valid || w_beat_r || r_valid_r || b_valid_r ||
+      b_head_valid || b_out_valid_r || (|drop_pending_r) ||
+      (rd_free_count_r != RD_COUNT_W'(RD_IDS)) || (wr_free_count_r != WR_COUNT_W'(WR_IDS));
 
   // AXI handshakes hold until accepted
   a_ar_hold :
@@ -785,6 +805,16 @@ module ume_dn_arbiter
       rd_free_count_r > RD_COUNT_W'(meta_credits_r));
   a_b_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !b_full || b_pop);
+  a_r_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_hold |=> r_valid_r && $stable(
+      r_hit_r
+  ) && $stable(
+      r_tag_r
+  ) && $stable(
+      r_data_r
+  ) && $stable(
+      r_last_r
+  ));
   a_r_hit_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       r_hit_r

@@ -4,7 +4,7 @@ module ume_regs
   import ume_pkg::*;
 #(
     parameter int unsigned STAT_W = 32,
-    parameter int unsigned STAT_INC_W = 2,
+    parameter int unsigned STAT_INC_W = 3,
     parameter logic [3:0] DATA_WEIGHT_RESET = 4'd3,
     parameter logic [3:0] META_WEIGHT_RESET = 4'd1,
     parameter logic [4:0] META_CREDITS_RESET = 5'd4,
@@ -63,7 +63,10 @@ module ume_regs
 
     // Q-channel state
     input logic i_qreq_n_sync,
-    input logic i_quiesced
+    input logic i_quiesced,
+
+    // Captured channel setting
+    input chan_setting_t i_chan
 );
 
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
@@ -91,6 +94,7 @@ module ume_regs
     DEC_INT_STATUS,
     DEC_INT_ENABLE,
     DEC_ARB_SHARE,
+    DEC_CHANNELS,
     DEC_STAT
   } decode_e;
 
@@ -139,6 +143,7 @@ module ume_regs
       REG_INT_STATUS[APB_ADDR_W-1:2]: decode = DEC_INT_STATUS;
       REG_INT_ENABLE[APB_ADDR_W-1:2]: decode = DEC_INT_ENABLE;
       REG_ARB_SHARE[APB_ADDR_W-1:2]: decode = DEC_ARB_SHARE;
+      REG_CHANNELS[APB_ADDR_W-1:2]: decode = DEC_CHANNELS;
       default: begin
         if ((word >= STAT_WORD) && (stat_offset < WORD_W'(STATS))) begin
           decode = DEC_STAT;
@@ -457,6 +462,7 @@ module ume_regs
       DEC_INT_STATUS: read_word = APB_DATA_W'(int_status_r);
       DEC_INT_ENABLE: read_word = APB_DATA_W'(int_enable_ret_r);
       DEC_ARB_SHARE: read_word = share_word;
+      DEC_CHANNELS: read_word = APB_DATA_W'({i_chan.granule, i_chan.two});
       DEC_STAT: read_word = APB_DATA_W'(stat_r[stat_index]);
       default: read_word = '0;
     endcase

@@ -1,6 +1,8 @@
 // Engine activity for QACTIVE
 
-module ume_activity #(
+module ume_activity
+  import ume_pkg::*;
+#(
     parameter int unsigned MAX_OUTSTANDING = 256,
     localparam int unsigned COUNT_W = $clog2(MAX_OUTSTANDING + 1)
 ) (
@@ -11,34 +13,36 @@ module ume_activity #(
     input logic i_port_valid,
     input logic i_busy,
 
-    // Downstream handshakes
-    input logic i_m_ar_fire,
-    input logic i_m_r_last_fire,
-    input logic i_m_aw_fire,
-    input logic i_m_b_fire,
+    // Downstream handshakes of each port
+    input logic [CHANNELS-1:0] i_m_ar_fire,
+    input logic [CHANNELS-1:0] i_m_r_last_fire,
+    input logic [CHANNELS-1:0] i_m_aw_fire,
+    input logic [CHANNELS-1:0] i_m_b_fire,
 
     output logic o_active
 );
 
-  logic [COUNT_W-1:0] reads_r;
-  logic [COUNT_W-1:0] writes_r;
+  logic [CHANNELS-1:0][COUNT_W-1:0] reads_r;
+  logic [CHANNELS-1:0][COUNT_W-1:0] writes_r;
   logic idle;
 
-  // Count downstream transactions in flight
+  // Count downstream transactions in flight on each port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reads_r <= '0;
+      reads_r  <= '0;
       writes_r <= '0;
     end else begin
-      if (i_m_ar_fire && !i_m_r_last_fire) begin
-        reads_r <= reads_r + 1'b1;
-      end else if (!i_m_ar_fire && i_m_r_last_fire) begin
-        reads_r <= reads_r - 1'b1;
-      end
-      if (i_m_aw_fire && !i_m_b_fire) begin
-        writes_r <= writes_r + 1'b1;
-      end else if (!i_m_aw_fire && i_m_b_fire) begin
-        writes_r <= writes_r - 1'b1;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (i_m_ar_fire[c] && !i_m_r_last_fire[c]) begin
+          reads_r[c] <= reads_r[c] + 1'b1;
+        end else if (!i_m_ar_fire[c] && i_m_r_last_fire[c]) begin
+          reads_r[c] <= reads_r[c] - 1'b1;
+        end
+        if (i_m_aw_fire[c] && !i_m_b_fire[c]) begin
+          writes_r[c] <= writes_r[c] + 1'b1;
+        end else if (!i_m_aw_fire[c] && i_m_b_fire[c]) begin
+          writes_r[c] <= writes_r[c] - 1'b1;
+        end
       end
     end
   end
@@ -54,15 +58,18 @@ module ume_activity #(
     end
   end
 
-  a_read_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_r_last_fire |-> reads_r != '0);
-  a_write_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_b_fire |-> writes_r != '0);
-  a_read_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reads_r == COUNT_W'(MAX_OUTSTANDING) |-> !i_m_ar_fire || i_m_r_last_fire);
-  a_write_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      writes_r == COUNT_W'(MAX_OUTSTANDING) |-> !i_m_aw_fire || i_m_b_fire);
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_port_checks
+    a_read_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_m_r_last_fire[c] |-> reads_r[c] != '0);
+    a_write_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_b_fire[c] |-> writes_r[c] != '0);
+    a_read_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        reads_r[c] == COUNT_W'(MAX_OUTSTANDING) |-> !i_m_ar_fire[c] || i_m_r_last_fire[c]);
+    a_write_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        writes_r[c] == COUNT_W'(MAX_OUTSTANDING) |-> !i_m_aw_fire[c] || i_m_b_fire[c]);
+  end
 
 endmodule

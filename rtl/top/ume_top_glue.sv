@@ -5,13 +5,18 @@ module ume_top_glue
 #(
     parameter  int unsigned ERR_SOURCES = 6,
     parameter  int unsigned INT_COUNT   = 5,
-    parameter  int unsigned STAT_INC_W  = 2,
+    parameter  int unsigned STAT_INC_W  = 3,
     localparam int unsigned STATS       = int'(STAT_COUNT)
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
     input  logic i_warm_rst_n,
     output logic o_rst_n,
+
+    // Channel straps and their captured setting
+    input  logic                i_strap_channels,
+    input  logic          [1:0] i_strap_granule,
+    output chan_setting_t       o_chan,
 
     // Upstream valids, held off by a quiesce
     input  logic i_s_arvalid,
@@ -21,45 +26,45 @@ module ume_top_glue
     output logic o_s_awvalid,
 
     // Handshakes of the units, quieted at the ports during reset
-    input  logic i_s_awready,
-    input  logic i_s_wready,
-    input  logic i_s_bvalid,
-    input  logic i_s_arready,
-    input  logic i_s_rvalid,
-    input  logic i_m_awvalid,
-    input  logic i_m_wvalid,
-    input  logic i_m_bready,
-    input  logic i_m_arvalid,
-    input  logic i_m_rready,
-    input  logic i_pready,
-    input  logic i_key_ready,
-    input  logic i_irq,
-    input  logic i_qdeny,
+    input logic i_s_awready,
+    input logic i_s_wready,
+    input logic i_s_bvalid,
+    input logic i_s_arready,
+    input logic i_s_rvalid,
+    input logic [CHANNELS-1:0] i_m_awvalid,
+    input logic [CHANNELS-1:0] i_m_wvalid,
+    input logic [CHANNELS-1:0] i_m_bready,
+    input logic [CHANNELS-1:0] i_m_arvalid,
+    input logic [CHANNELS-1:0] i_m_rready,
+    input logic i_pready,
+    input logic i_key_ready,
+    input logic i_irq,
+    input logic i_qdeny,
     output logic o_s_awready,
     output logic o_s_wready,
     output logic o_s_bvalid,
     output logic o_s_arready,
     output logic o_s_rvalid,
-    output logic o_m_awvalid,
-    output logic o_m_wvalid,
-    output logic o_m_bready,
-    output logic o_m_arvalid,
-    output logic o_m_rready,
+    output logic [CHANNELS-1:0] o_m_awvalid,
+    output logic [CHANNELS-1:0] o_m_wvalid,
+    output logic [CHANNELS-1:0] o_m_bready,
+    output logic [CHANNELS-1:0] o_m_arvalid,
+    output logic [CHANNELS-1:0] o_m_rready,
     output logic o_pready,
     output logic o_key_ready,
     output logic o_irq,
     output logic o_qdeny,
 
     // Downstream handshakes seen at the ports
-    input  logic i_m_awready,
-    input  logic i_m_bvalid,
-    input  logic i_m_arready,
-    input  logic i_m_rvalid,
-    input  logic i_m_rlast,
-    output logic o_m_ar_fire,
-    output logic o_m_r_last_fire,
-    output logic o_m_aw_fire,
-    output logic o_m_b_fire,
+    input  logic [CHANNELS-1:0] i_m_awready,
+    input  logic [CHANNELS-1:0] i_m_bvalid,
+    input  logic [CHANNELS-1:0] i_m_arready,
+    input  logic [CHANNELS-1:0] i_m_rvalid,
+    input  logic [CHANNELS-1:0] i_m_rlast,
+    output logic [CHANNELS-1:0] o_m_ar_fire,
+    output logic [CHANNELS-1:0] o_m_r_last_fire,
+    output logic [CHANNELS-1:0] o_m_aw_fire,
+    output logic [CHANNELS-1:0] o_m_b_fire,
 
     // Key load port and slot use
     input  logic                   i_key_valid,
@@ -198,9 +203,11 @@ module ume_top_glue
     input  logic                                     i_mac_stat_miss,
     input  logic                                     i_node_stat_hit,
     input  logic                                     i_node_stat_miss,
-    input  logic                                     i_dn_stat_meta_rd,
-    input  logic                                     i_dn_stat_meta_wr,
-    input  logic   [            1:0]                 i_dn_stat_errors,
+    input  logic   [            1:0]                 i_dn_stat_meta_rd,
+    input  logic   [            1:0]                 i_dn_stat_meta_wr,
+    input  logic   [            2:0]                 i_dn_stat_errors,
+    input  logic   [   CHANNELS-1:0]                 i_dn_stat_rd_line,
+    input  logic   [   CHANNELS-1:0]                 i_dn_stat_wr_line,
     output logic   [  INT_COUNT-1:0]                 o_int_event,
     output logic   [      STATS-1:0][STAT_INC_W-1:0] o_stat_event
 );
@@ -228,21 +235,36 @@ module ume_top_glue
   assign o_s_bvalid = i_s_bvalid && rst_n;
   assign o_s_arready = i_s_arready && rst_n && !i_q_stop;
   assign o_s_rvalid = i_s_rvalid && rst_n;
-  assign o_m_awvalid = i_m_awvalid && rst_n;
-  assign o_m_wvalid = i_m_wvalid && rst_n;
-  assign o_m_bready = i_m_bready && rst_n;
-  assign o_m_arvalid = i_m_arvalid && rst_n;
-  assign o_m_rready = i_m_rready && rst_n;
+  assign o_m_awvalid = i_m_awvalid & {CHANNELS{rst_n}};
+  assign o_m_wvalid = i_m_wvalid & {CHANNELS{rst_n}};
+  assign o_m_bready = i_m_bready & {CHANNELS{rst_n}};
+  assign o_m_arvalid = i_m_arvalid & {CHANNELS{rst_n}};
+  assign o_m_rready = i_m_rready & {CHANNELS{rst_n}};
   assign o_pready = i_pready && rst_n;
   assign o_key_ready = i_key_ready && rst_n && key_open;
   assign o_irq = i_irq && rst_n;
   assign o_qdeny = i_qdeny && rst_n;
 
   // Downstream transfers
-  assign o_m_ar_fire = o_m_arvalid && i_m_arready;
-  assign o_m_r_last_fire = i_m_rvalid && o_m_rready && i_m_rlast;
-  assign o_m_aw_fire = o_m_awvalid && i_m_awready;
-  assign o_m_b_fire = i_m_bvalid && o_m_bready;
+  assign o_m_ar_fire = o_m_arvalid & i_m_arready;
+  assign o_m_r_last_fire = i_m_rvalid & o_m_rready & i_m_rlast;
+  assign o_m_aw_fire = o_m_awvalid & i_m_awready;
+  assign o_m_b_fire = i_m_bvalid & o_m_bready;
+
+  // Capture the channel straps while the cold reset is asserted
+  // The setting decides where every line lives in DRAM, so it is loaded only
+  // in a cold reset and a warm reset keeps it. Code 3 of the granule is
+  // reserved and taken as 256 B.
+  chan_setting_t chan_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_r.two <= i_strap_channels;
+      chan_r.granule <= (i_strap_granule == 2'd3) ? 2'd1 : i_strap_granule;
+    end
+  end
+
+  assign o_chan = chan_r;
 
   // Close the key port while a quiesce is requested or granted
   // The key table sees a load only in a cycle in which it can take it, so a
@@ -365,7 +387,7 @@ module ume_top_glue
 
   // Collect activity for QACTIVE
   assign o_port_valid = i_s_arvalid || i_s_awvalid || i_s_wvalid || i_key_valid ||
-      o_m_arvalid || o_m_awvalid || o_m_wvalid;
+      (|o_m_arvalid) || (|o_m_awvalid) || (|o_m_wvalid);
   assign o_engine_busy = i_front_busy || i_tracker_busy || i_key_load_busy || i_init_busy ||
       i_init_cmd_valid || i_walker_busy || i_reenc_busy || i_q_busy;
 
@@ -414,11 +436,15 @@ module ume_top_glue
     o_stat_event[STAT_META_WR_LINES] = STAT_INC_W'(i_dn_stat_meta_wr);
     o_stat_event[STAT_REFUSED] = STAT_INC_W'(i_rd_refuse_valid) + STAT_INC_W'(i_wr_refuse_valid) +
         STAT_INC_W'(i_trk_refuse_valid);
-    o_stat_event[STAT_DN_ERRORS] = i_dn_stat_errors;
+    o_stat_event[STAT_DN_ERRORS] = STAT_INC_W'(i_dn_stat_errors);
     o_stat_event[STAT_OVF_LIMIT] = STAT_INC_W'(i_ctr_stat_ovf_limit);
     o_stat_event[STAT_OVF_FULL] = STAT_INC_W'(i_ctr_stat_ovf_full);
     o_stat_event[STAT_REBASES] = STAT_INC_W'(i_ctr_stat_rebase);
     o_stat_event[STAT_UNEVEN] = STAT_INC_W'(i_ctr_stat_uneven);
+    o_stat_event[STAT_CH0_RD_LINES] = STAT_INC_W'(i_dn_stat_rd_line[0]);
+    o_stat_event[STAT_CH0_WR_LINES] = STAT_INC_W'(i_dn_stat_wr_line[0]);
+    o_stat_event[STAT_CH1_RD_LINES] = STAT_INC_W'(i_dn_stat_rd_line[1]);
+    o_stat_event[STAT_CH1_WR_LINES] = STAT_INC_W'(i_dn_stat_wr_line[1]);
   end
 
   // One source of cache drops at a time

@@ -24,6 +24,10 @@ module ume_dn_arbiter
     output dn_rsp_t [SOURCES-1:0] o_rsp,
     input  logic    [SOURCES-1:0] i_rsp_hold,
 
+    // Owner of the R beat on the port, and a refusal of that beat
+    output logic [SOURCES-1:0] o_r_owner,
+    input  logic               i_r_refuse,
+
     // AXI4 master write address
     output logic              o_m_awvalid,
     input  logic              i_m_awready,
@@ -516,12 +520,11 @@ module ume_dn_arbiter
   assign w_pop = w_valid && i_m_wready && w_beat_r;
 
   // Capture R and B, ready outside reset
-  // A beat held by the response merge stays in the capture register, so
-  // RREADY drops for that cycle and the next beat waits on the port.
-  logic r_hold;
-
-  assign o_m_rready = i_rst_n && !r_hold;
+  // The response merge refuses a beat on the port when the other channel's
+  // beat goes to the same master, so a beat once taken is never held.
+  assign o_m_rready = i_rst_n && !i_r_refuse;
   assign o_m_bready = i_rst_n;
+  assign o_r_owner = i_m_rvalid ? SOURCES'(1) << rd_src_r[RD_ID_W'(i_m_rid)] : '0;
 
   logic r_valid_r;
   logic [RD_ID_W-1:0] r_id_r;
@@ -539,10 +542,8 @@ module ume_dn_arbiter
       r_hit_r   <= '0;
       b_valid_r <= 1'b0;
     end else begin
-      if (!r_hold) begin
-        r_valid_r <= i_m_rvalid;
-        r_hit_r   <= i_m_rvalid ? SOURCES'(1) << rd_src_r[RD_ID_W'(i_m_rid)] : '0;
-      end
+      r_valid_r <= i_m_rvalid && o_m_rready;
+      r_hit_r   <= o_m_rready ? o_r_owner : '0;
       b_valid_r <= i_m_bvalid;
     end
   end
@@ -564,15 +565,14 @@ module ume_dn_arbiter
   // Read beats go straight back to their source
   logic r_error;
 
-  assign r_hold = |(r_hit_r & i_rsp_hold);
   assign r_error = (r_resp_r != RESP_OKAY);
-  assign rd_release = r_valid_r && r_last_r && !r_hold;
+  assign rd_release = r_valid_r && r_last_r;
   assign rd_release_id = r_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_err_r <= '0;
-    end else if (r_valid_r && !r_hold) begin
+    end else if (r_valid_r) begin
       rd_err_r[r_id_r] <= r_error && !r_last_r;
     end
   end
@@ -805,16 +805,8 @@ module ume_dn_arbiter
       rd_free_count_r > RD_COUNT_W'(meta_credits_r));
   a_b_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !b_full || b_pop);
-  a_r_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_hold |=> r_valid_r && $stable(
-      r_hit_r
-  ) && $stable(
-      r_tag_r
-  ) && $stable(
-      r_data_r
-  ) && $stable(
-      r_last_r
-  ));
+  a_r_never_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (r_hit_r & i_rsp_hold) == '0);
   a_r_hit_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       r_hit_r

@@ -135,6 +135,8 @@ module ume_dn_channels
   logic    [CHANNELS-1:0][SOURCES-1:0] arb_rsp_valid;
   dn_rsp_t [CHANNELS-1:0][SOURCES-1:0] arb_rsp;
   logic    [CHANNELS-1:0][SOURCES-1:0] arb_rsp_hold;
+  logic    [CHANNELS-1:0][SOURCES-1:0] arb_r_owner;
+  logic    [CHANNELS-1:0]              arb_r_refuse;
   logic    [CHANNELS-1:0]              arb_busy;
   logic    [CHANNELS-1:0]              arb_stat_meta_rd;
   logic    [CHANNELS-1:0]              arb_stat_meta_wr;
@@ -195,6 +197,8 @@ module ume_dn_channels
         .o_rsp_valid     (arb_rsp_valid[c]),
         .o_rsp           (arb_rsp[c]),
         .i_rsp_hold      (arb_rsp_hold[c]),
+        .o_r_owner       (arb_r_owner[c]),
+        .i_r_refuse      (arb_r_refuse[c]),
         .o_m_awvalid     (o_m_awvalid[c]),
         .i_m_awready     (i_m_awready[c]),
         .o_m_awid        (o_m_awid[c]),
@@ -237,15 +241,36 @@ module ume_dn_channels
     );
   end
 
-  // Merge the answers, taking turns per master on a collision
-  logic [SOURCES-1:0] collide;
-  logic [SOURCES-1:0] turn_r;
+  // Refuse one of two R beats for one master on the ports
+  // Both beats are still before their handshake, so the refused one waits on
+  // its port and a beat taken is answered in the next cycle. The two channels
+  // take turns per master.
+  logic [SOURCES-1:0] r_collide;
+  logic [SOURCES-1:0] r_turn_r;
+
+  assign r_collide = arb_r_owner[0] & arb_r_owner[1];
+  assign arb_r_refuse[0] = |(r_collide & r_turn_r);
+  assign arb_r_refuse[1] = |(r_collide & ~r_turn_r);
+
+  // Merge the answers
+  // A taken R beat always goes out. A write response or a lock-drop answer
+  // waits in its arbiter for an R beat of the other channel, and two of them
+  // take turns.
+  logic [SOURCES-1:0] read_offer0;
+  logic [SOURCES-1:0] read_offer1;
+  logic [SOURCES-1:0] write_collide;
+  logic [SOURCES-1:0] write_turn_r;
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      collide[s] = arb_rsp_valid[0][s] && arb_rsp_valid[1][s];
-      arb_rsp_hold[0][s] = collide[s] && turn_r[s];
-      arb_rsp_hold[1][s] = collide[s] && !turn_r[s];
+      read_offer0[s] = arb_rsp_valid[0][s] && !arb_rsp[0][s].write;
+      read_offer1[s] = arb_rsp_valid[1][s] && !arb_rsp[1][s].write;
+      write_collide[s] = arb_rsp_valid[0][s] && arb_rsp_valid[1][s] && !read_offer0[s] &&
+          !read_offer1[s];
+      arb_rsp_hold[0][s] = arb_rsp_valid[0][s] &&
+          (read_offer1[s] || (write_collide[s] && write_turn_r[s]));
+      arb_rsp_hold[1][s] = arb_rsp_valid[1][s] &&
+          (read_offer0[s] || (write_collide[s] && !write_turn_r[s]));
       o_rsp_valid[s] = arb_rsp_valid[0][s] || arb_rsp_valid[1][s];
       o_rsp[s] = (arb_rsp_valid[0][s] && !arb_rsp_hold[0][s]) ? arb_rsp[0][s] : arb_rsp[1][s];
     end
@@ -253,9 +278,11 @@ module ume_dn_channels
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      turn_r <= '0;
+      r_turn_r <= '0;
+      write_turn_r <= '0;
     end else begin
-      turn_r <= turn_r ^ collide;
+      r_turn_r <= r_turn_r ^ r_collide;
+      write_turn_r <= write_turn_r ^ write_collide;
     end
   end
 
@@ -282,11 +309,17 @@ module ume_dn_channels
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_chan.two |-> !o_m_arvalid[1] && !o_m_awvalid[1] && !o_m_wvalid[1] && !o_ch1_clk_en);
 
-  // One channel holds on a collision, and no answer is held without one
-  a_turns :
+  // At most one R beat a master, and one answer held on every collision
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read_offer0 & read_offer1) == '0);
+  a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|collide) |-> ((arb_rsp_hold[0] | arb_rsp_hold[1]) == collide) &&
-      ((arb_rsp_hold[0] & arb_rsp_hold[1]) == '0));
+      ((arb_rsp_valid[0] & ~arb_rsp_hold[0]) & (arb_rsp_valid[1] & ~arb_rsp_hold[1])) == '0);
+  a_hold_only_on_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((arb_rsp_hold[0] | arb_rsp_hold[1]) & ~(arb_rsp_valid[0] & arb_rsp_valid[1])) == '0);
+  a_one_refusal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(arb_r_refuse[0] && arb_r_refuse[1]));
   a_ready_one_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((arb_req_ready[0] & arb_req_ready[1]) == '0));

@@ -255,16 +255,16 @@ module ume_top_glue
   // The setting decides where every line lives in DRAM, so it is loaded only
   // in a cold reset and a warm reset keeps it. Code 3 of the granule is
   // reserved and taken as 256 B.
-  chan_setting_t chan_r;
+  chan_setting_t chan_ret_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chan_r.two <= i_strap_channels;
-      chan_r.granule <= (i_strap_granule == 2'd3) ? 2'd1 : i_strap_granule;
+      chan_ret_r.two <= i_strap_channels;
+      chan_ret_r.granule <= (i_strap_granule == 2'd3) ? 2'd1 : i_strap_granule;
     end
   end
 
-  assign o_chan = chan_r;
+  assign o_chan = chan_ret_r;
 
   // Close the key port while a quiesce is requested or granted
   // The key table sees a load only in a cycle in which it can take it, so a

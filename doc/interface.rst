@@ -5,7 +5,9 @@ Design
 ------
 
 Utena-MEE is an inline memory encryption and integrity engine. It is placed
-between the system cache and one memory-controller port. You configure a
+between the system cache and the memory controller, in front of one memory
+channel or of two channels that share every line between them (see
+`Channels`_). You configure a
 protected window of up to 16 GiB of physical memory. Every 64-byte line inside
 the window is stored in DRAM as AES-128-GCM ciphertext, and its 64-bit tag is
 stored in a MAC line. Every line has a major and a minor counter that seed the
@@ -19,7 +21,7 @@ Lines outside the window pass through in plaintext. The metadata region, which
 holds the counter lines, MAC lines and tree nodes, cannot be reached from
 upstream.
 
-One clock, ``i_clk``, drives the engine, both AXI ports, APB, the key port and
+One clock, ``i_clk``, drives the engine, every AXI port, APB, the key port and
 the Q-channel at 384 MHz. Every input is sampled and every output changes on
 its rising edge. There are two synchronous active-low resets on that clock.
 The cold reset ``i_rst_n`` clears everything. The warm reset ``i_warm_rst_n``
@@ -29,7 +31,9 @@ In this document an address is a 40-bit byte address, a line is 64 bytes
 aligned to 64, and a page is 4 KiB aligned to 4 KiB. Constants such as
 ``DN_RETRIES``, ``META_SPAN`` or ``CAUSE_DATA_TAG`` come from
 ``rtl/ume_pkg.sv``, and register names are the ``REG_`` constants there
-without their prefix.
+without their prefix. A channel is one of the two memory channels, each with
+its own master port. The five AXI channels are called AR, AW, W, R and B, and
+AR and AW are the address channels.
 
 Ports
 -----
@@ -64,6 +68,31 @@ Clock, resets and test
      - 1
      - Scan test enable. Forces every internal clock gate open. Tie low in
        functional use.
+
+Straps
+~~~~~~
+
+The straps select one or two channels and the interleaving granule. The SoC
+ties them to fixed values, and the engine reads them only during a cold reset
+(see `Channel setting`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_strap_channels``
+     - in
+     - 1
+     - 0 for one channel, 1 for two channels.
+   * - ``i_strap_granule``
+     - in
+     - 2
+     - Interleaving granule: 0 for 128 B, 1 for 256 B, 2 for 512 B. Code 3 is
+       reserved and is taken as 1.
 
 Upstream AXI4 slave
 ~~~~~~~~~~~~~~~~~~~
@@ -185,11 +214,19 @@ present.
      - 1
      - Last beat of the burst.
 
-Downstream AXI4 master
-~~~~~~~~~~~~~~~~~~~~~~
+Downstream AXI4 masters
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The master port carries every DRAM access of the engine, for data and
-metadata alike. Every transaction moves exactly one line.
+The engine has two master ports, port 0 for channel 0 and port 1 for
+channel 1. Together they carry every DRAM access of the engine, for data and
+metadata alike, and each transaction goes out on the port of its line's
+channel (see `Channel of a line`_). The two ports have the same signals and
+rules. In the table, C stands for the port number, so ``o_mC_awvalid`` is
+``o_m0_awvalid`` on port 0 and ``o_m1_awvalid`` on port 1. Every transaction
+moves exactly one line and carries its full 40-bit address.
+
+In one-channel mode port 1 never raises ``o_m1_awvalid``, ``o_m1_wvalid`` or
+``o_m1_arvalid``, and its ready outputs behave as on port 0.
 
 .. list-table::
    :header-rows: 1
@@ -199,65 +236,69 @@ metadata alike. Every transaction moves exactly one line.
      - Dir
      - Width
      - Description
-   * - ``o_m_awvalid``, ``i_m_awready``
+   * - ``o_mC_awvalid``, ``i_mC_awready``
      - out, in
      - 1
      - Write address handshake.
-   * - ``o_m_awid``
+   * - ``o_mC_awid``
      - out
      - 8
-     - Write ID, distinct from every other write outstanding.
-   * - ``o_m_awaddr``
+     - Write ID, distinct from every other write outstanding on the same
+       port.
+   * - ``o_mC_awaddr``
      - out
      - 40
      - Line address, bits [5:0] zero.
-   * - ``o_m_awlen``, ``o_m_awsize``, ``o_m_awburst``
+   * - ``o_mC_awlen``, ``o_mC_awsize``, ``o_mC_awburst``
      - out
      - 8, 3, 2
      - Always 1 (two beats), 5 (32 bytes) and INCR.
-   * - ``o_m_awcache``, ``o_m_awprot``
+   * - ``o_mC_awcache``, ``o_mC_awprot``
      - out
      - 4, 3
      - Always 4'b0011 (normal, non-cacheable, bufferable) and 3'b000.
-   * - ``o_m_wvalid``, ``i_m_wready``
+   * - ``o_mC_wvalid``, ``i_mC_wready``
      - out, in
      - 1
-     - Write data handshake. W beats follow the order of their AWs.
-   * - ``o_m_wdata``, ``o_m_wstrb``, ``o_m_wlast``
+     - Write data handshake. W beats follow the order of the AWs of their
+       port.
+   * - ``o_mC_wdata``, ``o_mC_wstrb``, ``o_mC_wlast``
      - out
      - 256, 32, 1
      - Beat 0 carries bytes 0 to 31 of the line, beat 1 bytes 32 to 63 and
-       ``o_m_wlast``.
-   * - ``i_m_bvalid``, ``o_m_bready``
+       ``o_mC_wlast``.
+   * - ``i_mC_bvalid``, ``o_mC_bready``
      - in, out
      - 1
-     - Write response. ``o_m_bready`` is high outside reset.
-   * - ``i_m_bid``, ``i_m_bresp``
+     - Write response. ``o_mC_bready`` is high outside reset.
+   * - ``i_mC_bid``, ``i_mC_bresp``
      - in
      - 8, 2
      - ID and response. SLVERR and DECERR count as errors.
-   * - ``o_m_arvalid``, ``i_m_arready``
+   * - ``o_mC_arvalid``, ``i_mC_arready``
      - out, in
      - 1
      - Read address handshake.
-   * - ``o_m_arid``
+   * - ``o_mC_arid``
      - out
      - 8
-     - Read ID, distinct from every other read outstanding.
-   * - ``o_m_araddr``
+     - Read ID, distinct from every other read outstanding on the same port.
+   * - ``o_mC_araddr``
      - out
      - 40
      - Line address, bits [5:0] zero.
-   * - ``o_m_arlen``, ``o_m_arsize``, ``o_m_arburst``, ``o_m_arcache``,
-       ``o_m_arprot``
+   * - ``o_mC_arlen``, ``o_mC_arsize``, ``o_mC_arburst``, ``o_mC_arcache``,
+       ``o_mC_arprot``
      - out
      - 8, 3, 2, 4, 3
      - Same constants as on the write address channel.
-   * - ``i_m_rvalid``, ``o_m_rready``
+   * - ``i_mC_rvalid``, ``o_mC_rready``
      - in, out
      - 1
-     - Read data. ``o_m_rready`` is high outside reset.
-   * - ``i_m_rid``, ``i_m_rdata``, ``i_m_rresp``, ``i_m_rlast``
+     - Read data. ``o_mC_rready`` is high outside reset, except in a cycle in
+       which the response merge holds a beat of this port (see
+       `Response merge`_).
+   * - ``i_mC_rid``, ``i_mC_rdata``, ``i_mC_rresp``, ``i_mC_rlast``
      - in
      - 8, 256, 2, 1
      - Read beats. Beats of different IDs can be interleaved.
@@ -374,6 +415,94 @@ the window line index of an address are:
 * ``p = (a - WIN_BASE) >> 12`` (22 bits),
 * ``w = (a - WIN_BASE) >> 6`` (28 bits),
 * the line's place in its page, ``i = w mod 64``.
+
+Channels
+--------
+
+The engine serves one memory channel or two. With two, every line lives in one
+channel, chosen by its address, and consecutive runs of lines
+alternate between the channels so that a stream uses both. The front end, the
+tracker, the caches, the walker and the engines serve both channels, and only
+the downstream arbiters and ports are doubled. In one-channel mode the engine
+behaves as if port 1 did not exist.
+
+Channel setting
+~~~~~~~~~~~~~~~
+
+The setting is taken from the straps ``i_strap_channels`` and
+``i_strap_granule``. The engine loads them in every cycle in which ``i_rst_n``
+is low, so it keeps the values of the last cycle of the cold reset, and holds
+them until the next cold reset. Granule code 3 is loaded as 1 (256 B). A warm
+reset keeps the setting, because DRAM keeps its contents through one. A strap
+change without a cold reset changes nothing until the next cold reset.
+``CHANNELS`` shows the setting (see `Channels (0x04C)`_).
+
+The setting decides in which channel every line lives, so DRAM contents
+written before a cold reset with other strap values are not found again.
+
+Channel of a line
+~~~~~~~~~~~~~~~~~
+
+With a granule of 2^G bytes (G = 7, 8 and 9 for granule codes 0, 1 and 2), the
+channel of the line at address ``a`` is
+
+``c = a[G] ^ a[G+8] ^ a[G+16]``
+
+in two-channel mode and 0 for every line in one-channel mode. The rule applies
+to every downstream transaction: data and metadata, protected and passthrough,
+reads and writes, and every retry. Package function ``line_channel`` gives the
+same value. Runs of 2^G bytes alternate between the channels, and the two upper
+bits keep a power-of-two stride from staying on one channel. Address bits above
+G+16 do not take part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Line address
+     - Channel at 128 B
+     - Channel at 256 B
+     - Channel at 512 B
+   * - 0x00_0000_0000
+     - 0
+     - 0
+     - 0
+   * - 0x00_0000_0080
+     - 1
+     - 0
+     - 0
+   * - 0x00_0000_0100
+     - 0
+     - 1
+     - 0
+   * - 0x00_0000_0180
+     - 1
+     - 1
+     - 0
+   * - 0x00_0000_0200
+     - 0
+     - 0
+     - 1
+   * - 0x00_0000_8000
+     - 1
+     - 0
+     - 0
+   * - 0x00_0000_8080
+     - 0
+     - 0
+     - 0
+   * - 0x00_0001_0000
+     - 0
+     - 1
+     - 0
+   * - 0x00_0100_0080
+     - 1
+     - 1
+     - 0
+   * - 0x80_0000_0100
+     - 0
+     - 1
+     - 0
 
 Memory formats
 --------------
@@ -716,7 +845,7 @@ Worked example (hex, bytes in address order):
        ``c9884b8fcfc7c1371c4154d23b7ec9d1``
    * - Tag, stored in its MAC line
      - ``635fb7b725d0cf4d``
-   * - ``o_m_wdata`` of beat 0, as a 256-bit number
+   * - ``o_mC_wdata`` of beat 0, as a 256-bit number
      - ``881e34b2ed5f02dfe49dfe84b1af10338c8fbb832653a6d615db348385d68167``
    * - ``i_s_wdata`` of beat 0, as a 256-bit number
      - ``1f1e1d1c1b1a191817161514131211100f0e0d0c0b0a09080706050403020100``
@@ -926,10 +1055,11 @@ Downstream transactions
 -----------------------
 
 Every downstream transaction is one line, an INCR burst of two 32-byte beats at
-a line address. Reads are answered beat 0 then beat 1, and writes once. The
-engine has at most 256 reads and 256 writes outstanding and never reuses the
-ID of an outstanding transaction on the same channel, so the memory may answer
-in any order. It is always ready for R and B outside reset.
+a line address. Reads are answered beat 0 then beat 1, and writes once. Each
+port has IDs of its own. On each port the engine has at most 64 reads and 32
+writes outstanding and never reuses the ID of an outstanding read, or of an
+outstanding write, on that port, so the memory of each channel may answer in
+any order. One ID can be outstanding on both ports at once.
 
 Protected data writes, counter lines, tree nodes and every write of
 initialization are written with all 64 strobes set. A MAC line written back
@@ -938,13 +1068,59 @@ of eight bytes, because a full write allocates its tag without fetching the
 MAC line. Passthrough writes carry their upstream strobes.
 
 The order of downstream transactions is free apart from the following rules.
-The engine assumes that a read issued after a write's B returns that write's
-data, whatever the IDs. It never has two writes to one line outstanding. A read
+They hold on each port, because every transaction on a line uses the port of
+that line. The engine assumes that a read issued after a write's B returns that
+write's data, whatever the IDs. It never has two writes to one line outstanding. A read
 and a write to one line are outstanding together only on a page being
 re-encrypted, and the read's data is then discarded.
 
 A transaction inside the metadata region is metadata traffic, and every other
 transaction is data traffic.
+
+Arbiters
+~~~~~~~~
+
+Each port has an arbiter of its own. It serves four classes (data reads, data
+writes, metadata reads and metadata writes), shares its port between data and
+metadata by the weights of ``ARB_SHARE``, keeps ``META_CREDITS`` of its port's
+read IDs for metadata, allocates its port's IDs and sends the W beats of its
+port in the order of its AWs. Both arbiters follow the one ``ARB_SHARE``
+register, each applying it to the traffic of its own channel. The credits are
+kept per channel because an eviction's node fetch needs a read ID on the
+channel of that node.
+
+The units that go downstream are the tracker, the counter cache, the MAC
+cache, the walker, the re-encryption engine and the initialization engine.
+The tracker has one request register per channel, and it picks data reads, the
+old-line reads of partial writes and data writes oldest first among the lines
+of each channel, so a slow channel never holds back lines bound for the other.
+Every other unit offers one request at a time, which goes to the arbiter of its
+line's channel. While that arbiter does not take it, the unit's later requests
+wait behind it, whatever their channel. The choice of arbiter is made in the
+cycle of the grant and adds no cycle.
+
+Response merge
+~~~~~~~~~~~~~~
+
+Each unit takes at most one answer per cycle, a read beat or a write response.
+When both channels have an answer for the same unit in the same cycle, one
+channel holds its answer for that cycle, and on every such collision for that
+unit the channels take turns. Which channel goes first after reset is free.
+
+* A held R beat stays in the engine, and ``o_mC_rready`` of its port is low in
+  that cycle, so the next beat of that port waits on the port.
+* A held B waits in its arbiter, and ``o_mC_bready`` stays high.
+* Within one channel, a read beat for a unit goes before a write response for
+  the same unit.
+
+No answer is lost or duplicated. In one-channel mode no collision can occur,
+and the merge adds no cycle.
+
+A unit held behind a busy channel, and an answer held by the merge, cannot
+deadlock the engine. Every answer has its storage reserved in the engine when
+its request is issued, so no answer waits for another request. Because DRAM
+answers every transaction, a busy channel always drains, and the waiting
+request then goes.
 
 Registers
 ---------
@@ -1069,7 +1245,13 @@ their value through a warm reset, and the others take their reset value then.
      - 0x0000_0824
      - yes
      - Downstream arbiter weights and credits.
-   * - 0x080 to 0x0C0
+   * - 0x04C
+     - ``CHANNELS``
+     - RO
+     - straps
+     - yes
+     - Channel setting captured from the straps.
+   * - 0x080 to 0x0D0
      - ``STAT_*``
      - RO, write clears
      - 0x0000_0000
@@ -1289,8 +1471,9 @@ event in the same cycle as a clear of its bit wins.
 Arbiter share (0x048)
 ~~~~~~~~~~~~~~~~~~~~~
 
-The arbiter's settings change only performance, never results, so you can
-write this register at any time.
+The arbiters' settings change only performance, never results, so you can
+write this register at any time. Each arbiter applies it to its own port (see
+`Arbiters`_).
 
 .. list-table::
    :header-rows: 1
@@ -1312,10 +1495,31 @@ write this register at any time.
    * - [12:8]
      - ``META_CREDITS``
      - 8
-     - Downstream read slots that data reads may not take. 0 acts as 1,
+     - Read IDs of each port that data reads may not take. 0 acts as 1,
        because at least one is needed for an eviction to finish.
 
-Statistics (0x080 to 0x0C0)
+Channels (0x04C)
+~~~~~~~~~~~~~~~~
+
+A cold reset loads this register from the straps (see `Channel setting`_),
+and a warm reset keeps it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Field
+     - Meaning
+   * - 0
+     - ``TWO``
+     - 1 for two channels, 0 for one.
+   * - [2:1]
+     - ``GRANULE``
+     - Interleaving granule: 0 for 128 B, 1 for 256 B, 2 for 512 B. It never
+       reads 3, and it reads the captured code in one-channel mode too.
+
+Statistics (0x080 to 0x0D0)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Register ``0x080 + 4 * s`` holds the 32-bit counter for ``stat_e`` value s.
@@ -1375,6 +1579,16 @@ next one does not count it yet.
      - ``UNEVEN``
      - Increments that gave a page in the flat format its first extension
        entry.
+   * - 0x0C4, 0x0C8
+     - ``CH0_RD_LINES``, ``CH0_WR_LINES``
+     - Downstream reads and writes on port 0, data and metadata, retries
+       included, counted at the AR or AW handshake.
+   * - 0x0CC, 0x0D0
+     - ``CH1_RD_LINES``, ``CH1_WR_LINES``
+     - The same on port 1.
+
+``META_RD_LINES``, ``META_WR_LINES`` and ``DN_ERRORS`` count on both ports
+together.
 
 Bring-up
 --------
@@ -1422,7 +1636,7 @@ has drained:
 * Protected requests with that key ID accepted in the cycle of the handshake or
   later are held, not refused, until the new key is written. They are then
   served with the new key. Because AXI address channels are in order, a held
-  request also holds every later request on its channel.
+  request also holds every later request on its address channel.
 * The new key is written once no tracker entry, re-encryption or
   initialization uses the slot and no request accepted before the handshake
   still waits to use it.
@@ -1493,7 +1707,7 @@ never has an edge page.
 M is taken after the wait because an overflow of a page in the region raises
 that page's major by one. Taken earlier, M could equal the major that a late
 overflow gave the page, and the same (key, IV) pair would encrypt two
-different lines. The order of the writes on the master port is free.
+different lines. The order of the writes on the master ports is free.
 
 When the last write has been acknowledged, ``STATUS.INIT_BUSY`` clears, and
 ``INIT_CMD.DONE`` and ``INT_STATUS.INIT_DONE`` are set in the same cycle. A
@@ -1592,6 +1806,25 @@ Within a burst, lines follow the burst's beat order. As a result:
 
 This rule applies to passthrough lines too.
 
+Order across channels
+~~~~~~~~~~~~~~~~~~~~~
+
+Transactions on different ports are in no order with each other, and the
+memory of each channel may answer in its own time. With two channels:
+
+* A line always maps to one channel, so every rule that orders accesses to one
+  line holds on that line's port as with one channel. This covers same-line
+  order, a fetch that waits for its own write-back, retries and the rules of
+  `Downstream transactions`_.
+* A data line, its counter line, its MAC line and its tree nodes can lie on
+  different channels. Their fetches overlap, and their order across the ports
+  is free.
+* The lines of one burst can come back from the two channels in any order.
+  R and B still keep the per-ID order of `Responses`_.
+* Every step that waits for DRAM waits for both ports: the quiesce's drain and
+  write-backs, the wait of initialization and its end, the end of
+  re-encryption and the drain after a lock.
+
 Minor overflow with traffic on the page
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1611,7 +1844,7 @@ Key reload with traffic
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 See `Key reload and drain`_. Traffic with other key IDs is not affected except
-where it queues behind a held request on the same channel.
+where it queues behind a held request on the same address channel.
 
 Initialization with traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1822,8 +2055,9 @@ outcomes.
    write line sends its increment only once all of its W beats have arrived.
    Requests to other lines and pages pass a waiting entry (see
    `Waits for write data`_). The front end holds an AR or AW that overlaps
-   the not yet allocated lines of an accepted burst on the other channel,
-   including a burst still in a skid buffer, until those lines have entries.
+   the not yet allocated lines of an accepted burst on the other address
+   channel, including a burst still in a skid buffer, until those lines have
+   entries.
    An AR does not wait for an AW whose lines are already refused by an
    initialization command, because those lines change nothing.
 #. Each tracker entry keeps the counter copy it receives for its whole life,
@@ -1873,9 +2107,9 @@ outcomes.
    child against that entry. This includes an expected MAC whose read from
    the node cache is still in flight. Two update walks that reach one node
    write it in the order they started.
-#. The walker keeps one walk slot for update walks, and the downstream arbiter
-   keeps ``META_CREDITS`` read slots for metadata, so an eviction can always
-   finish.
+#. The walker keeps one walk slot for update walks, and each downstream
+   arbiter keeps ``META_CREDITS`` read IDs of its port for metadata, so an
+   eviction can always finish.
 
 Metadata caches
 ~~~~~~~~~~~~~~~
@@ -1925,9 +2159,9 @@ Walk bound
 ~~~~~~~~~~
 
 Every walk finishes within a bound once the memory and the cipher units answer
-within theirs. Let R bound the time from the walker offering a node read on
-the master port to its last beat, and W the time from the walker offering a
-node write-back to its write response. The two are kept apart because a DRAM
+within theirs. Let R bound the time from the walker offering a node read to
+the arbiter of its channel to its last beat, and W the time from the walker
+offering a node write-back to its write response. The two are kept apart because a DRAM
 can answer writes much later than reads. Let H bound the time from a tree
 MAC's GHASH request to its AES result, and P = 2 x (walk slots + node entries)
 + 4 the longest wait of one requester for the node cache, which the walk slots
@@ -1975,7 +2209,7 @@ root write of each other walk, because a write of level 6 that waits while a
 root write goes first also holds back
 the node-cache writes of the update walks. A flush issues one node-cache
 command per line (256) and then waits for the write-back of at most 256 dirty
-nodes, each within (``DN_RETRIES`` + 1) x W of reaching the master port.
+nodes, each within (``DN_RETRIES`` + 1) x W of reaching its arbiter.
 
 These bounds are derived from the structure above. The proof and the tests
 that check them are listed in the test plan.
@@ -2089,9 +2323,10 @@ failed attempt counts in ``STAT_DN_ERRORS``.
      - yes
      - yes
 
-A downstream read error is taken from the worse of the line's two beats, with
-DECERR worse than SLVERR. Writes and everything that an update depends on are
-retried because a lost one would leave DRAM behind the counters and the tree,
+A downstream error is handled the same way on either port, and the channel of
+a logged address follows from `Channel of a line`_. A downstream read error is
+taken from the worse of the line's two beats, with DECERR worse than SLVERR.
+Writes and everything that an update depends on are retried because a lost one would leave DRAM behind the counters and the tree,
 and a later read would report tampering that never happened. Sending the same
 ciphertext again under the same IV reveals nothing.
 
@@ -2114,9 +2349,9 @@ set until a cold reset. While locked:
 * every protected line in flight ends with OKAY and correct data or with
   SLVERR, never OKAY with wrong data,
 * re-encryption and initialization are aborted,
-* the downstream arbiter grants no new write to the window or the metadata
-  region from the cycle after the lock is set, so with ``i_m_awready`` high no
-  such write is presented more than eight cycles after it,
+* neither downstream arbiter grants a new write to the window or the metadata
+  region from the cycle after the lock is set, so with ``i_mC_awready`` high no
+  such write is presented on port C more than eight cycles after it,
 * passthrough traffic is served as usual.
 
 Resets
@@ -2124,10 +2359,11 @@ Resets
 
 Both resets are synchronous and active low, and both may be asserted at any
 time, including in the middle of traffic. While either is asserted, the engine
-drives every valid output low (``o_s_bvalid``, ``o_s_rvalid``,
-``o_m_awvalid``, ``o_m_wvalid``, ``o_m_arvalid``) and every ready output low
-(``o_s_awready``, ``o_s_wready``, ``o_s_arready``, ``o_m_bready``,
-``o_m_rready``, ``o_pready``, ``o_key_ready``), so no port accepts a transfer.
+drives every valid output low (``o_s_bvalid``, ``o_s_rvalid``, and
+``o_mC_awvalid``, ``o_mC_wvalid`` and ``o_mC_arvalid`` of both ports) and every
+ready output low (``o_s_awready``, ``o_s_wready``, ``o_s_arready``,
+``o_mC_bready`` and ``o_mC_rready`` of both ports, ``o_pready``,
+``o_key_ready``), so no port accepts a transfer.
 ``o_irq`` and ``o_qdeny`` are low. ``o_qaccept_n`` follows the synchronized
 ``i_qreq_n`` during reset, so the engine leaves reset in the stopped state when
 ``i_qreq_n`` is low and in the run state when it is high. Hold ``i_qreq_n``
@@ -2135,7 +2371,7 @@ stable for three cycles before a reset ends.
 
 A reset does not wait for transactions in flight. Requests accepted before it
 are lost without a response, and downstream transactions are forgotten. You
-must reset the upstream master and the downstream memory-controller port with
+must reset the upstream master and the downstream memory-controller ports with
 the engine, or reset only while neither has a transaction outstanding, because
 a response that arrives for a transaction issued before the reset is not
 expected. The testbench's master and memory model drop their outstanding
@@ -2158,9 +2394,10 @@ later.
        are reloaded, and also until the window is initialized when the tree
        was not kept.
    * - Downstream AXI
-     - ``o_m_rready`` and ``o_m_bready`` are high. No transaction is
-       outstanding.
-     - The same.
+     - ``o_mC_rready`` and ``o_mC_bready`` of both ports are high. No
+       transaction is outstanding. The channel setting is the one captured
+       in the reset.
+     - The same, with the channel setting kept.
    * - APB
      - Served. Every register reads its reset value.
      - Served. Retained registers read their kept values, the others their
@@ -2181,13 +2418,14 @@ Cold reset
 A cold reset clears every register and flag, including the retained state. All
 key slots and the tree key become invalid, the tree is lost, the high-water
 mark returns to 0 and ``WIN_PAGES`` returns to 0, so every address is
-passthrough. You must then follow `Bring-up`_ with fresh keys.
+passthrough. The straps are captured again (see `Channel setting`_). You must
+then follow `Bring-up`_ with fresh keys.
 
 Warm reset
 ~~~~~~~~~~
 
-A warm reset alone clears everything except the retained state. All data key
-slots become invalid, the caches are emptied without write-back, and the
+A warm reset alone clears everything except the retained state, and keeps
+the channel setting. All data key slots become invalid, the caches are emptied without write-back, and the
 tracker, statistics and interrupt status are cleared. Protected requests are
 refused until the security processor reloads the data keys.
 
@@ -2287,7 +2525,9 @@ cold reset:
   and ``TREE_KEY_VALID``,
 * the error log (``ERR_INFO``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI``),
 * ``WIN_BASE_LO``, ``WIN_BASE_HI``, ``WIN_PAGES``, ``META_BASE_LO``,
-  ``META_BASE_HI``, ``INT_ENABLE`` and ``ARB_SHARE``.
+  ``META_BASE_HI``, ``INT_ENABLE`` and ``ARB_SHARE``,
+* the channel setting (``CHANNELS``), which a cold reset loads from the straps
+  instead of clearing.
 
 The retained flops are marked so that synthesis and the layout can find
 them, for example to keep them on an always-on supply:
@@ -2296,8 +2536,9 @@ them, for example to keep them on an always-on supply:
   else. It contains the tree top, the high-water mark, the tree-valid, clean
   and lock flags and the error log.
 * Elsewhere, a retained flop has a name that ends in ``_ret_r``. These are
-  the tree key, its valid flag and its powers in ``ume_key_table`` and the
-  configuration registers in ``ume_regs``.
+  the tree key, its valid flag and its powers in ``ume_key_table``, the
+  configuration registers in ``ume_regs`` and the channel setting in
+  ``ume_top_glue``.
 
 Retained flops are reset by ``i_rst_n`` alone, or not reset at all where they
 hold data that a retained flag qualifies (the tree top and the tree key and
@@ -2315,7 +2556,7 @@ A cycle is idle when all of the following hold:
 * no key load is in progress,
 * no background work is in progress. Background work is any update walk,
   write-back, flush, re-encryption or initialization, and any downstream
-  transaction outstanding.
+  transaction outstanding on either port.
 
 ``o_qactive`` is low in the cycle after an idle cycle and high in the cycle
 after any other cycle.
@@ -2323,15 +2564,27 @@ after any other cycle.
 The AES lanes, the GHASH unit and the walker each have a clock gate whose
 enable is high while any of its stages holds a valid item or a request waits
 for it. Inside an AES lane, every stage register has a gate of its own that
-opens only in a cycle in which a block moves into that stage, and only while
-the lane's gate is open. The initialization engine and the re-encryption engine each have one
-clock gate over the whole engine. Its enable is high while the engine is busy
+opens only in a cycle in which a block moves into that stage or either reset
+is asserted, and only while the lane's gate is open. The initialization engine
+and the re-encryption engine each have one clock gate over the whole engine. Its enable is high while the engine is busy
 or a command or request waits for it, and for one more cycle after the
 initialization engine goes idle, so that its result pulses end. The tree top
 has a clock gate whose enable is high in every cycle that writes a node or
 changes its flags, high-water mark or error log, and while either reset is
-asserted. The idle-gating target below counts consecutive idle cycles. A RAM's
-enable is high only in cycles in which it makes an access.
+asserted.
+
+The arbiter and port logic of channel 1 sit behind a clock gate of their own.
+In one-channel mode its enable is low outside reset. In two-channel mode it is
+high while a request waits for channel 1 or channel 1 holds anything (a
+queued address or write data, an outstanding ID, a captured beat or a waiting
+B), and it falls within 16 cycles of the last such cycle. Channel 0 is not
+gated.
+
+Every clock gate that the RTL places is open while either reset is asserted,
+including the stage gates of the AES lanes and the gate of channel 1. The
+resets are synchronous, so a flop behind a closed gate would otherwise keep
+its power-up value. The idle-gating target below counts consecutive idle
+cycles. A RAM's enable is high only in cycles in which it makes an access.
 
 Storage banks held in flops (the tracker's line and pad buffers, the cache
 tags and fill buffers, the write-back buffers and the other arrays written by
@@ -2372,6 +2625,9 @@ raise these signals.
    * - Tree top
      - ``tree_top_clk_en``
      - 1
+   * - Channel 1 arbiter and port
+     - ``u_dn.o_ch1_clk_en``
+     - 1
 
 Performance
 -----------
@@ -2385,20 +2641,30 @@ Targets
 
    * - Target
      - Requirement
-   * - Throughput
+   * - Throughput, one channel
      - With all metadata cached, protected read data leaves on R at no less
        than 0.95 beats per cycle (95% of 12.3 GB/s, one line every two cycles).
+   * - Throughput, two channels
+     - The same at each granule (128 B, 256 B and 512 B), with each channel's
+       memory returning the first beat 40 cycles after the AR handshake and at
+       most 3 beats in any 4 cycles.
    * - Read latency
      - With counter and MAC cache hits, the first R beat of a line is valid at
        most 10 cycles after the cycle in which the line's last downstream R
-       beat is accepted.
+       beat is accepted, on either port.
    * - Metadata traffic
      - From cold caches, a 1 MiB sequential stream moves metadata bytes of at
        most 16% of its data bytes for reads and 30% for writes, counting every
        counter, MAC and node read and write, including the flush at the end.
+       This holds in both modes and at each granule, and in two-channel mode
+       the test reports each channel's share of the data and metadata lines.
    * - Idle gating
-     - After 16 idle cycles the clock enables of the AES pool, GHASH and
-       walker are low.
+     - After 16 idle cycles the clock enables of the AES pool, GHASH, walker
+       and channel 1 are low.
+
+The channel memory of the two-channel target carries 0.75 beats per cycle, less
+than the 0.95 that the stream needs, so the target is met only when both
+channels carry lines at the same time.
 
 Read-latency path
 ~~~~~~~~~~~~~~~~~
@@ -2416,9 +2682,9 @@ and the first R beat are:
      - Register
    * - 0
      - port
-     - last beat of the line on ``i_m_r*``
+     - last beat of the line on ``i_mC_r*``
    * - 1
-     - downstream arbiter
+     - downstream arbiter of the channel
      - R input register
    * - 2
      - tracker
@@ -2441,7 +2707,88 @@ and the first R beat are:
 
 The path holds seven registers against a limit of ten. Every skid buffer on it
 (arbiter response routing, GHASH request and response, R output) passes data
-straight through when empty.
+straight through when empty. The response merge adds no register. A beat that
+it holds stays in the R input register for one more cycle, so a line whose
+last beat loses a collision takes eight.
+
+Two-channel read budget
+~~~~~~~~~~~~~~~~~~~~~~~
+
+At 256 B a sequential read stream puts 16 of the 32 read entries on each
+channel. Any 32 consecutive lines hold exactly 16 lines of each channel, except
+near a multiple of 2^(G+8) bytes, where the pattern of runs flips and one
+channel holds up to 18, 20 or 24 of them at 128 B, 256 B or 512 B. Each channel
+must carry 0.2375 lines per cycle, half of 95% of one line every two cycles, so
+an entry may live at most 67 cycles (16 / 0.2375) from its allocation to its
+last R beat.
+
+The table counts one protected read line with counter and MAC hits, the
+channel memory of the throughput target and no wait for other lines. Cycle 0 is
+the cycle in which the tracker allocates the entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Cycle
+     - Unit
+     - Register or step
+   * - 0
+     - tracker
+     - entry allocated
+   * - 1
+     - tracker
+     - entry valid, counter request waiting in the entry
+   * - 2
+     - tracker
+     - ready bit, counter request picked
+   * - 3
+     - tracker
+     - counter request register, taken by the counter cache
+   * - 4
+     - counter cache
+     - input queue, tag lookup
+   * - 5
+     - counter cache
+     - read stage, data RAM output
+   * - 6
+     - counter cache
+     - update stage
+   * - 7
+     - counter cache
+     - answer queue, answer taken by the entry
+   * - 8
+     - tracker
+     - counter copy in the entry, downstream pick of its channel
+   * - 9
+     - tracker
+     - request register of the channel, arbiter chosen and grant
+   * - 10
+     - downstream arbiter
+     - AR queue, ``o_mC_arvalid`` high, AR handshake
+   * - 50
+     - port
+     - first R beat, 40 cycles after the AR handshake
+   * - 51
+     - port
+     - last R beat, or cycle 52 when the rate limit delays it
+   * - 52 to 58
+     - as in `Read-latency path`_
+     - R input register to R output register, plus one cycle when the merge
+       holds the last beat
+   * - 59
+     - front end
+     - last R beat of the line
+
+Neither the choice of arbiter nor the merge adds a register, and the tracker's
+pick and request register per channel take the cycles of its single pick, so
+the line's last R beat leaves in cycle 59 as with one channel. The rate limit
+and one merge hold add a cycle each, which gives 61 cycles against the budget
+of 67. The remaining six cycles cover waits for ``i_mC_arready``, for older
+lines of the same ID and for the upstream R port. The entry itself is free
+again from cycle 58, once the front end has taken the line. At 128 B and 512 B the channels take turns in runs of two and eight
+lines, and the per-ID return order couples them, so the throughput test
+measures all three granules.
 
 RAM ports per line
 ~~~~~~~~~~~~~~~~~~
@@ -2533,3 +2880,7 @@ Every part of the block is built. The following limitations remain:
 * A master that holds the W beats of an accepted AW until a response to a
   later request to the same line, or until anything else that the rule under
   `Waits for write data`_ names, deadlocks the engine.
+* Interleaving covers two channels and granules of 128 B to 512 B only, and
+  the setting changes only at a cold reset.
+* A unit other than the tracker whose request waits for a busy channel also
+  holds its later requests for the other channel.

@@ -21,6 +21,7 @@
 #define UME_REG_INT_STATUS     0x040u
 #define UME_REG_INT_ENABLE     0x044u
 #define UME_REG_ARB_SHARE      0x048u
+#define UME_REG_CHANNELS       0x04Cu
 #define UME_REG_STAT_BASE      0x080u
 
 #define UME_ID_VALUE           0x554D4501u
@@ -118,6 +119,16 @@
 #define UME_ARB_META_CREDITS_MASK        0x00001F00u
 #define UME_ARB_SHARE_RESET              0x00000824u
 
+/* CHANNELS, captured from the straps in a cold reset */
+#define UME_CHANNELS_TWO_SHIFT           0u
+#define UME_CHANNELS_TWO_MASK            0x00000001u
+#define UME_CHANNELS_GRANULE_SHIFT       1u
+#define UME_CHANNELS_GRANULE_MASK        0x00000006u
+
+#define UME_GRANULE_128B                 0u
+#define UME_GRANULE_256B                 1u
+#define UME_GRANULE_512B                 2u
+
 /* Statistics counters, one 32-bit register each */
 #define UME_STAT_RD_LINES                0u
 #define UME_STAT_WR_LINES                1u
@@ -136,7 +147,11 @@
 #define UME_STAT_OVF_FULL                14u
 #define UME_STAT_REBASES                 15u
 #define UME_STAT_UNEVEN                  16u
-#define UME_STAT_COUNT                   17u
+#define UME_STAT_CH0_RD_LINES            17u
+#define UME_STAT_CH0_WR_LINES            18u
+#define UME_STAT_CH1_RD_LINES            19u
+#define UME_STAT_CH1_WR_LINES            20u
+#define UME_STAT_COUNT                   21u
 #define UME_REG_STAT(s)                  (UME_REG_STAT_BASE + 4u * (s))
 
 /* Metadata layout, byte offsets from the metadata base */

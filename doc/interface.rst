@@ -296,8 +296,9 @@ In one-channel mode port 1 never raises ``o_m1_awvalid``, ``o_m1_wvalid`` or
      - in, out
      - 1
      - Read data. ``o_mC_rready`` is high outside reset, except in a cycle in
-       which the response merge holds a beat of this port (see
-       `Response merge`_).
+       which the other port's valid beat goes to the same unit and the turn is
+       the other port's (see `Response merge`_). It then depends on
+       ``i_mC_rvalid`` and ``i_mC_rid`` of both ports in that cycle.
    * - ``i_mC_rid``, ``i_mC_rdata``, ``i_mC_rresp``, ``i_mC_rlast``
      - in
      - 8, 256, 2, 1
@@ -1107,9 +1108,13 @@ When both channels have an answer for the same unit in the same cycle, one
 channel holds its answer for that cycle, and on every such collision for that
 unit the channels take turns. Which channel goes first after reset is free.
 
-* A held R beat stays in the engine, and ``o_mC_rready`` of its port is low in
-  that cycle, so the next beat of that port waits on the port.
-* A held B waits in its arbiter, and ``o_mC_bready`` stays high.
+* Two R beats for one unit are sorted out on the ports, before their
+  handshake. ``o_mC_rready`` of the port whose turn it is not is low in that
+  cycle, and its beat waits on the port. A beat that the engine has taken
+  always reaches its unit in the next cycle.
+* A write response (or the answer to a write dropped under the lock) waits in
+  its arbiter while the other channel's R beat goes to the same unit, and two
+  write responses take turns. ``o_mC_bready`` stays high.
 * Within one channel, a read beat for a unit goes before a write response for
   the same unit.
 
@@ -2708,8 +2713,8 @@ and the first R beat are:
 The path holds seven registers against a limit of ten. Every skid buffer on it
 (arbiter response routing, GHASH request and response, R output) passes data
 straight through when empty. The response merge adds no register. A beat that
-it holds stays in the R input register for one more cycle, so a line whose
-last beat loses a collision takes eight.
+loses a collision waits on its port with ``o_mC_rready`` low, and the path
+counts from the cycle in which the beat is taken.
 
 Two-channel read budget
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2774,8 +2779,7 @@ the cycle in which the tracker allocates the entry.
      - last R beat, or cycle 52 when the rate limit delays it
    * - 52 to 58
      - as in `Read-latency path`_
-     - R input register to R output register, plus one cycle when the merge
-       holds the last beat
+     - R input register to R output register
    * - 59
      - front end
      - last R beat of the line
@@ -2783,7 +2787,7 @@ the cycle in which the tracker allocates the entry.
 Neither the choice of arbiter nor the merge adds a register, and the tracker's
 pick and request register per channel take the cycles of its single pick, so
 the line's last R beat leaves in cycle 59 as with one channel. The rate limit
-and one merge hold add a cycle each, which gives 61 cycles against the budget
+and one beat refused by the merge add a cycle each, which gives 61 cycles against the budget
 of 67. The remaining six cycles cover waits for ``i_mC_arready``, for older
 lines of the same ID and for the upstream R port. The entry itself is free
 again from cycle 58, once the front end has taken the line. At 128 B and 512 B the channels take turns in runs of two and eight

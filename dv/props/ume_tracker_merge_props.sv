@@ -30,9 +30,9 @@ module ume_tracker_merge_props
     input logic i_gh_rsp_valid,
     input logic o_gh_rsp_ready,
     input gh_rsp_t i_gh_rsp,
-    input logic o_dn_req_valid,
-    input logic i_dn_req_ready,
-    input dn_req_t o_dn_req,
+    input logic [CHANNELS-1:0] o_dn_req_valid,
+    input logic [CHANNELS-1:0] i_dn_req_ready,
+    input dn_req_t [CHANNELS-1:0] o_dn_req,
     input logic i_dn_rsp_valid,
     input dn_rsp_t i_dn_rsp
 );
@@ -59,27 +59,47 @@ module ume_tracker_merge_props
 
   logic [WRITE_ENTRIES-1:0] partial;
   logic [WRITE_ENTRIES-1:0] old_pass;
-  logic dn_write_fire;
-  logic [WR_IDX_W-1:0] dn_entry;
-  line_t merged;
+  logic [CHANNELS-1:0] dn_write_fire;
+  logic [CHANNELS-1:0][WR_IDX_W-1:0] dn_entry;
+  line_t [CHANNELS-1:0] merged;
+  line_t [CHANNELS-1:0] sealed;
 
-  assign dn_write_fire = o_dn_req_valid && i_dn_req_ready && o_dn_req.cls == DN_DATA_WR &&
-      o_dn_req.tag[WRITE_BIT] && !o_dn_req.tag[OLD_BIT];
-  assign dn_entry = WR_IDX_W'(o_dn_req.tag);
-
-  // Decrypt the old line, then lay the strobed bytes over it
   always_comb begin
     for (int e = 0; e < WRITE_ENTRIES; e++) begin
       partial[e]  = prot_r[e] && (strb_r[e] != '1);
       old_pass[e] = old_mac_got_r[e] && old_hash_got_r[e] && old_mask_got_r[e] &&
           (old_beats_r[e] == '1) && (old_hash_r[e] == (old_mac_r[e] ^ old_mask_r[e]));
     end
-    merged = old_text_r[dn_entry] ^ blocks_to_line(old_pads_r[dn_entry]);
-    for (int b = 0; b < LINE_BYTES; b++) begin
-      if (strb_r[dn_entry][b]) begin
-        merged[8*b+:8] = data_r[dn_entry][8*b+:8];
+  end
+
+  // Decrypt the old line, then lay the strobed bytes over it, on each port
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_port
+    assign dn_write_fire[c] = o_dn_req_valid[c] && i_dn_req_ready[c] &&
+        o_dn_req[c].cls == DN_DATA_WR && o_dn_req[c].tag[WRITE_BIT] && !o_dn_req[c].tag[OLD_BIT];
+    assign dn_entry[c] = WR_IDX_W'(o_dn_req[c].tag);
+
+    always_comb begin
+      merged[c] = old_text_r[dn_entry[c]] ^ blocks_to_line(old_pads_r[dn_entry[c]]);
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (strb_r[dn_entry[c]][b]) begin
+          merged[c][8*b+:8] = data_r[dn_entry[c]][8*b+:8];
+        end
       end
+      sealed[c] = merged[c] ^ blocks_to_line(new_pads_r[dn_entry[c]]);
     end
+
+    // A partial protected write stores its strobed bytes over the old line,
+    // encrypted under its new counter, and only once the old line has passed
+    a_merge_after_pass :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dn_write_fire[c] && partial[dn_entry[c]] |-> old_pass[dn_entry[c]])
+    else $error("tracker merge props: partial write stored before its old line passed");
+
+    a_merge_bytes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dn_write_fire[c] && partial[dn_entry[c]] |->
+            o_dn_req[c].strb == '1 && o_dn_req[c].data == sealed[c])
+    else $error("tracker merge props: merged line differs from the new bytes over the old line");
   end
 
   always_ff @(posedge i_clk) begin
@@ -131,19 +151,6 @@ module ume_tracker_merge_props
       end
     end
   end
-
-  // A partial protected write stores its strobed bytes over the old line,
-  // encrypted under its new counter, and only once the old line has passed
-  a_merge_after_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dn_write_fire && partial[dn_entry] |-> old_pass[dn_entry])
-  else $error("tracker merge props: partial write stored before its old line passed");
-
-  a_merge_bytes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dn_write_fire && partial[dn_entry] |->
-          o_dn_req.strb == '1 && o_dn_req.data == (merged ^ blocks_to_line(new_pads_r[dn_entry])))
-  else $error("tracker merge props: merged line differs from the new bytes over the old line");
 
   // A partial write whose old line failed answers SLVERR
   a_merge_fail_slverr :

@@ -7,6 +7,7 @@ chain
 chain_reach
 merge
 merge_reach
+two
 
 [options]
 order: mode bmc
@@ -25,6 +26,8 @@ merge: mode bmc
 merge: depth 20
 merge_reach: mode cover
 merge_reach: depth 20
+two: mode bmc
+two: depth 16
 
 [engines]
 order: abc bmc3
@@ -35,6 +38,7 @@ reach: smtbmc yices
 chain_reach: smtbmc yices
 merge: smtbmc yices
 merge_reach: smtbmc yices
+two: abc bmc3
 
 [script]
 order: read_slang --top tracker_formal -G DATA_CHECK=0 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
@@ -45,6 +49,7 @@ chain: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_R
 chain_reach: read_slang --top tracker_formal -G DATA_CHECK=0 -G CHAIN_CHECK=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 merge: read_slang --top tracker_formal -G DATA_CHECK=0 -G MERGE_CHECK=1 -G MAX_READS=0 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 merge_reach: read_slang --top tracker_formal -G DATA_CHECK=0 -G MERGE_CHECK=1 -G MAX_READS=0 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
+two: read_slang --top tracker_formal -G TWO_CHANNELS=1 -G MAX_READS=3 -G MAX_WRITES=2 ume_pkg.sv ume_tracker_pkg.sv ume_ram_1r1w.sv ume_front_fifo.sv ume_tracker_age.sv ume_tracker_pick.sv ume_tracker_issue.sv ume_tracker_pads.sv ume_tracker_mac.sv ume_tracker_rsp.sv ume_tracker_errors.sv ume_tracker_stage.sv ume_tracker_buffers.sv ume_tracker_reads.sv ume_tracker_writes.sv ume_tracker_ctr.sv ume_tracker.sv fakeregfile_64x64.sv tracker_formal.sv
 prep -top tracker_formal
 memory_map
 opt -fast

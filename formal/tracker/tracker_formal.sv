@@ -8,6 +8,7 @@ module tracker_formal
     parameter bit CHAIN_CHECK = 1'b0,
     parameter bit MERGE_CHECK = 1'b0,
     parameter bit TWO_IDS = 1'b1,
+    parameter bit TWO_CHANNELS = 1'b0,
     parameter int unsigned AGE_LIMIT = 28,
     parameter int unsigned MAX_READS = 4,
     parameter int unsigned MAX_WRITES = 3
@@ -24,6 +25,7 @@ module tracker_formal
     input logic [LINE_BYTES-1:0] any_wr_strb,
     input logic [LINE_BYTES-1:0] any_old_bits,
     input logic any_dn_ready,
+    input logic any_dn_port,
     input logic any_dn_answer,
     input logic any_rsp_ready,
     input logic any_ctr_fail,
@@ -38,6 +40,9 @@ module tracker_formal
   localparam logic [ID_W-1:0] ID_B = ID_W'(12);
   localparam line_addr_t LINE_PROT = {28'h100, 6'd5};
   localparam line_addr_t LINE_PASS = {28'h020, 6'd5};
+
+  // At 512 B the protected line maps to channel 0 and the passthrough line to channel 1
+  localparam chan_setting_t CHAN = '{two: TWO_CHANNELS, granule: 2'd2};
 
   line_t any_wr_data;
   line_t merge_data;
@@ -131,6 +136,10 @@ module tracker_formal
   gh_rsp_t gh_rsp;
   logic dn_req_valid;
   dn_req_t dn_req;
+  logic [CHANNELS-1:0] dn_port_valid;
+  logic [CHANNELS-1:0] dn_port_ready;
+  dn_req_t [CHANNELS-1:0] dn_port_req;
+  logic dn_port;
   logic dn_rsp_valid;
   dn_rsp_t dn_rsp;
 
@@ -243,9 +252,10 @@ module tracker_formal
       .i_gh_rsp_valid  (gh_rsp_valid),
       .o_gh_rsp_ready  (),
       .i_gh_rsp        (gh_rsp),
-      .o_dn_req_valid  (dn_req_valid),
-      .i_dn_req_ready  (!dn_busy_r && dn_ready_env),
-      .o_dn_req        (dn_req),
+      .i_chan          (CHAN),
+      .o_dn_req_valid  (dn_port_valid),
+      .i_dn_req_ready  (dn_port_ready),
+      .o_dn_req        (dn_port_req),
       .i_dn_rsp_valid  (dn_rsp_valid),
       .i_dn_rsp        (dn_rsp),
       .o_err_valid     (),
@@ -263,6 +273,18 @@ module tracker_formal
       .o_wr_init_wait  (),
       .o_busy          ()
   );
+
+  // The DRAM stand-in takes one port at a time, chosen freely with two
+  // channels, so either port can wait while the other moves
+  assign dn_port = TWO_CHANNELS && (FAIR ? now[0] : any_dn_port);
+  assign dn_req_valid = dn_port_valid[dn_port];
+  assign dn_req = dn_port_req[dn_port];
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      dn_port_ready[c] = (dn_port == 1'(c)) && !dn_busy_r && dn_ready_env;
+    end
+  end
 
   // Send the write data one cycle after its allocation, by entry index
   always_ff @(posedge clk) begin
@@ -663,6 +685,10 @@ module tracker_formal
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      // Each port carries the line of its own channel only
+      assert (!dn_port_valid[0] || !TWO_CHANNELS || dn_port_req[0].line_addr == LINE_PROT);
+      assert (!dn_port_valid[1] || (TWO_CHANNELS && dn_port_req[1].line_addr == LINE_PASS));
+
       // Nothing is duplicated: entries are taken free and leave once
       assert (!rd_fire || !rd_open_r[rd_alloc_idx]);
       assert (!wr_fire || !wr_open_r[wr_alloc_idx]);

@@ -75,12 +75,13 @@ module ume_tracker
     output logic    o_gh_rsp_ready,
     input  gh_rsp_t i_gh_rsp,
 
-    // Downstream arbiter
-    output logic    o_dn_req_valid,
-    input  logic    i_dn_req_ready,
-    output dn_req_t o_dn_req,
-    input  logic    i_dn_rsp_valid,
-    input  dn_rsp_t i_dn_rsp,
+    // Downstream arbiters, one request port per channel
+    input  chan_setting_t                i_chan,
+    output logic          [CHANNELS-1:0] o_dn_req_valid,
+    input  logic          [CHANNELS-1:0] i_dn_req_ready,
+    output dn_req_t       [CHANNELS-1:0] o_dn_req,
+    input  logic                         i_dn_rsp_valid,
+    input  dn_rsp_t                      i_dn_rsp,
 
     // Errors, key slots and re-encryption
     output logic                     o_err_valid,
@@ -157,6 +158,8 @@ module ume_tracker
   logic [READ_ENTRIES-1:0] rd_done;
   logic [READ_ENTRIES-1:0] rd_clear;
   logic [READ_ENTRIES-1:0][WRITE_ENTRIES-1:0] rd_dep;
+  logic [READ_ENTRIES-1:0] rd_chan_r;
+  logic two_r;
   logic gh_tag_fail;
 
   logic [WR_IDX_W-1:0] wr_tail;
@@ -197,6 +200,7 @@ module ume_tracker
   logic [WRITE_ENTRIES-1:0] wr_data_in;
   logic [WRITE_ENTRIES-1:0][READ_ENTRIES-1:0] wr_dep_rd;
   logic [WRITE_ENTRIES-1:0][WRITE_ENTRIES-1:0] wr_dep_wr;
+  logic [WRITE_ENTRIES-1:0] wr_chan_r;
   logic dn_wr_fatal;
   line_addr_t dn_wr_fatal_addr;
 
@@ -214,10 +218,10 @@ module ume_tracker
   logic aes_take_old;
   logic [AES_LANES-1:0] aes_fire;
   logic [AES_LANES-1:0] aes_rsp_write;
-  logic [RD_IDX_W-1:0] rd_dn_idx;
-  logic dn_take_rd;
-  logic [WR_IDX_W-1:0] old_dn_idx;
-  logic dn_take_old;
+  logic [CHANNELS-1:0][RD_IDX_W-1:0] rd_dn_idx;
+  logic [CHANNELS-1:0] dn_take_rd;
+  logic [CHANNELS-1:0][WR_IDX_W-1:0] old_dn_idx;
+  logic [CHANNELS-1:0] dn_take_old;
   logic [RD_IDX_W-1:0] rd_mac_idx;
   logic [WR_IDX_W-1:0] wr_mac_idx;
   logic mac_take_rd;
@@ -233,6 +237,7 @@ module ume_tracker
   logic st_issue;
   logic st_gh_take;
   logic st_dn_take;
+  logic st_unstage;
   logic [WR_IDX_W-1:0] st_idx_r;
 
   ume_tracker_reads #(
@@ -328,6 +333,7 @@ module ume_tracker
       .i_staged_idx   (stage_idx),
       .i_gh_sent      (st_gh_take),
       .i_dn_sent      (st_dn_take),
+      .i_unstage      (st_unstage),
       .i_stage_idx    (st_idx_r),
       .i_mac_sent     (mac_take_wr && !mac_take_old),
       .i_mac_idx      (wr_mac_idx),
@@ -507,6 +513,27 @@ module ume_tracker
   assign rd_alloc_fire = i_rd_alloc_valid && o_rd_alloc_ready;
   assign wr_alloc_fire = i_wr_alloc_valid && o_wr_alloc_ready;
 
+  // Keep the channel of every entry. The setting only changes under reset.
+  // The stage sees the mode from a flop of its own, which follows the setting
+  // in reset too, so no port path reaches its pick.
+  always_ff @(posedge i_clk) begin
+    two_r <= i_chan.two;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_chan_r <= '0;
+      wr_chan_r <= '0;
+    end else begin
+      if (rd_alloc_fire) begin
+        rd_chan_r[rd_tail] <= line_channel(i_rd_alloc.line_addr, i_chan);
+      end
+      if (wr_alloc_fire) begin
+        wr_chan_r[wr_tail] <= line_channel(i_wr_alloc.line_addr, i_chan);
+      end
+    end
+  end
+
   // Wait for every older operation on the line. A write allocated in the
   // same cycle counts as older than the read.
   always_comb begin
@@ -668,6 +695,7 @@ module ume_tracker
   ) u_stage (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_two           (two_r),
       .i_rd_gh_want    (rd_gh_want),
       .i_wr_old_gh_want(wr_old_gh_want),
       .i_wr_stage_want (wr_stage_want),
@@ -683,6 +711,8 @@ module ume_tracker
       .i_wr_key        (wr_key),
       .i_rd_line_addr  (rd_line_addr),
       .i_wr_line_addr  (wr_line_addr),
+      .i_rd_chan       (rd_chan_r),
+      .i_wr_chan       (wr_chan_r),
       .i_rbuf_rdata    (rbuf_rdata),
       .i_wbuf_rdata    (wbuf_rdata),
       .i_wpad_rdata    (wpad_rdata),
@@ -696,6 +726,7 @@ module ume_tracker
       .o_stage_idx     (stage_idx),
       .o_st_gh_take    (st_gh_take),
       .o_st_dn_take    (st_dn_take),
+      .o_st_unstage    (st_unstage),
       .o_st_idx        (st_idx_r),
       .o_dn_take_rd    (dn_take_rd),
       .o_rd_dn_idx     (rd_dn_idx),
@@ -860,6 +891,21 @@ module ume_tracker
   ));
   a_all_held_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_all_held |-> $past(&rd_valid));
+
+  // Each port carries only lines of its own channel
+  logic [CHANNELS-1:0] dn_line_channel;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      dn_line_channel[c] = line_channel(o_dn_req[c].line_addr, i_chan);
+    end
+  end
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel_checks
+    a_dn_channel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_dn_req_valid[c] |-> dn_line_channel[c] == 1'(c));
+  end
 `endif
 
 endmodule

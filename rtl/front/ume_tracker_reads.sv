@@ -23,17 +23,17 @@ module ume_tracker_reads
     input  logic       [        IDX_W-1:0] i_free_idx,
 
     // Requests sent on behalf of an entry
-    input logic             i_ctr_sent,
-    input logic             i_ctr_retry,
-    input logic [IDX_W-1:0] i_ctr_idx,
-    input logic             i_aes_sent,
-    input logic [IDX_W-1:0] i_aes_idx,
-    input logic             i_dn_sent,
-    input logic [IDX_W-1:0] i_dn_idx,
-    input logic             i_mac_sent,
-    input logic [IDX_W-1:0] i_mac_idx,
-    input logic             i_gh_sent,
-    input logic [IDX_W-1:0] i_gh_idx,
+    input logic                           i_ctr_sent,
+    input logic                           i_ctr_retry,
+    input logic [   IDX_W-1:0]            i_ctr_idx,
+    input logic                           i_aes_sent,
+    input logic [   IDX_W-1:0]            i_aes_idx,
+    input logic [CHANNELS-1:0]            i_dn_sent,
+    input logic [CHANNELS-1:0][IDX_W-1:0] i_dn_idx,
+    input logic                           i_mac_sent,
+    input logic [   IDX_W-1:0]            i_mac_idx,
+    input logic                           i_gh_sent,
+    input logic [   IDX_W-1:0]            i_gh_idx,
 
     // Answers, already filtered to read entries
     input  logic                     i_ctr_rsp_valid,
@@ -226,8 +226,10 @@ module ume_tracker_reads
         if (i_aes_sent && (i_aes_idx == IDX_W'(e))) begin
           aes_sent_r[e] <= 1'b1;
         end
-        if (i_dn_sent && (i_dn_idx == IDX_W'(e))) begin
-          dn_sent_r[e] <= 1'b1;
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (i_dn_sent[c] && (i_dn_idx[c] == IDX_W'(e))) begin
+            dn_sent_r[e] <= 1'b1;
+          end
         end
         if (i_mac_sent && (i_mac_idx == IDX_W'(e))) begin
           mac_sent_r[e] <= 1'b1;
@@ -338,17 +340,24 @@ module ume_tracker_reads
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[i_alloc_idx]);
 
-  // A protected line fetches nothing before it holds its counter copy
-  a_dn_after_counter :
+  // A protected line fetches nothing before it holds its counter copy, and a
+  // read after a write to its line fetches only once the write is done
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel_checks
+    a_dn_after_counter :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_dn_sent[c] && (cls_r[i_dn_idx[c]] == TRK_PROT) |-> cs_r[i_dn_idx[c]] == TRK_CS_OK);
+    a_read_after_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_dn_sent[c] |-> dep_r[i_dn_idx[c]] == '0);
+  end
+
+  // The two channels never take one entry in the same cycle
+  a_dn_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dn_sent && (cls_r[i_dn_idx] == TRK_PROT) |-> cs_r[i_dn_idx] == TRK_CS_OK);
+      i_dn_sent[0] && i_dn_sent[1] |-> i_dn_idx[0] != i_dn_idx[1]);
   a_mac_after_counter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mac_sent |-> cs_r[i_mac_idx] == TRK_CS_OK);
-
-  // A read after a write to its line fetches only once the write is done
-  a_read_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dn_sent |-> dep_r[i_dn_idx] == '0);
 `endif
 
 endmodule

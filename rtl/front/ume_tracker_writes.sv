@@ -31,29 +31,30 @@ module ume_tracker_writes
     input logic [LINE_BYTES-1:0] i_data_strb,
 
     // Requests sent on behalf of an entry
-    input logic             i_ctr_sent,
-    input logic             i_ctr_retry,
-    input logic [IDX_W-1:0] i_ctr_idx,
-    input logic             i_ctr_refuse,
-    input logic [IDX_W-1:0] i_ctr_refuse_idx,
-    input logic             i_aes_sent,
-    input logic             i_aes_old,
-    input logic [IDX_W-1:0] i_aes_idx,
-    input logic             i_staged,
-    input logic [IDX_W-1:0] i_staged_idx,
-    input logic             i_gh_sent,
-    input logic             i_dn_sent,
-    input logic [IDX_W-1:0] i_stage_idx,
-    input logic             i_mac_sent,
-    input logic [IDX_W-1:0] i_mac_idx,
-    input logic             i_mac_taken,
-    input logic [IDX_W-1:0] i_mac_taken_idx,
-    input logic             i_old_dn_sent,
-    input logic [IDX_W-1:0] i_old_dn_idx,
-    input logic             i_old_mac_sent,
-    input logic [IDX_W-1:0] i_old_mac_idx,
-    input logic             i_old_gh_sent,
-    input logic [IDX_W-1:0] i_old_gh_idx,
+    input logic                           i_ctr_sent,
+    input logic                           i_ctr_retry,
+    input logic [   IDX_W-1:0]            i_ctr_idx,
+    input logic                           i_ctr_refuse,
+    input logic [   IDX_W-1:0]            i_ctr_refuse_idx,
+    input logic                           i_aes_sent,
+    input logic                           i_aes_old,
+    input logic [   IDX_W-1:0]            i_aes_idx,
+    input logic                           i_staged,
+    input logic [   IDX_W-1:0]            i_staged_idx,
+    input logic                           i_gh_sent,
+    input logic                           i_dn_sent,
+    input logic                           i_unstage,
+    input logic [   IDX_W-1:0]            i_stage_idx,
+    input logic                           i_mac_sent,
+    input logic [   IDX_W-1:0]            i_mac_idx,
+    input logic                           i_mac_taken,
+    input logic [   IDX_W-1:0]            i_mac_taken_idx,
+    input logic [CHANNELS-1:0]            i_old_dn_sent,
+    input logic [CHANNELS-1:0][IDX_W-1:0] i_old_dn_idx,
+    input logic                           i_old_mac_sent,
+    input logic [   IDX_W-1:0]            i_old_mac_idx,
+    input logic                           i_old_gh_sent,
+    input logic [   IDX_W-1:0]            i_old_gh_idx,
 
     // Answers, already filtered to write entries
     input  logic                       i_ctr_rsp_valid,
@@ -279,6 +280,7 @@ module ume_tracker_writes
     logic ctr_rsp;
     logic dn_rsp;
     logic old_rsp;
+    logic old_sent;
     logic mac_rsp;
     logic [AES_BITS-1:0] aes_got;
     logic [AES_BITS-1:0] old_aes_got;
@@ -290,6 +292,14 @@ module ume_tracker_writes
     assign dn_rsp  = i_dn_rsp_valid && i_dn_rsp.write && (dn_rsp_idx == IDX_W'(e));
     assign old_rsp = i_dn_rsp_valid && dn_rsp_old && (dn_rsp_idx == IDX_W'(e));
     assign mac_rsp = i_mac_rsp_valid && (mac_rsp_idx == IDX_W'(e));
+
+    // The old line read may leave on either channel
+    always_comb begin
+      old_sent = 1'b0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        old_sent |= i_old_dn_sent[c] && (i_old_dn_idx[c] == IDX_W'(e));
+      end
+    end
 
     // Collect the AES results of this entry, new and old counter apart
     always_comb begin
@@ -381,7 +391,7 @@ module ume_tracker_writes
         end
 
         // Send the old line read again after a failed beat
-        if (i_old_dn_sent && (i_old_dn_idx == IDX_W'(e))) begin
+        if (old_sent) begin
           old_dn_sent_r[e] <= 1'b1;
         end else if (old_rsp && dn_old_last) begin
           old_dn_sent_r[e] <= 1'b0;
@@ -409,6 +419,10 @@ module ume_tracker_writes
         end
         if (i_dn_sent && (i_stage_idx == IDX_W'(e))) begin
           dn_sent_r[e] <= 1'b1;
+        end
+        // Stage the write again once its channel takes requests
+        if (i_unstage && (i_stage_idx == IDX_W'(e))) begin
+          resend_r[e] <= 1'b1;
         end
         if (i_mac_sent && (i_mac_idx == IDX_W'(e))) begin
           mac_sent_r[e] <= 1'b1;
@@ -593,6 +607,12 @@ module ume_tracker_writes
   a_data_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_data |-> valid_r[i_data_idx] && !data_in_r[i_data_idx]);
+
+  // A write goes back from the stage only before it left, with its hash sent
+  a_unstage_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unstage |-> staged_r[i_stage_idx] && !resend_r[i_stage_idx] && !dn_sent_r[i_stage_idx] &&
+          ((cls_r[i_stage_idx] != TRK_PROT) || gh_sent_r[i_stage_idx] || i_gh_sent));
 
   // A write reaches memory only after older operations on its line
   a_write_after_older :

@@ -74,9 +74,10 @@ module tb_tracker;
   logic gh_rsp_valid = 1'b0;
   logic gh_rsp_ready;
   gh_rsp_t gh_rsp;
-  logic dn_req_valid;
-  logic dn_req_ready = 1'b0;
-  dn_req_t dn_req;
+  chan_setting_t chan_setting;
+  logic [CHANNELS-1:0] dn_req_valid;
+  logic [CHANNELS-1:0] dn_req_ready = '0;
+  dn_req_t [CHANNELS-1:0] dn_req;
   logic dn_rsp_valid = 1'b0;
   dn_rsp_t dn_rsp;
   logic err_valid;
@@ -149,6 +150,7 @@ module tb_tracker;
       .i_gh_rsp_valid  (gh_rsp_valid),
       .o_gh_rsp_ready  (gh_rsp_ready),
       .i_gh_rsp        (gh_rsp),
+      .i_chan          (chan_setting),
       .o_dn_req_valid  (dn_req_valid),
       .i_dn_req_ready  (dn_req_ready),
       .o_dn_req        (dn_req),
@@ -169,6 +171,85 @@ module tb_tracker;
       .o_wr_init_wait  (),
       .o_busy          (busy)
   );
+
+  // -------------------------------------------------------------------------
+  // Channel setting, fixed from time 0
+  // -------------------------------------------------------------------------
+
+  int channels = 1;
+  int granule = 1;
+
+  // Take the straps from the plusargs before the first clock edge
+  task automatic read_setting();
+    void'($value$plusargs("channels=%d", channels));
+    void'($value$plusargs("granule=%d", granule));
+    if (!(channels inside {1, 2}) || !(granule inside {0, 1, 2})) begin
+      $fatal(1, "channels %0d and granule %0d are not a valid setting", channels, granule);
+    end
+    chan_setting = '{two: (channels == 2), granule: 2'(granule)};
+  endtask
+
+  // Channel of a line: a[G] ^ a[G+8] ^ a[G+16] for a granule of 2^G bytes
+  function automatic int chan_at(input line_addr_t line_addr, input int code);
+    automatic logic [ADDR_W-1:0] addr = {line_addr, LINE_OFS_W'(0)};
+    automatic int g = 7 + code;
+    return int'(addr[g] ^ addr[g+8] ^ addr[g+16]);
+  endfunction
+
+  function automatic int chan_of(input line_addr_t line_addr);
+    return (channels == 1) ? 0 : chan_at(line_addr, granule);
+  endfunction
+
+  // Check both channel functions against the worked examples
+  task automatic check_channel_function();
+    localparam int unsigned EXAMPLES = 10;
+    logic [ADDR_W-1:0] addrs[EXAMPLES] = '{
+        40'h0,
+        40'h80,
+        40'h100,
+        40'h180,
+        40'h200,
+        40'h8000,
+        40'h8080,
+        40'h10000,
+        40'h1000080,
+        40'h80_0000_0100
+    };
+    int expected[EXAMPLES][3] = '{
+        '{0, 0, 0},
+        '{1, 0, 0},
+        '{0, 1, 0},
+        '{1, 1, 0},
+        '{0, 0, 1},
+        '{1, 0, 0},
+        '{0, 0, 0},
+        '{0, 1, 0},
+        '{1, 1, 0},
+        '{0, 1, 0}
+    };
+    line_addr_t line_addr;
+    chan_setting_t setting;
+    int from_package;
+    int from_testbench;
+    for (int i = 0; i < EXAMPLES; i++) begin
+      line_addr = addrs[i][ADDR_W-1:LINE_OFS_W];
+      for (int code = 0; code < 3; code++) begin
+        setting = '{two: 1'b1, granule: 2'(code)};
+        from_package = int'(line_channel(line_addr, setting));
+        from_testbench = chan_at(line_addr, code);
+        if (from_package != expected[i][code] || from_testbench != expected[i][code]) begin
+          errors++;
+          $error("channel of %h at granule code %0d: package %0d, testbench %0d, expected %0d",
+                 addrs[i], code, from_package, from_testbench, expected[i][code]);
+        end
+      end
+      if (line_channel(line_addr, '{two: 1'b0, granule: 2'd1}) != 1'b0) begin
+        errors++;
+        $error("channel of %h is not 0 in one-channel mode", addrs[i]);
+      end
+    end
+    $display("[%0d] channel function checked on %0d worked examples", cycle, EXAMPLES);
+  endtask
 
   // -------------------------------------------------------------------------
   // Knobs of the stand-ins
@@ -859,47 +940,84 @@ module tb_tracker;
   int unsigned dn_reads = 0;
   int unsigned dn_writes = 0;
   int unsigned last_beat_cycle[READS];
+  bit dn_hold[CHANNELS];
+  int unsigned dn_port_count[CHANNELS];
+  bit dn_out[logic [JOB_W-1:0]];
+  bit order_check = 1'b0;
+  int last_seq[CHANNELS][2];
 
+  // Take a request, check its port and its entry, and queue its answers
+  task automatic dn_take(input int port, input dn_req_t req);
+    dn_job_t job;
+    automatic bit fail = dn_fail.exists(req.line_addr) && dn_fail[req.line_addr] > 0;
+    automatic bit write = req.tag[TRK_TAG_W-1];
+    automatic bit old = req.tag[TRK_TAG_W-2];
+    automatic int channel = chan_of(req.line_addr);
+    if (channel != port) begin
+      errors++;
+      $error("line %h sent on port %0d, its channel is %0d", req.line_addr, port, channel);
+    end
+    if (dn_out.exists(req.tag)) begin
+      errors++;
+      $error("line %h: a second request for tag %h while one is out", req.line_addr, req.tag);
+    end
+    dn_out[req.tag] = 1'b1;
+    dn_port_count[port]++;
+
+    // Oldest first per port, reads and writes apart
+    if (order_check && !(write && old)) begin
+      automatic int entry = int'(req.tag[TRK_TAG_W-2:0]);
+      automatic int seq = write ? int'(wr_expect[entry].seq) : int'(rd_expect[entry].seq);
+      if (seq <= last_seq[port][write]) begin
+        errors++;
+        $error("port %0d: %s of line %h (operation %0d) sent after operation %0d", port,
+               write ? "write" : "read", req.line_addr, seq, last_seq[port][write]);
+      end
+      last_seq[port][write] = seq;
+    end
+
+    if (fail) dn_fail[req.line_addr]--;
+    job.rsp.tag = req.tag;
+    job.rsp.resp = fail ? RESP_SLVERR : RESP_OKAY;
+    job.due = cycle + dn_lat_min + $urandom_range(dn_lat_max - dn_lat_min);
+    if (req.cls == DN_DATA_WR) begin
+      dn_writes++;
+      if (!fail) begin
+        dram[req.line_addr] =
+            merge(dram.exists(req.line_addr) ? dram[req.line_addr] : '0, req.data, req.strb);
+      end
+      job.rsp.write = 1'b1;
+      job.rsp.beat  = 1'b0;
+      job.rsp.data  = '0;
+      dn_jobs.push_back(job);
+    end else begin
+      automatic line_t value = dram.exists(req.line_addr) ? dram[req.line_addr] : '0;
+      dn_reads++;
+      // Nothing on a page is fetched once its re-encryption runs
+      if (reenc_running && in_window(req.line_addr) && page_of(req.line_addr) == reenc_page) begin
+        errors++;
+        $error("line %h fetched while its page is re-encrypted", req.line_addr);
+      end
+      job.rsp.write = 1'b0;
+      for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+        job.rsp.beat = 1'(beat);
+        job.rsp.data = value[DATA_W*beat+:DATA_W];
+        dn_jobs.push_back(job);
+        job.due++;
+      end
+    end
+  endtask
+
+  // Both ports feed one answer queue, as the merge gives the tracker
   always @(posedge clk) begin
     dn_rsp_valid <= 1'b0;
     if (rst_n) begin
-      if (dn_req_valid && dn_req_ready) begin
-        dn_job_t job;
-        automatic bit fail = dn_fail.exists(dn_req.line_addr) && dn_fail[dn_req.line_addr] > 0;
-        if (fail) dn_fail[dn_req.line_addr]--;
-        job.rsp.tag = dn_req.tag;
-        job.rsp.resp = fail ? RESP_SLVERR : RESP_OKAY;
-        job.due = cycle + dn_lat_min + $urandom_range(dn_lat_max - dn_lat_min);
-        if (dn_req.cls == DN_DATA_WR) begin
-          dn_writes++;
-          if (!fail) begin
-            dram[dn_req.line_addr] = merge(dram.exists(dn_req.line_addr) ? dram[dn_req.line_addr] :
-                                           '0, dn_req.data, dn_req.strb);
-          end
-          job.rsp.write = 1'b1;
-          job.rsp.beat  = 1'b0;
-          job.rsp.data  = '0;
-          dn_jobs.push_back(job);
-        end else begin
-          automatic line_t value = dram.exists(dn_req.line_addr) ? dram[dn_req.line_addr] : '0;
-          dn_reads++;
-          // Nothing on a page is fetched once its re-encryption runs
-          if (reenc_running && in_window(
-                  dn_req.line_addr
-              ) && page_of(
-                  dn_req.line_addr
-              ) == reenc_page) begin
-            errors++;
-            $error("line %h fetched while its page is re-encrypted", dn_req.line_addr);
-          end
-          job.rsp.write = 1'b0;
-          for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
-            job.rsp.beat = 1'(beat);
-            job.rsp.data = value[DATA_W*beat+:DATA_W];
-            dn_jobs.push_back(job);
-            job.due++;
-          end
-        end
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (dn_req_valid[c] && dn_req_ready[c]) dn_take(c, dn_req[c]);
+      end
+      if (channels == 1 && dn_req_valid[1]) begin
+        errors++;
+        $error("port 1 raised a request in one-channel mode");
       end
 
       // One answer per cycle, beats of one line in order
@@ -922,10 +1040,15 @@ module tb_tracker;
           if (!dn_jobs[pick].rsp.write && dn_jobs[pick].rsp.beat) begin
             last_beat_cycle[dn_jobs[pick].rsp.tag[$clog2(READS)-1:0]] = cycle + 1;
           end
+          if (dn_jobs[pick].rsp.write || dn_jobs[pick].rsp.beat) begin
+            dn_out.delete(dn_jobs[pick].rsp.tag);
+          end
           dn_jobs.delete(pick);
         end
       end
-      dn_req_ready <= !stall();
+      // Port 1 draws no stall in one-channel mode, so the stimulus is as with one port
+      dn_req_ready[0] <= !stall() && !dn_hold[0];
+      dn_req_ready[1] <= (channels == 1) || (!stall() && !dn_hold[1]);
     end
   end
 
@@ -1476,10 +1599,11 @@ module tb_tracker;
     aes_jobs.delete();
     gh_jobs.delete();
     dn_jobs.delete();
+    dn_out.delete();
     rd_alloc_valid <= 1'b0;
     wr_alloc_valid <= 1'b0;
     repeat (2) @(posedge clk);
-    if (busy || rd_rsp_valid || wr_rsp_valid || ctr_req_valid || dn_req_valid || aes_req_valid ||
+    if (busy || rd_rsp_valid || wr_rsp_valid || ctr_req_valid || dn_req_valid != '0 || aes_req_valid ||
         gh_req_valid || mac_req_valid || err_valid) begin
       errors++;
       $error("reset: tracker not idle");
@@ -1560,6 +1684,184 @@ module tb_tracker;
     end
   endtask
 
+  // -------------------------------------------------------------------------
+  // Two channels, one held not ready
+  // -------------------------------------------------------------------------
+
+  int unsigned pass_next = 0;
+  int unsigned prot_next = 0;
+  int unsigned unstaged = 0;
+
+  // Count the writes the stage hands back, to show the case was reached
+  always @(posedge clk) begin
+    if (rst_n && u_dut.st_unstage) unstaged++;
+  end
+
+  // Fresh lines of one channel, each used once
+  function automatic line_addr_t pass_line(input int channel);
+    line_addr_t line_addr;
+    bit found = 1'b0;
+    while (!found) begin
+      line_addr = {
+        PAGE_ADDR_W'(28'h0_0800 + pass_next / LINES_PER_PAGE),
+        LINE_IN_PAGE_W'(pass_next % LINES_PER_PAGE)
+      };
+      found = (chan_of(line_addr) == channel);
+      pass_next++;
+    end
+    return line_addr;
+  endfunction
+
+  function automatic line_addr_t prot_line(input int channel);
+    line_addr_t line_addr;
+    bit found = 1'b0;
+    while (!found) begin
+      line_addr = line_of(FRESH_PAGE + 16 + prot_next / LINES_PER_PAGE, prot_next % LINES_PER_PAGE);
+      found = (chan_of(line_addr) == channel);
+      prot_next++;
+    end
+    return line_addr;
+  endfunction
+
+  function automatic line_addr_t image_line(input int channel, input int skip);
+    foreach (image[i]) begin
+      if (chan_of(image[i].line_addr) == channel) begin
+        if (skip == 0) return image[i].line_addr;
+        skip--;
+      end
+    end
+    $fatal(1, "too few image lines on channel %0d", channel);
+  endfunction
+
+  // Wait, with the held port still held, until the free port has taken its
+  // share of the queued lines
+  task automatic wait_free_port(input string what, input int free, input int unsigned start,
+                                input int unsigned expected);
+    automatic int unsigned began = cycle;
+    while (dn_port_count[free] - start < expected && cycle - began < 5000) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (dn_port_count[free] - start != expected) begin
+      errors++;
+      $error("%s: port %0d took %0d requests while port %0d was held, expected %0d", what, free,
+             dn_port_count[free] - start, 1 - free, expected);
+    end else begin
+      $display("[%0d] %s: port %0d took all %0d of its requests while port %0d was held", cycle,
+               what, free, expected, 1 - free);
+    end
+  endtask
+
+  // Passthrough lines on both channels while one port takes nothing: the
+  // other keeps sending its reads and writes, each kind oldest first. The
+  // first write is for the held channel and reaches the stage before the
+  // read ahead of it is refused, so the stage must hand it back.
+  task automatic phase_held_port_pass(input int held);
+    automatic int free = 1 - held;
+    automatic int unsigned start = dn_port_count[free];
+    automatic int unsigned reads_before = dn_reads;
+    automatic int unsigned writes_before = dn_writes;
+    automatic int unsigned expected = 0;
+    automatic int stall_before = stall_pct;
+    automatic int data_before = data_lat_max;
+    stall_pct = 0;
+    data_lat_max = 0;
+    foreach (last_seq[c, k]) last_seq[c][k] = -1;
+    order_check   = 1'b1;
+    dn_hold[held] = 1'b1;
+    queue_write(pass_line(held), random_line());
+    queue_read(pass_line(held));
+    for (int i = 0; i < 22; i++) begin
+      automatic int channel = $urandom_range(1);
+      automatic line_addr_t line_addr = pass_line(channel);
+      if (i % 2 == 0) begin
+        queue_write(line_addr, random_line(), (i % 4 == 0) ? '1 : {$urandom(), $urandom()});
+      end else begin
+        queue_read(line_addr);
+      end
+      if (channel == free) expected++;
+    end
+    wait_free_port($sformatf("passthrough, port %0d held", held), free, start, expected);
+    dn_hold[held] = 1'b0;
+    drain($sformatf("passthrough, port %0d released", held));
+    order_check = 1'b0;
+    stall_pct = stall_before;
+    data_lat_max = data_before;
+    if (dn_reads - reads_before + dn_writes - writes_before != 24) begin
+      errors++;
+      $error("held port: %0d downstream requests for 24 lines",
+             dn_reads - reads_before + dn_writes - writes_before);
+    end
+  endtask
+
+  // Protected reads, whole writes and partial writes on both channels. The
+  // hold starts once traffic runs, so writes for the held channel meet the
+  // stage, and the free port must still take every line of its channel. Each
+  // call writes its own pair of fresh pages, and merges only onto lines it
+  // wrote whole, so that no counter overflows and no re-encryption links the
+  // two channels.
+  task automatic phase_held_port_prot(input int held);
+    automatic int free = 1 - held;
+    automatic int unsigned start;
+    automatic int unsigned expected = 0;
+    automatic int image_used[2] = '{0, 0};
+    line_addr_t whole[2][$];
+    prot_next = held * 2 * LINES_PER_PAGE;
+    for (int k = 0; k < 6; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        whole[c].push_back(prot_line(c));
+        queue_write(whole[c][$], random_line());
+      end
+    end
+    drain($sformatf("protected setup, port %0d to be held", held));
+    start = dn_port_count[free];
+    for (int i = 0; i < 24; i++) begin
+      automatic int channel = $urandom_range(1);
+      case (i % 4)
+        0, 2: begin
+          queue_read(image_line(channel, image_used[channel]));
+          image_used[channel]++;
+          if (channel == free) expected++;
+        end
+        1: begin
+          queue_write(prot_line(channel), random_line());
+          if (channel == free) expected++;
+        end
+        default: begin
+          automatic logic [LINE_BYTES-1:0] strb = {$urandom(), $urandom()};
+          queue_write(whole[channel].pop_front(), random_line(), strb);
+          if (channel == free) expected += 2;
+        end
+      endcase
+    end
+    repeat (6) @(posedge clk);
+    dn_hold[held] = 1'b1;
+    wait_free_port($sformatf("protected, port %0d held", held), free, start, expected);
+    dn_hold[held] = 1'b0;
+    drain($sformatf("protected, port %0d released", held));
+    audit($sformatf("after port %0d was held", held));
+  endtask
+
+  // Random traffic while each port in turn stops for a few hundred cycles
+  task automatic phase_held_port_random(input int ops);
+    automatic bit done = 1'b0;
+    fork
+      begin
+        phase_random(ops);
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          automatic int port = $urandom_range(1);
+          dn_hold[port] = 1'b1;
+          repeat ($urandom_range(100, 400)) @(posedge clk);
+          dn_hold[port] = 1'b0;
+          repeat ($urandom_range(20, 100)) @(posedge clk);
+        end
+      end
+    join
+    $display("[%0d] random traffic with held ports: %0d writes handed back by the stage so far",
+             cycle, unstaged);
+  endtask
+
   task automatic set_knobs(input int stalls);
     stall_pct = stalls;
     ctr_lat_max = 6;
@@ -1571,7 +1873,10 @@ module tb_tracker;
   endtask
 
   initial begin
-    $display("tb_tracker: %0d read and %0d write entries", READS, WRITES);
+    read_setting();
+    $display("tb_tracker: %0d read and %0d write entries, %0d channel(s), granule code %0d", READS,
+             WRITES, channels, granule);
+    check_channel_function();
     load_image();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1594,6 +1899,13 @@ module tb_tracker;
     phase_held_data();
     phase_init_refusal();
     phase_all_held();
+    if (channels == 2) begin
+      phase_held_port_pass(1);
+      phase_held_port_pass(0);
+      phase_held_port_prot(0);
+      phase_held_port_prot(1);
+      phase_held_port_random(400);
+    end
     phase_lock();
     phase_reset();
     phase_latency();
@@ -1613,6 +1925,12 @@ module tb_tracker;
     if (rd_overtakes == 0) begin
       errors++;
       $error("no read was answered ahead of an older one");
+    end
+    $display("[%0d] ports took %0d and %0d requests, the stage handed back %0d writes", cycle,
+             dn_port_count[0], dn_port_count[1], unstaged);
+    if (channels == 2 && (dn_port_count[0] == 0 || dn_port_count[1] == 0 || unstaged == 0)) begin
+      errors++;
+      $error("two channels: a port took nothing, or the stage never handed a write back");
     end
     $display("tb_tracker: %0d downstream reads, %0d writes, %0d errors", dn_reads, dn_writes,
              errors);

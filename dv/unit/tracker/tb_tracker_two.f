@@ -1,0 +1,3 @@
+-f dv/unit/tracker/tb_tracker.f
++channels=2
++granule=0

@@ -199,9 +199,6 @@ module ume_top
   logic cold_rst_n;
   chan_setting_t chan;
   logic dn1_clk_en;
-  logic trk_dn_valid;
-  logic trk_dn_ready;
-  dn_req_t trk_dn;
   logic [CHANNELS-1:0] trk_dn_req_valid;
   logic [CHANNELS-1:0] trk_dn_req_ready;
   dn_req_t [CHANNELS-1:0] trk_dn_req;
@@ -659,9 +656,10 @@ module ume_top
       .i_gh_rsp_valid  (gh_rsp_valid[GH_CL_TRACKER]),
       .o_gh_rsp_ready  (gh_rsp_ready[GH_CL_TRACKER]),
       .i_gh_rsp        (gh_rsp),
-      .o_dn_req_valid  (trk_dn_valid),
-      .i_dn_req_ready  (trk_dn_ready),
-      .o_dn_req        (trk_dn),
+      .i_chan          (chan),
+      .o_dn_req_valid  (trk_dn_req_valid),
+      .i_dn_req_ready  (trk_dn_req_ready),
+      .o_dn_req        (trk_dn_req),
       .i_dn_rsp_valid  (dn_rsp_valid[DN_SRC_TRACKER]),
       .i_dn_rsp        (dn_rsp[DN_SRC_TRACKER]),
       .o_err_valid     (err_valid[ERR_TRACKER]),
@@ -1216,14 +1214,6 @@ module ume_top
   assign m_rdata = {i_m1_rdata, i_m0_rdata};
   assign m_rresp = {i_m1_rresp, i_m0_rresp};
   assign m_rlast = {i_m1_rlast, i_m0_rlast};
-
-  // Steer the tracker's requests by address
-  logic trk_dn_channel;
-
-  assign trk_dn_channel = line_channel(trk_dn.line_addr, chan);
-  assign trk_dn_req_valid = {trk_dn_valid && trk_dn_channel, trk_dn_valid && !trk_dn_channel};
-  assign trk_dn_req = {trk_dn, trk_dn};
-  assign trk_dn_ready = trk_dn_req_ready[trk_dn_channel];
 
   // The tracker has its own port per channel
   assign dn_req_valid[DN_SRC_TRACKER] = 1'b0;

@@ -20,6 +20,7 @@ module tb_cover;
   localparam int unsigned RETRY_LIMIT = 4;
   localparam int unsigned PENDING_AW = 64;
   localparam int unsigned ONCHIP_LEVEL = 6;
+  localparam int unsigned PORTS = 2;
 
   // Walker encodings: cache tag kinds, the last DRAM level
   localparam logic [1:0] WALKER_KIND_ENTRY = 2'd1;
@@ -39,6 +40,33 @@ module tb_cover;
 
   assign clk = `COV_DUT.i_clk;
   assign ready = `COV_DUT.i_rst_n && `COV_DUT.i_warm_rst_n;
+
+  // Handshakes of both downstream ports, bit c for channel c
+  logic [PORTS-1:0] dn_arvalid, dn_arready, dn_awvalid, dn_awready, dn_wvalid, dn_wready;
+  logic [PORTS-1:0] dn_rvalid, dn_rready, dn_rlast, dn_bvalid, dn_bready;
+  logic [M_ID_W-1:0] dn_arid[PORTS], dn_awid[PORTS], dn_rid[PORTS], dn_bid[PORTS];
+  logic [ADDR_W-1:0] dn_araddr[PORTS], dn_awaddr[PORTS];
+  logic [1:0] dn_rresp[PORTS], dn_bresp[PORTS];
+
+  assign dn_arvalid = {`COV_DUT.o_m1_arvalid, `COV_DUT.o_m0_arvalid};
+  assign dn_arready = {`COV_DUT.i_m1_arready, `COV_DUT.i_m0_arready};
+  assign dn_awvalid = {`COV_DUT.o_m1_awvalid, `COV_DUT.o_m0_awvalid};
+  assign dn_awready = {`COV_DUT.i_m1_awready, `COV_DUT.i_m0_awready};
+  assign dn_wvalid = {`COV_DUT.o_m1_wvalid, `COV_DUT.o_m0_wvalid};
+  assign dn_wready = {`COV_DUT.i_m1_wready, `COV_DUT.i_m0_wready};
+  assign dn_rvalid = {`COV_DUT.i_m1_rvalid, `COV_DUT.i_m0_rvalid};
+  assign dn_rready = {`COV_DUT.o_m1_rready, `COV_DUT.o_m0_rready};
+  assign dn_rlast = {`COV_DUT.i_m1_rlast, `COV_DUT.i_m0_rlast};
+  assign dn_bvalid = {`COV_DUT.i_m1_bvalid, `COV_DUT.i_m0_bvalid};
+  assign dn_bready = {`COV_DUT.o_m1_bready, `COV_DUT.o_m0_bready};
+  assign dn_arid = '{`COV_DUT.o_m0_arid, `COV_DUT.o_m1_arid};
+  assign dn_awid = '{`COV_DUT.o_m0_awid, `COV_DUT.o_m1_awid};
+  assign dn_rid = '{`COV_DUT.i_m0_rid, `COV_DUT.i_m1_rid};
+  assign dn_bid = '{`COV_DUT.i_m0_bid, `COV_DUT.i_m1_bid};
+  assign dn_araddr = '{`COV_DUT.o_m0_araddr, `COV_DUT.o_m1_araddr};
+  assign dn_awaddr = '{`COV_DUT.o_m0_awaddr, `COV_DUT.o_m1_awaddr};
+  assign dn_rresp = '{`COV_DUT.i_m0_rresp, `COV_DUT.i_m1_rresp};
+  assign dn_bresp = '{`COV_DUT.i_m0_bresp, `COV_DUT.i_m1_bresp};
 
   // Events of one cycle
   bit same_cycle_ar_aw;
@@ -72,6 +100,10 @@ module tb_cover;
   int unsigned quiesce;
   int unsigned warm_clean;
   bit idle_gated;
+  logic [PORTS-1:0] chan_held_answer;
+  int unsigned chan_granule;
+  logic [PORTS-1:0] chan_dn_error;
+  logic [PORTS-1:0] chan_held_request;
 
   covergroup cg_plan;
     cp_same_cycle_ar_aw: coverpoint same_cycle_ar_aw {bins hit = {1};}
@@ -121,6 +153,10 @@ module tb_cover;
     cp_quiesce: coverpoint quiesce {bins granted = {1}; bins denied = {2}; bins locked = {3};}
     cp_warm_clean: coverpoint warm_clean {bins clean = {1}; bins dirty = {2};}
     cp_idle_gated: coverpoint idle_gated {bins hit = {1};}
+    cp_chan_held_answer: coverpoint chan_held_answer {bins port0 = {1}; bins port1 = {2};}
+    cp_chan_granule: coverpoint chan_granule {bins g128 = {1}; bins g256 = {2}; bins g512 = {3};}
+    cp_chan_dn_error: coverpoint chan_dn_error {bins port0 = {1, 3}; bins port1 = {2, 3};}
+    cp_chan_held_request: coverpoint chan_held_request {bins port0 = {1, 3}; bins port1 = {2, 3};}
   endgroup
 
   cg_plan plan = new();
@@ -128,11 +164,11 @@ module tb_cover;
   // Port state kept across cycles
   aw_wait_t aw_wait[$];
   int unsigned w_early;
-  logic [M_ID_W-1:0] r_last_id;
-  bit r_mid_burst;
-  logic [ADDR_W-1:0] dn_rd_addr[logic [M_ID_W-1:0]];
-  logic [ADDR_W-1:0] dn_wr_addr[logic [M_ID_W-1:0]];
-  logic [1:0] dn_rd_resp[logic [M_ID_W-1:0]];
+  logic [M_ID_W-1:0] r_last_id[PORTS];
+  bit r_mid_burst[PORTS];
+  logic [ADDR_W-1:0] dn_rd_addr[PORTS][logic [M_ID_W-1:0]];
+  logic [ADDR_W-1:0] dn_wr_addr[PORTS][logic [M_ID_W-1:0]];
+  logic [1:0] dn_rd_resp[PORTS][logic [M_ID_W-1:0]];
   int unsigned dn_fails[logic [ADDR_W:0]];
   bit qaccept_n_r;
   bit qdeny_r;
@@ -199,6 +235,10 @@ module tb_cover;
     quiesce = 0;
     warm_clean = 0;
     idle_gated = 0;
+    chan_held_answer = 0;
+    chan_granule = 0;
+    chan_dn_error = 0;
+    chan_held_request = 0;
 
     // Warm reset with the clean flag set or clear
     if (`COV_DUT.i_rst_n && warm_rst_n_r && !`COV_DUT.i_warm_rst_n) begin
@@ -209,10 +249,12 @@ module tb_cover;
     if (!ready) begin
       aw_wait.delete();
       w_early = 0;
-      r_mid_burst = 0;
-      dn_rd_addr.delete();
-      dn_wr_addr.delete();
-      dn_rd_resp.delete();
+      for (int c = 0; c < PORTS; c++) begin
+        r_mid_burst[c] = 0;
+        dn_rd_addr[c].delete();
+        dn_wr_addr[c].delete();
+        dn_rd_resp[c].delete();
+      end
       dn_fails.delete();
       qaccept_n_r = 1;
       qdeny_r = 0;
@@ -231,7 +273,6 @@ module tb_cover;
     bit aw_fire;
     line_no_t ar_first;
     line_no_t ar_last;
-    logic [ADDR_W:0] key;
 
     ar_fire = `COV_DUT.i_s_arvalid && `COV_DUT.o_s_arready;
     aw_fire = `COV_DUT.i_s_awvalid && `COV_DUT.o_s_awready;
@@ -269,34 +310,8 @@ module tb_cover;
       if (aw_wait[0].beats == 0) void'(aw_wait.pop_front());
     end
 
-    // Downstream R beats of two IDs interleaved
-    if (`COV_DUT.i_m_rvalid && `COV_DUT.o_m_rready) begin
-      if (r_mid_burst && `COV_DUT.i_m_rid != r_last_id) dn_interleave = 1;
-      r_last_id = `COV_DUT.i_m_rid;
-      r_mid_burst = !`COV_DUT.i_m_rlast;
-    end
-
-    // Downstream retries, counted by address
-    if (`COV_DUT.o_m_arvalid && `COV_DUT.i_m_arready) begin
-      dn_rd_addr[`COV_DUT.o_m_arid] = `COV_DUT.o_m_araddr;
-      dn_rd_resp[`COV_DUT.o_m_arid] = 2'b00;
-    end
-    if (`COV_DUT.o_m_awvalid && `COV_DUT.i_m_awready) begin
-      dn_wr_addr[`COV_DUT.o_m_awid] = `COV_DUT.o_m_awaddr;
-    end
-    if (`COV_DUT.i_m_rvalid && `COV_DUT.o_m_rready && dn_rd_addr.exists(`COV_DUT.i_m_rid)) begin
-      if (`COV_DUT.i_m_rresp != 2'b00) dn_rd_resp[`COV_DUT.i_m_rid] = `COV_DUT.i_m_rresp;
-      if (`COV_DUT.i_m_rlast) begin
-        key = {1'b0, dn_rd_addr[`COV_DUT.i_m_rid]};
-        retry_count = dn_result(key, dn_rd_resp[`COV_DUT.i_m_rid]);
-        void'(dn_rd_addr.delete(`COV_DUT.i_m_rid));
-      end
-    end
-    if (`COV_DUT.i_m_bvalid && `COV_DUT.o_m_bready && dn_wr_addr.exists(`COV_DUT.i_m_bid)) begin
-      key = {1'b1, dn_wr_addr[`COV_DUT.i_m_bid]};
-      if (retry_count == 0) retry_count = dn_result(key, `COV_DUT.i_m_bresp);
-      void'(dn_wr_addr.delete(`COV_DUT.i_m_bid));
-    end
+    for (int c = 0; c < PORTS; c++) sample_port(c);
+    sample_channels();
 
     // Q-channel outcome
     if (qaccept_n_r && !`COV_DUT.o_qaccept_n) quiesce = `COV_DUT.locked ? 3 : 1;
@@ -307,6 +322,69 @@ module tb_cover;
     // All three clock-gate enables low together
     idle_gated = !(|`COV_DUT.u_aes_pool.o_lane_clk_en) && !`COV_DUT.u_ghash.o_clk_en &&
         !`COV_DUT.u_walker.o_clk_en;
+  endtask
+
+  // Events of one downstream port
+  task automatic sample_port(input int unsigned c);
+    logic [ADDR_W:0] key;
+    int unsigned result;
+
+    // Downstream R beats of two IDs interleaved
+    if (dn_rvalid[c] && dn_rready[c]) begin
+      if (r_mid_burst[c] && dn_rid[c] != r_last_id[c]) dn_interleave = 1;
+      r_last_id[c]   = dn_rid[c];
+      r_mid_burst[c] = !dn_rlast[c];
+    end
+
+    // Downstream retries, counted by address
+    if (dn_arvalid[c] && dn_arready[c]) begin
+      dn_rd_addr[c][dn_arid[c]] = dn_araddr[c];
+      dn_rd_resp[c][dn_arid[c]] = 2'b00;
+    end
+    if (dn_awvalid[c] && dn_awready[c]) begin
+      dn_wr_addr[c][dn_awid[c]] = dn_awaddr[c];
+    end
+    if (dn_rvalid[c] && dn_rready[c] && dn_rd_addr[c].exists(dn_rid[c])) begin
+      if (dn_rresp[c] != 2'b00) dn_rd_resp[c][dn_rid[c]] = dn_rresp[c];
+      if (dn_rlast[c]) begin
+        key = {1'b0, dn_rd_addr[c][dn_rid[c]]};
+        result = dn_result(key, dn_rd_resp[c][dn_rid[c]]);
+        if (retry_count == 0) retry_count = result;
+        void'(dn_rd_addr[c].delete(dn_rid[c]));
+      end
+    end
+    if (dn_bvalid[c] && dn_bready[c] && dn_wr_addr[c].exists(dn_bid[c])) begin
+      key = {1'b1, dn_wr_addr[c][dn_bid[c]]};
+      result = dn_result(key, dn_bresp[c]);
+      if (retry_count == 0) retry_count = result;
+      void'(dn_wr_addr[c].delete(dn_bid[c]));
+    end
+
+    // A downstream error answered on this port
+    if ((dn_rvalid[c] && dn_rready[c] && dn_rresp[c] != 2'b00) ||
+        (dn_bvalid[c] && dn_bready[c] && dn_bresp[c] != 2'b00)) begin
+      chan_dn_error[c] = 1;
+    end
+  endtask
+
+  // Events between the two ports, which only the captured two-channel setting makes possible
+  task automatic sample_channels();
+    logic [PORTS-1:0] moved;
+    logic [PORTS-1:0] waiting;
+
+    if (tb_top.chan_two) chan_granule = int'(tb_top.chan_granule) + 1;
+
+    moved   = (dn_arvalid & dn_arready) | (dn_awvalid & dn_awready) | (dn_wvalid & dn_wready);
+    waiting = (dn_arvalid & ~dn_arready) | (dn_awvalid & ~dn_awready);
+    for (int c = 0; c < PORTS; c++) begin
+      // A beat held with RREADY low while the other channel's beat goes
+      if (dn_rvalid[c] && !dn_rready[c] && dn_rvalid[1-c] && dn_rready[1-c]) begin
+        chan_held_answer[c] = 1;
+      end
+
+      // A request waiting for a busy channel while the other channel moves
+      if (waiting[c] && moved[1-c]) chan_held_request[c] = 1;
+    end
   endtask
 
   // Events inside the units

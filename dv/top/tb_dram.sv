@@ -1,13 +1,16 @@
-// Sparse DRAM behind the downstream port
+// Sparse DRAM behind one downstream port
 
 module tb_dram
   import ume_tb_top_pkg::*;
 #(
-    parameter int unsigned ID_W = 8
+    parameter int unsigned ID_W = 8,
+    parameter bit CHANNEL = 1'b0
 ) (
-    input logic   i_clk,
-    input logic   i_rst_n,
-    input longint i_cycle,
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input longint       i_cycle,
+    input logic         i_two,
+    input logic   [1:0] i_granule,
 
     input  logic            i_awvalid,
     output logic            o_awready,
@@ -59,13 +62,6 @@ module tb_dram
     int unsigned beat;
   endclass
 
-  class error_rule;
-    bit write;
-    line_index_t line;
-    logic [1:0] resp;
-    int unsigned count;
-  endclass
-
   typedef struct {
     beat_t  data;
     lanes_t strb;
@@ -94,41 +90,26 @@ module tb_dram
   // Write responses slower than reads by this factor, off at 0 or 1
   int unsigned write_slowdown = 0;
 
-  // One line whose write response is held until a release cycle
-  bit b_hold = 1'b0;
-  line_index_t b_hold_line;
-  longint b_release_cycle = 0;
+  // At most rate_beats R beats in any rate_window consecutive cycles, off at 0
+  int unsigned rate_beats = 0;
+  int unsigned rate_window = 0;
+  longint rate_history[$];
 
-  // Metadata region for the traffic counts
-  logic [39:0] meta_lo = '0;
-  logic [39:0] meta_hi = '0;
+  // Lines and settings by address, shared with the model of the other channel
+  dram_image image = new();
 
   longint data_read_bytes = 0;
   longint data_write_bytes = 0;
   longint meta_read_bytes = 0;
   longint meta_write_bytes = 0;
-  longint watch_reads[2] = '{0, 0};
-  longint watch_writes[2] = '{0, 0};
-  logic [39:0] watch_lo[2] = '{'0, '0};
-  logic [39:0] watch_hi[2] = '{'0, '0};
 
   // Reads of a watched range soon after one of its write responses, as a fetch that waited
   localparam longint REFETCH_GAP = 10;
-  longint watch_last_b[2] = '{-1, -1};
-  longint watch_refetches[2] = '{0, 0};
 
   int unsigned errors = 0;
   int unsigned outstanding = 0;
   longint last_progress = 0;
 
-  line_data_t mem[line_index_t];
-  line_data_t snapshots[string];
-  longint last_beat_cycle[line_index_t];
-  longint write_commit_cycle[line_index_t];
-  longint write_b_cycle[line_index_t];
-  int unsigned extra_delay[line_index_t];
-  int unsigned extra_write_delay[line_index_t];
-  error_rule rules[$];
   bit read_ids[logic [ID_W-1:0]];
   bit write_ids[logic [ID_W-1:0]];
   bit write_lines[line_index_t];
@@ -142,45 +123,6 @@ module tb_dram
   logic [39:0] rdata_addr;
   w_beat_t w_beats[$];
 
-  // Line access for tests and the model itself
-  function automatic line_data_t peek(input logic [39:0] addr);
-    line_index_t line;
-    line = addr[39:6];
-    if (mem.exists(line)) return mem[line];
-    return pattern_line(addr, '0);
-  endfunction
-
-  function automatic void poke(input logic [39:0] addr, input line_data_t data);
-    mem[addr[39:6]] = data;
-  endfunction
-
-  function automatic void snapshot(input string name, input logic [39:0] addr);
-    snapshots[name] = peek(addr);
-  endfunction
-
-  function automatic bit restore(input string name, input logic [39:0] addr);
-    if (!snapshots.exists(name)) return 1'b0;
-    poke(addr, snapshots[name]);
-    return 1'b1;
-  endfunction
-
-  function automatic void flip(input logic [39:0] addr, input int unsigned bit_index);
-    line_data_t data;
-    data = peek(addr);
-    data[bit_index] = ~data[bit_index];
-    poke(addr, data);
-  endfunction
-
-  function automatic void add_error(input bit write, input logic [39:0] addr,
-                                    input logic [1:0] resp, input int unsigned count);
-    error_rule rule = new();
-    rule.write = write;
-    rule.line  = addr[39:6];
-    rule.resp  = resp;
-    rule.count = count;
-    rules.push_back(rule);
-  endfunction
-
   function automatic void clear_counts();
     data_read_bytes  = 0;
     data_write_bytes = 0;
@@ -188,18 +130,8 @@ module tb_dram
     meta_write_bytes = 0;
   endfunction
 
-  function automatic logic [1:0] take_error(input bit write, input logic [39:0] addr);
-    foreach (rules[i]) begin
-      if (rules[i].write == write && rules[i].line == addr[39:6] && rules[i].count > 0) begin
-        rules[i].count--;
-        return rules[i].resp;
-      end
-    end
-    return 2'b00;
-  endfunction
-
   function automatic void count(input bit write, input logic [39:0] addr, input longint bytes);
-    if (addr >= meta_lo && addr < meta_hi) begin
+    if (addr >= image.meta_lo && addr < image.meta_hi) begin
       if (write) meta_write_bytes += bytes;
       else meta_read_bytes += bytes;
     end else begin
@@ -207,14 +139,68 @@ module tb_dram
       else data_read_bytes += bytes;
     end
     for (int i = 0; i < 2; i++) begin
-      if (addr >= watch_lo[i] && addr < watch_hi[i]) begin
-        if (write) watch_writes[i]++;
-        else watch_reads[i]++;
-        if (!write && watch_last_b[i] >= 0 && i_cycle - watch_last_b[i] <= REFETCH_GAP) begin
-          watch_refetches[i]++;
+      if (addr >= image.watch_lo[i] && addr < image.watch_hi[i]) begin
+        if (write) image.watch_writes[i]++;
+        else image.watch_reads[i]++;
+        if (!write && image.watch_last_b[i] >= 0 &&
+            i_cycle - image.watch_last_b[i] <= REFETCH_GAP) begin
+          image.watch_refetches[i]++;
         end
       end
     end
+  endfunction
+
+  // Check that every address on this port maps to its channel
+  function automatic void channel_check(input string kind, input logic [39:0] addr);
+    bit owner;
+    owner = channel_of(addr, i_two, i_granule);
+    if (owner == CHANNEL) return;
+    errors++;
+    if (errors <= REPORT_LIMIT)
+      $error(
+          "downstream %s %h on port %0d belongs to channel %0d (%0d channels, granule code %0d)",
+          kind,
+          addr,
+          CHANNEL,
+          owner,
+          i_two ? 2 : 1,
+          i_granule
+      );
+  endfunction
+
+  // Check that a beat presented next cycle keeps the rate limit
+  function automatic bit rate_allows();
+    if (rate_beats == 0 || rate_window == 0) return 1'b1;
+    while (rate_history.size() > 0 && rate_history[0] <= i_cycle + 1 - longint'(rate_window)) begin
+      void'(rate_history.pop_front());
+    end
+    return rate_history.size() < rate_beats;
+  endfunction
+
+  // Count the beats taken in the window that ends with this one
+  function automatic void rate_record();
+    int unsigned seen;
+    if (rate_beats == 0 || rate_window == 0) return;
+    rate_history.push_back(i_cycle);
+    seen = 0;
+    foreach (rate_history[i]) if (rate_history[i] > i_cycle - longint'(rate_window)) seen++;
+    if (seen > rate_beats) begin
+      errors++;
+      if (errors <= REPORT_LIMIT)
+        $error(
+            "channel %0d model gave %0d R beats in %0d cycles, limit %0d",
+            CHANNEL,
+            seen,
+            rate_window,
+            rate_beats
+        );
+    end
+  endfunction
+
+  function automatic void set_rate(input int unsigned beats, input int unsigned window);
+    rate_beats  = beats;
+    rate_window = window;
+    rate_history.delete();
   endfunction
 
   function automatic longint jitter();
@@ -265,14 +251,15 @@ module tb_dram
 
   // True while the held line's write has been committed and waits for its release
   function automatic bit b_held_pending();
-    if (!b_hold) return 1'b0;
-    foreach (b_pending[i]) if (b_pending[i].addr[39:6] == b_hold_line) return 1'b1;
+    if (!image.b_hold) return 1'b0;
+    foreach (b_pending[i]) if (b_pending[i].addr[39:6] == image.b_hold_line) return 1'b1;
     return 1'b0;
   endfunction
 
   // The held response goes out in its release cycle at the earliest
   function automatic bit b_held(input dram_req req);
-    return b_hold && req.addr[39:6] == b_hold_line && i_cycle + 1 < b_release_cycle;
+    return image.b_hold && req.addr[39:6] == image.b_hold_line &&
+        i_cycle + 1 < image.b_release_cycle;
   endfunction
 
   // Oldest request of its ID that is due, picked at random when reordering
@@ -320,6 +307,7 @@ module tb_dram
     end else begin
       if (i_arvalid && o_arready) begin
         automatic dram_req req = new();
+        channel_check("read", i_araddr);
         if (read_ids.exists(i_arid)) begin
           errors++;
           if (errors <= REPORT_LIMIT)
@@ -331,11 +319,11 @@ module tb_dram
         req.len = i_arlen;
         req.size = i_arsize;
         req.burst = i_arburst;
-        req.resp = take_error(1'b0, i_araddr);
+        req.resp = image.take_error(1'b0, i_araddr);
         // Count the latency from the AR handshake to the first valid beat
         req.ready_cycle = i_cycle + read_delay() - 1;
-        if (extra_delay.exists(i_araddr[39:6])) begin
-          req.ready_cycle += longint'(extra_delay[i_araddr[39:6]]);
+        if (image.extra_delay.exists(i_araddr[39:6])) begin
+          req.ready_cycle += longint'(image.extra_delay[i_araddr[39:6]]);
         end
         rd_pending.push_back(req);
         count(1'b0, i_araddr, burst_bytes(i_arlen, i_arsize));
@@ -344,6 +332,7 @@ module tb_dram
       end
       if (i_awvalid && o_awready) begin
         automatic dram_req req = new();
+        channel_check("write", i_awaddr);
         if (write_ids.exists(i_awid)) begin
           errors++;
           if (errors <= REPORT_LIMIT)
@@ -361,7 +350,7 @@ module tb_dram
         req.len = i_awlen;
         req.size = i_awsize;
         req.burst = i_awburst;
-        req.resp = take_error(1'b1, i_awaddr);
+        req.resp = image.take_error(1'b1, i_awaddr);
         aw_pending.push_back(req);
         count(1'b1, i_awaddr, burst_bytes(i_awlen, i_awsize));
         outstanding++;
@@ -392,17 +381,17 @@ module tb_dram
           end
           addr = beat_addr(req.addr, req.len, req.size, req.burst, n);
           if (req.resp == 2'b00) begin
-            data = peek(addr);
+            data = image.peek(addr);
             for (int b = 0; b < BEAT_BYTES; b++) begin
               if (beat.strb[b]) data[256*addr[5]+8*b+:8] = beat.data[8*b+:8];
             end
-            poke(addr, data);
+            image.poke(addr, data);
           end
         end
         req.ready_cycle = i_cycle + write_delay();
-        write_commit_cycle[req.addr[39:6]] = i_cycle;
-        if (extra_write_delay.exists(req.addr[39:6])) begin
-          req.ready_cycle += longint'(extra_write_delay[req.addr[39:6]]);
+        image.write_commit_cycle[req.addr[39:6]] = i_cycle;
+        if (image.extra_write_delay.exists(req.addr[39:6])) begin
+          req.ready_cycle += longint'(image.extra_write_delay[req.addr[39:6]]);
         end
         b_pending.push_back(req);
       end
@@ -418,9 +407,11 @@ module tb_dram
     if (!i_rst_n) begin
       o_rvalid <= 1'b0;
       r_active.delete();
+      rate_history.delete();
     end else begin
       if (o_rvalid && i_rready) begin
-        last_beat_cycle[rdata_addr[39:6]] = i_cycle;
+        image.last_beat_cycle[rdata_addr[39:6]] = i_cycle;
+        rate_record();
         last_progress = i_cycle;
         o_rvalid <= 1'b0;
         r_active[r_select].beat++;
@@ -437,14 +428,14 @@ module tb_dram
           r_active.push_back(rd_pending[index]);
           rd_pending.delete(index);
         end
-        if (r_active.size() > 0 && $urandom_range(99) >= valid_gap_pct) begin
+        if (r_active.size() > 0 && $urandom_range(99) >= valid_gap_pct && rate_allows()) begin
           logic [39:0] addr;
           line_data_t data;
           dram_req req;
           r_select = $urandom_range(99) < interleave_pct ? $urandom_range(r_active.size() - 1) : 0;
           req = r_active[r_select];
           addr = beat_addr(req.addr, req.len, req.size, req.burst, req.beat);
-          data = peek(addr);
+          data = image.peek(addr);
           o_rvalid <= 1'b1;
           o_rid <= req.id;
           o_rdata <= data[256*addr[5]+:256];
@@ -464,9 +455,11 @@ module tb_dram
       if (o_bvalid && i_bready) begin
         write_ids.delete(o_bid);
         write_lines.delete(b_addr[39:6]);
-        write_b_cycle[b_addr[39:6]] = i_cycle;
+        image.write_b_cycle[b_addr[39:6]] = i_cycle;
         for (int i = 0; i < 2; i++) begin
-          if (b_addr >= watch_lo[i] && b_addr < watch_hi[i]) watch_last_b[i] = i_cycle;
+          if (b_addr >= image.watch_lo[i] && b_addr < image.watch_hi[i]) begin
+            image.watch_last_b[i] = i_cycle;
+          end
         end
         o_bvalid <= 1'b0;
         last_progress = i_cycle;

@@ -21,6 +21,9 @@
 `ifndef UME_TB_TREE_TOP_EN
 `define UME_TB_TREE_TOP_EN u_dut.tree_top_clk_en
 `endif
+`ifndef UME_TB_CH1_EN
+`define UME_TB_CH1_EN u_dut.u_dn.o_ch1_clk_en
+`endif
 // Writes of the register banks outside the RAM wrappers, whose inserted
 // clock gates follow these enables
 `ifndef UME_TB_STORE_WE
@@ -87,35 +90,60 @@ module tb_top;
   logic [1:0] s_rresp;
   logic s_rlast;
 
-  // Downstream AXI4
-  logic m_awvalid, m_awready;
-  logic [M_ID_W-1:0] m_awid;
-  logic [ADDR_W-1:0] m_awaddr;
-  logic [7:0] m_awlen;
-  logic [2:0] m_awsize;
-  logic [1:0] m_awburst;
-  logic [3:0] m_awcache;
-  logic [2:0] m_awprot;
-  logic m_wvalid, m_wready;
-  logic [DATA_W-1:0] m_wdata;
-  logic [STRB_W-1:0] m_wstrb;
-  logic m_wlast;
-  logic m_bvalid, m_bready;
-  logic [M_ID_W-1:0] m_bid;
-  logic [1:0] m_bresp;
-  logic m_arvalid, m_arready;
-  logic [M_ID_W-1:0] m_arid;
-  logic [ADDR_W-1:0] m_araddr;
-  logic [7:0] m_arlen;
-  logic [2:0] m_arsize;
-  logic [1:0] m_arburst;
-  logic [3:0] m_arcache;
-  logic [2:0] m_arprot;
-  logic m_rvalid, m_rready;
-  logic [M_ID_W-1:0] m_rid;
-  logic [DATA_W-1:0] m_rdata;
-  logic [1:0] m_rresp;
-  logic m_rlast;
+  // Downstream AXI4, one port per channel
+  localparam int unsigned PORTS = 2;
+
+  logic [PORTS-1:0] m_awvalid, m_awready;
+  logic [M_ID_W-1:0] m_awid[PORTS];
+  logic [ADDR_W-1:0] m_awaddr[PORTS];
+  logic [7:0] m_awlen[PORTS];
+  logic [2:0] m_awsize[PORTS];
+  logic [1:0] m_awburst[PORTS];
+  logic [3:0] m_awcache[PORTS];
+  logic [2:0] m_awprot[PORTS];
+  logic [PORTS-1:0] m_wvalid, m_wready;
+  logic [DATA_W-1:0] m_wdata[PORTS];
+  logic [STRB_W-1:0] m_wstrb[PORTS];
+  logic [PORTS-1:0] m_wlast;
+  logic [PORTS-1:0] m_bvalid, m_bready;
+  logic [M_ID_W-1:0] m_bid[PORTS];
+  logic [1:0] m_bresp[PORTS];
+  logic [PORTS-1:0] m_arvalid, m_arready;
+  logic [M_ID_W-1:0] m_arid[PORTS];
+  logic [ADDR_W-1:0] m_araddr[PORTS];
+  logic [7:0] m_arlen[PORTS];
+  logic [2:0] m_arsize[PORTS];
+  logic [1:0] m_arburst[PORTS];
+  logic [3:0] m_arcache[PORTS];
+  logic [2:0] m_arprot[PORTS];
+  logic [PORTS-1:0] m_rvalid, m_rready;
+  logic [M_ID_W-1:0] m_rid[PORTS];
+  logic [DATA_W-1:0] m_rdata[PORTS];
+  logic [1:0] m_rresp[PORTS];
+  logic [PORTS-1:0] m_rlast;
+
+  // Straps from the plusargs, and the setting captured at the last cold reset
+  logic strap_channels;
+  logic [1:0] strap_granule;
+  logic chan_two;
+  logic [1:0] chan_granule;
+
+  initial begin
+    int unsigned channels;
+    int unsigned granule;
+    channels = 1;
+    granule  = 1;
+    void'($value$plusargs("channels=%d", channels));
+    void'($value$plusargs("granule=%d", granule));
+    strap_drive(channels, granule);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chan_two <= strap_channels;
+      chan_granule <= captured_granule(strap_granule);
+    end
+  end
 
   // APB, keys, Q-channel and interrupt
   logic psel = 1'b0;
@@ -139,102 +167,137 @@ module tb_top;
   logic irq;
 
   ume_top u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_warm_rst_n(warm_rst_n),
-      .i_s_awvalid (s_awvalid),
-      .o_s_awready (s_awready),
-      .i_s_awid    (s_awid),
-      .i_s_awaddr  (s_awaddr),
-      .i_s_awlen   (s_awlen),
-      .i_s_awsize  (s_awsize),
-      .i_s_awburst (s_awburst),
-      .i_s_awlock  (s_awlock),
-      .i_s_awcache (4'b0011),
-      .i_s_awprot  (3'b000),
-      .i_s_awqos   (4'd0),
-      .i_s_awuser  (s_awuser),
-      .i_s_wvalid  (s_wvalid),
-      .o_s_wready  (s_wready),
-      .i_s_wdata   (s_wdata),
-      .i_s_wstrb   (s_wstrb),
-      .i_s_wlast   (s_wlast),
-      .o_s_bvalid  (s_bvalid),
-      .i_s_bready  (s_bready),
-      .o_s_bid     (s_bid),
-      .o_s_bresp   (s_bresp),
-      .i_s_arvalid (s_arvalid),
-      .o_s_arready (s_arready),
-      .i_s_arid    (s_arid),
-      .i_s_araddr  (s_araddr),
-      .i_s_arlen   (s_arlen),
-      .i_s_arsize  (s_arsize),
-      .i_s_arburst (s_arburst),
-      .i_s_arlock  (s_arlock),
-      .i_s_arcache (4'b0011),
-      .i_s_arprot  (3'b000),
-      .i_s_arqos   (4'd0),
-      .i_s_aruser  (s_aruser),
-      .o_s_rvalid  (s_rvalid),
-      .i_s_rready  (s_rready),
-      .o_s_rid     (s_rid),
-      .o_s_rdata   (s_rdata),
-      .o_s_rresp   (s_rresp),
-      .o_s_rlast   (s_rlast),
-      .o_m_awvalid (m_awvalid),
-      .i_m_awready (m_awready),
-      .o_m_awid    (m_awid),
-      .o_m_awaddr  (m_awaddr),
-      .o_m_awlen   (m_awlen),
-      .o_m_awsize  (m_awsize),
-      .o_m_awburst (m_awburst),
-      .o_m_awcache (m_awcache),
-      .o_m_awprot  (m_awprot),
-      .o_m_wvalid  (m_wvalid),
-      .i_m_wready  (m_wready),
-      .o_m_wdata   (m_wdata),
-      .o_m_wstrb   (m_wstrb),
-      .o_m_wlast   (m_wlast),
-      .i_m_bvalid  (m_bvalid),
-      .o_m_bready  (m_bready),
-      .i_m_bid     (m_bid),
-      .i_m_bresp   (m_bresp),
-      .o_m_arvalid (m_arvalid),
-      .i_m_arready (m_arready),
-      .o_m_arid    (m_arid),
-      .o_m_araddr  (m_araddr),
-      .o_m_arlen   (m_arlen),
-      .o_m_arsize  (m_arsize),
-      .o_m_arburst (m_arburst),
-      .o_m_arcache (m_arcache),
-      .o_m_arprot  (m_arprot),
-      .i_m_rvalid  (m_rvalid),
-      .o_m_rready  (m_rready),
-      .i_m_rid     (m_rid),
-      .i_m_rdata   (m_rdata),
-      .i_m_rresp   (m_rresp),
-      .i_m_rlast   (m_rlast),
-      .i_psel      (psel),
-      .i_penable   (penable),
-      .i_pwrite    (pwrite),
-      .i_paddr     (paddr),
-      .i_pwdata    (pwdata),
-      .i_pstrb     (pstrb),
-      .i_pprot     (3'b000),
-      .o_pready    (pready),
-      .o_prdata    (prdata),
-      .o_pslverr   (pslverr),
-      .i_key_valid (key_valid),
-      .o_key_ready (key_ready),
-      .i_key_id    (key_id),
-      .i_key_tree  (key_tree),
-      .i_key_value (key_value),
-      .i_qreq_n    (qreq_n),
-      .o_qaccept_n (qaccept_n),
-      .o_qdeny     (qdeny),
-      .o_qactive   (qactive),
-      .o_irq       (irq),
-      .i_test_en   (1'b0)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_warm_rst_n    (warm_rst_n),
+      .i_s_awvalid     (s_awvalid),
+      .o_s_awready     (s_awready),
+      .i_s_awid        (s_awid),
+      .i_s_awaddr      (s_awaddr),
+      .i_s_awlen       (s_awlen),
+      .i_s_awsize      (s_awsize),
+      .i_s_awburst     (s_awburst),
+      .i_s_awlock      (s_awlock),
+      .i_s_awcache     (4'b0011),
+      .i_s_awprot      (3'b000),
+      .i_s_awqos       (4'd0),
+      .i_s_awuser      (s_awuser),
+      .i_s_wvalid      (s_wvalid),
+      .o_s_wready      (s_wready),
+      .i_s_wdata       (s_wdata),
+      .i_s_wstrb       (s_wstrb),
+      .i_s_wlast       (s_wlast),
+      .o_s_bvalid      (s_bvalid),
+      .i_s_bready      (s_bready),
+      .o_s_bid         (s_bid),
+      .o_s_bresp       (s_bresp),
+      .i_s_arvalid     (s_arvalid),
+      .o_s_arready     (s_arready),
+      .i_s_arid        (s_arid),
+      .i_s_araddr      (s_araddr),
+      .i_s_arlen       (s_arlen),
+      .i_s_arsize      (s_arsize),
+      .i_s_arburst     (s_arburst),
+      .i_s_arlock      (s_arlock),
+      .i_s_arcache     (4'b0011),
+      .i_s_arprot      (3'b000),
+      .i_s_arqos       (4'd0),
+      .i_s_aruser      (s_aruser),
+      .o_s_rvalid      (s_rvalid),
+      .i_s_rready      (s_rready),
+      .o_s_rid         (s_rid),
+      .o_s_rdata       (s_rdata),
+      .o_s_rresp       (s_rresp),
+      .o_s_rlast       (s_rlast),
+      .i_strap_channels(strap_channels),
+      .i_strap_granule (strap_granule),
+      .o_m0_awvalid    (m_awvalid[0]),
+      .i_m0_awready    (m_awready[0]),
+      .o_m0_awid       (m_awid[0]),
+      .o_m0_awaddr     (m_awaddr[0]),
+      .o_m0_awlen      (m_awlen[0]),
+      .o_m0_awsize     (m_awsize[0]),
+      .o_m0_awburst    (m_awburst[0]),
+      .o_m0_awcache    (m_awcache[0]),
+      .o_m0_awprot     (m_awprot[0]),
+      .o_m0_wvalid     (m_wvalid[0]),
+      .i_m0_wready     (m_wready[0]),
+      .o_m0_wdata      (m_wdata[0]),
+      .o_m0_wstrb      (m_wstrb[0]),
+      .o_m0_wlast      (m_wlast[0]),
+      .i_m0_bvalid     (m_bvalid[0]),
+      .o_m0_bready     (m_bready[0]),
+      .i_m0_bid        (m_bid[0]),
+      .i_m0_bresp      (m_bresp[0]),
+      .o_m0_arvalid    (m_arvalid[0]),
+      .i_m0_arready    (m_arready[0]),
+      .o_m0_arid       (m_arid[0]),
+      .o_m0_araddr     (m_araddr[0]),
+      .o_m0_arlen      (m_arlen[0]),
+      .o_m0_arsize     (m_arsize[0]),
+      .o_m0_arburst    (m_arburst[0]),
+      .o_m0_arcache    (m_arcache[0]),
+      .o_m0_arprot     (m_arprot[0]),
+      .i_m0_rvalid     (m_rvalid[0]),
+      .o_m0_rready     (m_rready[0]),
+      .i_m0_rid        (m_rid[0]),
+      .i_m0_rdata      (m_rdata[0]),
+      .i_m0_rresp      (m_rresp[0]),
+      .i_m0_rlast      (m_rlast[0]),
+      .o_m1_awvalid    (m_awvalid[1]),
+      .i_m1_awready    (m_awready[1]),
+      .o_m1_awid       (m_awid[1]),
+      .o_m1_awaddr     (m_awaddr[1]),
+      .o_m1_awlen      (m_awlen[1]),
+      .o_m1_awsize     (m_awsize[1]),
+      .o_m1_awburst    (m_awburst[1]),
+      .o_m1_awcache    (m_awcache[1]),
+      .o_m1_awprot     (m_awprot[1]),
+      .o_m1_wvalid     (m_wvalid[1]),
+      .i_m1_wready     (m_wready[1]),
+      .o_m1_wdata      (m_wdata[1]),
+      .o_m1_wstrb      (m_wstrb[1]),
+      .o_m1_wlast      (m_wlast[1]),
+      .i_m1_bvalid     (m_bvalid[1]),
+      .o_m1_bready     (m_bready[1]),
+      .i_m1_bid        (m_bid[1]),
+      .i_m1_bresp      (m_bresp[1]),
+      .o_m1_arvalid    (m_arvalid[1]),
+      .i_m1_arready    (m_arready[1]),
+      .o_m1_arid       (m_arid[1]),
+      .o_m1_araddr     (m_araddr[1]),
+      .o_m1_arlen      (m_arlen[1]),
+      .o_m1_arsize     (m_arsize[1]),
+      .o_m1_arburst    (m_arburst[1]),
+      .o_m1_arcache    (m_arcache[1]),
+      .o_m1_arprot     (m_arprot[1]),
+      .i_m1_rvalid     (m_rvalid[1]),
+      .o_m1_rready     (m_rready[1]),
+      .i_m1_rid        (m_rid[1]),
+      .i_m1_rdata      (m_rdata[1]),
+      .i_m1_rresp      (m_rresp[1]),
+      .i_m1_rlast      (m_rlast[1]),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .i_pprot         (3'b000),
+      .o_pready        (pready),
+      .o_prdata        (prdata),
+      .o_pslverr       (pslverr),
+      .i_key_valid     (key_valid),
+      .o_key_ready     (key_ready),
+      .i_key_id        (key_id),
+      .i_key_tree      (key_tree),
+      .i_key_value     (key_value),
+      .i_qreq_n        (qreq_n),
+      .o_qaccept_n     (qaccept_n),
+      .o_qdeny         (qdeny),
+      .o_qactive       (qactive),
+      .o_irq           (irq),
+      .i_test_en       (1'b0)
   );
 
   tb_axi_master u_master (
@@ -276,41 +339,92 @@ module tb_top;
       .i_rlast  (s_rlast)
   );
 
+  // One memory model per channel over one image
+  dram_image image = new();
+
+  initial begin
+    u_dram0.image = image;
+    u_dram1.image = image;
+  end
+
   tb_dram #(
-      .ID_W(M_ID_W)
-  ) u_dram (
+      .ID_W   (M_ID_W),
+      .CHANNEL(1'b0)
+  ) u_dram0 (
       .i_clk    (clk),
       .i_rst_n  (dut_rst_n),
       .i_cycle  (cycle),
-      .i_awvalid(m_awvalid),
-      .o_awready(m_awready),
-      .i_awid   (m_awid),
-      .i_awaddr (m_awaddr),
-      .i_awlen  (m_awlen),
-      .i_awsize (m_awsize),
-      .i_awburst(m_awburst),
-      .i_wvalid (m_wvalid),
-      .o_wready (m_wready),
-      .i_wdata  (m_wdata),
-      .i_wstrb  (m_wstrb),
-      .i_wlast  (m_wlast),
-      .o_bvalid (m_bvalid),
-      .i_bready (m_bready),
-      .o_bid    (m_bid),
-      .o_bresp  (m_bresp),
-      .i_arvalid(m_arvalid),
-      .o_arready(m_arready),
-      .i_arid   (m_arid),
-      .i_araddr (m_araddr),
-      .i_arlen  (m_arlen),
-      .i_arsize (m_arsize),
-      .i_arburst(m_arburst),
-      .o_rvalid (m_rvalid),
-      .i_rready (m_rready),
-      .o_rid    (m_rid),
-      .o_rdata  (m_rdata),
-      .o_rresp  (m_rresp),
-      .o_rlast  (m_rlast)
+      .i_two    (chan_two),
+      .i_granule(chan_granule),
+      .i_awvalid(m_awvalid[0]),
+      .o_awready(m_awready[0]),
+      .i_awid   (m_awid[0]),
+      .i_awaddr (m_awaddr[0]),
+      .i_awlen  (m_awlen[0]),
+      .i_awsize (m_awsize[0]),
+      .i_awburst(m_awburst[0]),
+      .i_wvalid (m_wvalid[0]),
+      .o_wready (m_wready[0]),
+      .i_wdata  (m_wdata[0]),
+      .i_wstrb  (m_wstrb[0]),
+      .i_wlast  (m_wlast[0]),
+      .o_bvalid (m_bvalid[0]),
+      .i_bready (m_bready[0]),
+      .o_bid    (m_bid[0]),
+      .o_bresp  (m_bresp[0]),
+      .i_arvalid(m_arvalid[0]),
+      .o_arready(m_arready[0]),
+      .i_arid   (m_arid[0]),
+      .i_araddr (m_araddr[0]),
+      .i_arlen  (m_arlen[0]),
+      .i_arsize (m_arsize[0]),
+      .i_arburst(m_arburst[0]),
+      .o_rvalid (m_rvalid[0]),
+      .i_rready (m_rready[0]),
+      .o_rid    (m_rid[0]),
+      .o_rdata  (m_rdata[0]),
+      .o_rresp  (m_rresp[0]),
+      .o_rlast  (m_rlast[0])
+  );
+
+  tb_dram #(
+      .ID_W   (M_ID_W),
+      .CHANNEL(1'b1)
+  ) u_dram1 (
+      .i_clk    (clk),
+      .i_rst_n  (dut_rst_n),
+      .i_cycle  (cycle),
+      .i_two    (chan_two),
+      .i_granule(chan_granule),
+      .i_awvalid(m_awvalid[1]),
+      .o_awready(m_awready[1]),
+      .i_awid   (m_awid[1]),
+      .i_awaddr (m_awaddr[1]),
+      .i_awlen  (m_awlen[1]),
+      .i_awsize (m_awsize[1]),
+      .i_awburst(m_awburst[1]),
+      .i_wvalid (m_wvalid[1]),
+      .o_wready (m_wready[1]),
+      .i_wdata  (m_wdata[1]),
+      .i_wstrb  (m_wstrb[1]),
+      .i_wlast  (m_wlast[1]),
+      .o_bvalid (m_bvalid[1]),
+      .i_bready (m_bready[1]),
+      .o_bid    (m_bid[1]),
+      .o_bresp  (m_bresp[1]),
+      .i_arvalid(m_arvalid[1]),
+      .o_arready(m_arready[1]),
+      .i_arid   (m_arid[1]),
+      .i_araddr (m_araddr[1]),
+      .i_arlen  (m_arlen[1]),
+      .i_arsize (m_arsize[1]),
+      .i_arburst(m_arburst[1]),
+      .o_rvalid (m_rvalid[1]),
+      .i_rready (m_rready[1]),
+      .o_rid    (m_rid[1]),
+      .o_rdata  (m_rdata[1]),
+      .o_rresp  (m_rresp[1]),
+      .o_rlast  (m_rlast[1])
   );
 
   // Handshake rules on every channel
@@ -370,61 +484,6 @@ module tb_top;
   );
 
   tb_handshake_check #(
-      .NAME ("downstream AR"),
-      .WIDTH(M_ID_W + ADDR_W + 8 + 3 + 2 + 4 + 3)
-  ) u_check_m_ar (
-      .i_clk    (clk),
-      .i_rst_n  (dut_rst_n),
-      .i_valid  (m_arvalid),
-      .i_ready  (m_arready),
-      .i_payload({m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arcache, m_arprot})
-  );
-
-  tb_handshake_check #(
-      .NAME ("downstream AW"),
-      .WIDTH(M_ID_W + ADDR_W + 8 + 3 + 2 + 4 + 3)
-  ) u_check_m_aw (
-      .i_clk    (clk),
-      .i_rst_n  (dut_rst_n),
-      .i_valid  (m_awvalid),
-      .i_ready  (m_awready),
-      .i_payload({m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awcache, m_awprot})
-  );
-
-  tb_handshake_check #(
-      .NAME ("downstream W"),
-      .WIDTH(DATA_W + STRB_W + 1)
-  ) u_check_m_w (
-      .i_clk    (clk),
-      .i_rst_n  (dut_rst_n),
-      .i_valid  (m_wvalid),
-      .i_ready  (m_wready),
-      .i_payload({m_wdata, m_wstrb, m_wlast})
-  );
-
-  tb_handshake_check #(
-      .NAME ("downstream R"),
-      .WIDTH(M_ID_W + DATA_W + 2 + 1)
-  ) u_check_m_r (
-      .i_clk    (clk),
-      .i_rst_n  (dut_rst_n),
-      .i_valid  (m_rvalid),
-      .i_ready  (m_rready),
-      .i_payload({m_rid, m_rdata, m_rresp, m_rlast})
-  );
-
-  tb_handshake_check #(
-      .NAME ("downstream B"),
-      .WIDTH(M_ID_W + 2)
-  ) u_check_m_b (
-      .i_clk    (clk),
-      .i_rst_n  (dut_rst_n),
-      .i_valid  (m_bvalid),
-      .i_ready  (m_bready),
-      .i_payload({m_bid, m_bresp})
-  );
-
-  tb_handshake_check #(
       .NAME ("key load"),
       .WIDTH(KEY_ID_W + 1 + KEY_W)
   ) u_check_key (
@@ -448,56 +507,170 @@ module tb_top;
       .i_pslverr(pslverr)
   );
 
-  // Downstream transfers are whole lines
-  assert property (@(posedge clk) disable iff (!dut_rst_n)
-                   m_arvalid |-> m_arlen == 8'd1 && m_arsize == 3'd5 && m_arburst == 2'b01 &&
-                   m_araddr[5:0] == 6'd0 && m_arcache == 4'b0011 && m_arprot == 3'b000)
+  // Port rules of each downstream port
+  for (genvar c = 0; c < PORTS; c++) begin : g_port
+    localparam string PORT = c == 0 ? "downstream 0" : "downstream 1";
+
+    int unsigned hits[2] = '{0, 0};
+
+    tb_handshake_check #(
+        .NAME (c == 0 ? "downstream 0 AR" : "downstream 1 AR"),
+        .WIDTH(M_ID_W + ADDR_W + 8 + 3 + 2 + 4 + 3)
+    ) u_check_ar (
+        .i_clk    (clk),
+        .i_rst_n  (dut_rst_n),
+        .i_valid  (m_arvalid[c]),
+        .i_ready  (m_arready[c]),
+        .i_payload({m_arid[c], m_araddr[c], m_arlen[c], m_arsize[c], m_arburst[c], m_arcache[c],
+                    m_arprot[c]})
+    );
+
+    tb_handshake_check #(
+        .NAME (c == 0 ? "downstream 0 AW" : "downstream 1 AW"),
+        .WIDTH(M_ID_W + ADDR_W + 8 + 3 + 2 + 4 + 3)
+    ) u_check_aw (
+        .i_clk    (clk),
+        .i_rst_n  (dut_rst_n),
+        .i_valid  (m_awvalid[c]),
+        .i_ready  (m_awready[c]),
+        .i_payload({m_awid[c], m_awaddr[c], m_awlen[c], m_awsize[c], m_awburst[c], m_awcache[c],
+                    m_awprot[c]})
+    );
+
+    tb_handshake_check #(
+        .NAME (c == 0 ? "downstream 0 W" : "downstream 1 W"),
+        .WIDTH(DATA_W + STRB_W + 1)
+    ) u_check_w (
+        .i_clk    (clk),
+        .i_rst_n  (dut_rst_n),
+        .i_valid  (m_wvalid[c]),
+        .i_ready  (m_wready[c]),
+        .i_payload({m_wdata[c], m_wstrb[c], m_wlast[c]})
+    );
+
+    tb_handshake_check #(
+        .NAME (c == 0 ? "downstream 0 R" : "downstream 1 R"),
+        .WIDTH(M_ID_W + DATA_W + 2 + 1)
+    ) u_check_r (
+        .i_clk    (clk),
+        .i_rst_n  (dut_rst_n),
+        .i_valid  (m_rvalid[c]),
+        .i_ready  (m_rready[c]),
+        .i_payload({m_rid[c], m_rdata[c], m_rresp[c], m_rlast[c]})
+    );
+
+    tb_handshake_check #(
+        .NAME (c == 0 ? "downstream 0 B" : "downstream 1 B"),
+        .WIDTH(M_ID_W + 2)
+    ) u_check_b (
+        .i_clk    (clk),
+        .i_rst_n  (dut_rst_n),
+        .i_valid  (m_bvalid[c]),
+        .i_ready  (m_bready[c]),
+        .i_payload({m_bid[c], m_bresp[c]})
+    );
+
+    // Downstream transfers are whole lines
+    assert property (@(posedge clk) disable iff (!dut_rst_n)
+                     m_arvalid[c] |-> m_arlen[c] == 8'd1 && m_arsize[c] == 3'd5 &&
+                     m_arburst[c] == 2'b01 && m_araddr[c][5:0] == 6'd0 &&
+                     m_arcache[c] == 4'b0011 && m_arprot[c] == 3'b000)
+    else begin
+      tb_errors++;
+      hits[0]++;
+      if (hits[0] <= REPORT_LIMIT)
+        $error(
+            "%s AR is not one line: addr %h len %0d size %0d burst %0d cache %h prot %h",
+            PORT,
+            m_araddr[c],
+            m_arlen[c],
+            m_arsize[c],
+            m_arburst[c],
+            m_arcache[c],
+            m_arprot[c]
+        );
+    end
+
+    assert property (@(posedge clk) disable iff (!dut_rst_n)
+                     m_awvalid[c] |-> m_awlen[c] == 8'd1 && m_awsize[c] == 3'd5 &&
+                     m_awburst[c] == 2'b01 && m_awaddr[c][5:0] == 6'd0 &&
+                     m_awcache[c] == 4'b0011 && m_awprot[c] == 3'b000)
+    else begin
+      tb_errors++;
+      hits[1]++;
+      if (hits[1] <= REPORT_LIMIT)
+        $error(
+            "%s AW is not one line: addr %h len %0d size %0d burst %0d cache %h prot %h",
+            PORT,
+            m_awaddr[c],
+            m_awlen[c],
+            m_awsize[c],
+            m_awburst[c],
+            m_awcache[c],
+            m_awprot[c]
+        );
+    end
+  end
+
+  // Port 1 never raises a request in one-channel mode, in reset either
+  assert property (@(posedge clk) cycle > 1 && !chan_two |-> !(m_awvalid[1] || m_wvalid[1] ||
+                                                                m_arvalid[1]))
   else begin
     tb_errors++;
     assert_hits[0]++;
     if (assert_hits[0] <= REPORT_LIMIT)
-      $error(
-          "downstream AR is not one line: addr %h len %0d size %0d burst %0d cache %h prot %h",
-          m_araddr,
-          m_arlen,
-          m_arsize,
-          m_arburst,
-          m_arcache,
-          m_arprot
-      );
+      $error("downstream 1 AWVALID %b WVALID %b ARVALID %b in one-channel mode", m_awvalid[1],
+             m_wvalid[1], m_arvalid[1]);
   end
 
-  assert property (@(posedge clk) disable iff (!dut_rst_n)
-                   m_awvalid |-> m_awlen == 8'd1 && m_awsize == 3'd5 && m_awburst == 2'b01 &&
-                   m_awaddr[5:0] == 6'd0 && m_awcache == 4'b0011 && m_awprot == 3'b000)
-  else begin
-    tb_errors++;
-    assert_hits[1]++;
-    if (assert_hits[1] <= REPORT_LIMIT)
-      $error(
-          "downstream AW is not one line: addr %h len %0d size %0d burst %0d cache %h prot %h",
-          m_awaddr,
-          m_awlen,
-          m_awsize,
-          m_awburst,
-          m_awcache,
-          m_awprot
-      );
-  end
+  // Downstream B is never refused, and R only for a cycle while the merge holds a beat, which
+  // needs two channels. Port 1 keeps these rules in one-channel mode too.
+  localparam int unsigned RREADY_LOW_LIMIT = 1;
 
-  // Downstream R and B are never refused
-  assert property (@(posedge clk) dut_rst_n && $past(dut_rst_n) |-> m_rready && m_bready)
-  else begin
-    tb_errors++;
-    assert_hits[2]++;
-    if (assert_hits[2] <= REPORT_LIMIT) $error("downstream RREADY or BREADY low outside reset");
+  bit dut_rst_n_past = 1'b0;
+  int unsigned rready_low_run[PORTS] = '{0, 0};
+  int unsigned rready_low_longest[PORTS] = '{0, 0};
+  int unsigned rready_low_cycles[PORTS] = '{0, 0};
+  longint r_beats[PORTS] = '{0, 0};
+  int unsigned ready_errors = 0;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < PORTS; c++) begin
+      if (dut_rst_n && m_rvalid[c] && m_rready[c]) r_beats[c]++;
+      if (dut_rst_n && dut_rst_n_past) begin
+        if (m_bready[c] !== 1'b1) begin
+          tb_errors++;
+          ready_errors++;
+          if (ready_errors <= REPORT_LIMIT) $error("downstream %0d BREADY low outside reset", c);
+        end
+        if (m_rready[c] !== 1'b1) begin
+          rready_low_run[c]++;
+          rready_low_cycles[c]++;
+          if (rready_low_run[c] > rready_low_longest[c]) rready_low_longest[c] = rready_low_run[c];
+          if (!chan_two || rready_low_run[c] > RREADY_LOW_LIMIT) begin
+            tb_errors++;
+            ready_errors++;
+            if (ready_errors <= REPORT_LIMIT)
+              $error("downstream %0d RREADY low for %0d cycles in %s mode, limit %0d", c,
+                     rready_low_run[c], chan_two ? "two-channel" : "one-channel",
+                     chan_two ? RREADY_LOW_LIMIT : 0);
+          end
+        end else begin
+          rready_low_run[c] = 0;
+        end
+      end else begin
+        rready_low_run[c] = 0;
+      end
+    end
+    dut_rst_n_past = dut_rst_n;
   end
 
   // Every valid and ready output is low from the second cycle of either reset
   assert property (@(posedge clk) cycle > 1 && !dut_rst_n && $past(
       !dut_rst_n
-  ) |-> !(s_bvalid || s_rvalid || m_awvalid || m_wvalid || m_arvalid || s_awready || s_wready ||
-          s_arready || m_bready || m_rready || pready || key_ready || irq || qdeny))
+  ) |-> !(s_bvalid || s_rvalid || (|m_awvalid) || (|m_wvalid) || (|m_arvalid) || s_awready ||
+          s_wready || s_arready || (|m_bready) || (|m_rready) || pready || key_ready || irq ||
+          qdeny))
   else begin
     tb_errors++;
     assert_hits[3]++;
@@ -526,16 +699,37 @@ module tb_top;
     if (assert_hits[4] <= REPORT_LIMIT) $error("WREADY high with no accepted AW waiting for data");
   end
 
+  // Both memory models together
+  function automatic int unsigned dram_outstanding();
+    return u_dram0.outstanding + u_dram1.outstanding;
+  endfunction
+
+  function automatic longint dram_last_progress();
+    return u_dram0.last_progress > u_dram1.last_progress ? u_dram0.last_progress :
+        u_dram1.last_progress;
+  endfunction
+
+  // Bytes moved on one channel, or on both with channel 2
+  function automatic longint dram_bytes(input int unsigned channel, input bit meta,
+                                        input bit write);
+    longint bytes[PORTS];
+    bytes[0] = meta ? (write ? u_dram0.meta_write_bytes : u_dram0.meta_read_bytes) :
+        (write ? u_dram0.data_write_bytes : u_dram0.data_read_bytes);
+    bytes[1] = meta ? (write ? u_dram1.meta_write_bytes : u_dram1.meta_read_bytes) :
+        (write ? u_dram1.data_write_bytes : u_dram1.data_read_bytes);
+    return channel >= PORTS ? bytes[0] + bytes[1] : bytes[channel];
+  endfunction
+
   // Progress watchdog
   always @(posedge clk) begin
     longint progress;
     progress = tb_progress;
     if (u_master.last_progress > progress) progress = u_master.last_progress;
-    if (u_dram.last_progress > progress) progress = u_dram.last_progress;
+    if (dram_last_progress() > progress) progress = dram_last_progress();
     if (cycle - progress > longint'(watchdog_limit)) begin
       $error(
-          "watchdog: no progress for %0d cycles, %0d upstream and %0d downstream transactions open",
-          watchdog_limit, u_master.outstanding, u_dram.outstanding);
+          "watchdog: no progress for %0d cycles, %0d upstream and %0d + %0d downstream transactions open",
+          watchdog_limit, u_master.outstanding, u_dram0.outstanding, u_dram1.outstanding);
       finish_test(1'b1);
     end
   end
@@ -564,7 +758,7 @@ module tb_top;
   end
 
   assign port_busy = s_arvalid || s_awvalid || s_wvalid || key_valid || reads_open != 0 ||
-      writes_open != 0 || u_dram.outstanding != 0 || m_arvalid || m_awvalid || m_wvalid;
+      writes_open != 0 || dram_outstanding() != 0 || (|m_arvalid) || (|m_awvalid) || (|m_wvalid);
 
   // A cycle with traffic at the ports is never idle
   assert property (@(posedge clk) disable iff (!dut_rst_n) $past(
@@ -582,11 +776,31 @@ module tb_top;
   assert property (@(posedge clk) cycle > 1 && !dut_rst_n && $past(
       !dut_rst_n
   ) |-> &`UME_TB_AES_LANE_EN && `UME_TB_GHASH_EN && `UME_TB_WALKER_EN && `UME_TB_INIT_EN &&
-      `UME_TB_REENC_EN && `UME_TB_TREE_TOP_EN)
+      `UME_TB_REENC_EN && `UME_TB_TREE_TOP_EN && `UME_TB_CH1_EN)
   else begin
     tb_errors++;
     assert_hits[6]++;
     if (assert_hits[6] <= REPORT_LIMIT) $error("a clock-gate enable is low in reset");
+  end
+
+  // Channel 1 stays gated in one-channel mode
+  assert property (@(posedge clk) cycle > 1 && dut_rst_n && !chan_two |-> !`UME_TB_CH1_EN)
+  else begin
+    tb_errors++;
+    assert_hits[1]++;
+    if (assert_hits[1] <= REPORT_LIMIT)
+      $error("idle gating: channel 1 enable %b outside reset in one-channel mode", `UME_TB_CH1_EN);
+  end
+
+  // Channel 1 runs while its port shows a request or an open transaction
+  assert property (@(posedge clk) disable iff (!dut_rst_n)
+                   chan_two && (m_awvalid[1] || m_wvalid[1] || m_arvalid[1] ||
+                                u_dram1.outstanding != 0) |-> `UME_TB_CH1_EN)
+  else begin
+    tb_errors++;
+    assert_hits[2]++;
+    if (assert_hits[2] <= REPORT_LIMIT)
+      $error("idle gating: channel 1 enable low while port 1 has a request or an open transaction");
   end
 `endif
 
@@ -597,12 +811,12 @@ module tb_top;
 `ifdef UME_TB_GATE_PATHS
     if (gate_measuring && idle_run > GATE_IDLE_LIMIT &&
         (`UME_TB_AES_EN || `UME_TB_GHASH_EN || `UME_TB_WALKER_EN || `UME_TB_INIT_EN ||
-         `UME_TB_REENC_EN || `UME_TB_TREE_TOP_EN)) begin
+         `UME_TB_REENC_EN || `UME_TB_TREE_TOP_EN || `UME_TB_CH1_EN)) begin
       if (!gate_failed) begin
         $error(
-            "idle gating: enables AES %b GHASH %b walker %b init %b re-encryption %b tree top %b after %0d idle cycles, limit %0d",
+            "idle gating: enables AES %b GHASH %b walker %b init %b re-encryption %b tree top %b channel 1 %b after %0d idle cycles, limit %0d",
             `UME_TB_AES_EN, `UME_TB_GHASH_EN, `UME_TB_WALKER_EN, `UME_TB_INIT_EN,
-            `UME_TB_REENC_EN, `UME_TB_TREE_TOP_EN, idle_run, GATE_IDLE_LIMIT);
+            `UME_TB_REENC_EN, `UME_TB_TREE_TOP_EN, `UME_TB_CH1_EN, idle_run, GATE_IDLE_LIMIT);
       end
       gate_failed = 1'b1;
     end
@@ -634,14 +848,22 @@ module tb_top;
   // Finish with the verdict
   function automatic int unsigned assertion_failures();
     return u_check_s_ar.failures + u_check_s_aw.failures + u_check_s_w.failures +
-        u_check_s_r.failures + u_check_s_b.failures + u_check_m_ar.failures +
-        u_check_m_aw.failures + u_check_m_w.failures + u_check_m_r.failures +
-        u_check_m_b.failures + u_check_key.failures + u_check_apb.failures;
+        u_check_s_r.failures + u_check_s_b.failures + g_port[0].u_check_ar.failures +
+        g_port[0].u_check_aw.failures + g_port[0].u_check_w.failures +
+        g_port[0].u_check_r.failures + g_port[0].u_check_b.failures +
+        g_port[1].u_check_ar.failures + g_port[1].u_check_aw.failures +
+        g_port[1].u_check_w.failures + g_port[1].u_check_r.failures +
+        g_port[1].u_check_b.failures + u_check_key.failures + u_check_apb.failures;
   endfunction
 
   task automatic finish_test(input bit aborted);
     int unsigned total;
-    total = tb_errors + u_master.errors + u_dram.errors + assertion_failures() + (aborted ? 1 : 0);
+    for (int c = 0; c < PORTS; c++) begin
+      $display("[%0d] downstream %0d: %0d R beats, RREADY low in %0d cycles, longest run %0d",
+               cycle, c, r_beats[c], rready_low_cycles[c], rready_low_longest[c]);
+    end
+    total = tb_errors + u_master.errors + u_dram0.errors + u_dram1.errors + assertion_failures() +
+        (aborted ? 1 : 0);
     $display("[%0d] %0d transactions issued, %0d completed, %0d errors", cycle, u_master.issued,
              u_master.completed, total);
     if (total == 0) $display("TEST PASSED");
@@ -866,6 +1088,12 @@ module tb_top;
       join_none
     end
     @(negedge clk);
+    if (!rst_n) begin
+      if (chan_two)
+        $display("[%0d] cold reset ends with two channels at a %0d-byte granule", cycle,
+                 128 << chan_granule);
+      else $display("[%0d] cold reset ends with one channel", cycle);
+    end
     rst_n = 1'b1;
     warm_rst_n = 1'b1;
     if (side_ports) begin
@@ -964,12 +1192,15 @@ module tb_top;
   task automatic stat_meta_check(input longint min_reads, input longint min_writes);
     logic [APB_DATA_W-1:0] reads;
     logic [APB_DATA_W-1:0] writes;
+    longint seen_reads;
+    longint seen_writes;
     apb_read(REG_STAT_BASE + APB_ADDR_W'(4 * STAT_META_RD_LINES), reads, 1'b0);
     apb_read(REG_STAT_BASE + APB_ADDR_W'(4 * STAT_META_WR_LINES), writes, 1'b0);
+    seen_reads  = dram_bytes(PORTS, 1'b1, 1'b0) / 64;
+    seen_writes = dram_bytes(PORTS, 1'b1, 1'b1) / 64;
     $display("[%0d] metadata lines: %0d read and %0d written, memory saw %0d and %0d", cycle,
-             reads, writes, u_dram.meta_read_bytes / 64, u_dram.meta_write_bytes / 64);
-    if (longint'(reads) != u_dram.meta_read_bytes / 64 ||
-        longint'(writes) != u_dram.meta_write_bytes / 64 ||
+             reads, writes, seen_reads, seen_writes);
+    if (longint'(reads) != seen_reads || longint'(writes) != seen_writes ||
         longint'(reads) < min_reads || longint'(writes) < min_writes) begin
       tb_errors++;
       if (tb_errors <= REPORT_LIMIT * 5)
@@ -998,10 +1229,10 @@ module tb_top;
     $display("[%0d] write %0d accepted in cycle %0d, key handshake in cycle %0d, so the %s key",
              cycle, txn.number, txn.accept_cycle, key_cycle,
              expected === earlier ? "earlier" : "later");
-    if (u_dram.peek(addr) !== expected) begin
+    if (image.peek(addr) !== expected) begin
       tb_errors++;
       if (tb_errors <= REPORT_LIMIT * 5)
-        $error("DRAM line %h: %h, expected %h", addr, u_dram.peek(addr), expected);
+        $error("DRAM line %h: %h, expected %h", addr, image.peek(addr), expected);
     end
   endtask
 
@@ -1074,13 +1305,13 @@ module tb_top;
       axi_txn txn;
       longint dram_beat;
       txn = window_reads[i];
-      if (!u_dram.last_beat_cycle.exists(txn.addr[39:6])) begin
+      if (!image.last_beat_cycle.exists(txn.addr[39:6])) begin
         tb_errors++;
         if (tb_errors <= REPORT_LIMIT * 5)
           $error("latency: read %0d at %h made no DRAM read", txn.number, txn.addr);
         continue;
       end
-      dram_beat = u_dram.last_beat_cycle[txn.addr[39:6]];
+      dram_beat = image.last_beat_cycle[txn.addr[39:6]];
       if (dram_beat < txn.issue_cycle) begin
         tb_errors++;
         if (tb_errors <= REPORT_LIMIT * 5)
@@ -1104,13 +1335,13 @@ module tb_top;
     longint data_bytes;
     longint meta_bytes;
     real percent;
-    data_bytes = write ? u_dram.data_write_bytes : u_dram.data_read_bytes;
-    meta_bytes = u_dram.meta_read_bytes + u_dram.meta_write_bytes;
+    data_bytes = dram_bytes(PORTS, 1'b0, write);
+    meta_bytes = dram_bytes(PORTS, 1'b1, 1'b0) + dram_bytes(PORTS, 1'b1, 1'b1);
     percent = data_bytes == 0 ? 100.0 : 100.0 * real'(meta_bytes) / real'(data_bytes);
     $display(
         "[%0d] metadata traffic: %0d data bytes %s, metadata %0d read and %0d written, %0.2f%%, limit %0d%%",
-        cycle, data_bytes, write ? "written" : "read", u_dram.meta_read_bytes,
-        u_dram.meta_write_bytes, percent, limit_pct);
+        cycle, data_bytes, write ? "written" : "read", dram_bytes(PORTS, 1'b1, 1'b0),
+        dram_bytes(PORTS, 1'b1, 1'b1), percent, limit_pct);
     if (data_bytes == 0 || percent > real'(limit_pct)) begin
       tb_errors++;
       if (tb_errors <= REPORT_LIMIT * 5)
@@ -1163,8 +1394,8 @@ module tb_top;
       if (!txn.write) continue;
       line = txn.addr[39:6];
       w_last = u_master.w_last_cycle[txn.number];
-      if (!u_dram.write_commit_cycle.exists(line) || u_dram.write_commit_cycle[line] < w_last ||
-          !u_dram.write_b_cycle.exists(line)) begin
+      if (!image.write_commit_cycle.exists(line) || image.write_commit_cycle[line] < w_last ||
+          !image.write_b_cycle.exists(line)) begin
         tb_errors++;
         if (tb_errors <= REPORT_LIMIT * 5)
           $error("write latency: write %0d at %h made no DRAM write", txn.number, txn.addr);
@@ -1172,9 +1403,9 @@ module tb_top;
       end
 
       // Split into engine, memory and return
-      part[0] = u_dram.write_commit_cycle[line] - w_last;
-      part[1] = u_dram.write_b_cycle[line] - u_dram.write_commit_cycle[line];
-      part[2] = u_master.done_cycle[txn.number] - u_dram.write_b_cycle[line];
+      part[0] = image.write_commit_cycle[line] - w_last;
+      part[1] = image.write_b_cycle[line] - image.write_commit_cycle[line];
+      part[2] = u_master.done_cycle[txn.number] - image.write_b_cycle[line];
       $display("[%0d] write latency: write %0d at %h, %0d cycles (%0d to DRAM, %0d in DRAM, %0d back)",
                cycle, txn.number, txn.addr, part[0] + part[1] + part[2], part[0], part[1], part[2]);
       for (int k = 0; k < 3; k++) begin
@@ -1194,6 +1425,132 @@ module tb_top;
              high[0] + high[1] + high[2]);
     $display("[%0d] write latency parts: last W beat to DRAM write %0d to %0d, DRAM %0d to %0d, DRAM B to B %0d to %0d",
              cycle, low[0], high[0], low[1], high[1], low[2], high[2]);
+  endtask
+
+  // Memory models that the setting operations address, both with 2
+  int unsigned dram_select = PORTS;
+
+  function automatic bit dram_selected(input int unsigned channel);
+    return dram_select >= PORTS || dram_select == channel;
+  endfunction
+
+  function automatic string dram_selection();
+    return dram_select >= PORTS ? "both channels" : $sformatf("channel %0d", dram_select);
+  endfunction
+
+  // Check the channel function against the worked examples of the specification
+  function automatic void channel_examples();
+    logic [39:0] addresses[10] = '{
+        40'h0, 40'h80, 40'h100, 40'h180, 40'h200, 40'h8000, 40'h8080, 40'h1_0000, 40'h100_0080,
+        40'h80_0000_0100
+    };
+    // Channels at 512 B, 256 B and 128 B
+    logic [2:0] channels[10] = '{
+        3'b000, 3'b001, 3'b010, 3'b011, 3'b100, 3'b001, 3'b000, 3'b010, 3'b011, 3'b010
+    };
+    foreach (addresses[i]) begin
+      for (int g = 0; g < 3; g++) begin
+        if (channel_of(addresses[i], 1'b1, 2'(g)) !== channels[i][g] ||
+            channel_of(addresses[i], 1'b0, 2'(g)) !== 1'b0) begin
+          tb_errors++;
+          $error("channel of %h at granule code %0d differs from the worked example", addresses[i],
+                 g);
+        end
+      end
+    end
+  endfunction
+
+  // Drive the straps, which take effect at the next cold reset
+  function automatic void strap_drive(input int unsigned channels, input int unsigned granule);
+    if (channels < 1 || channels > PORTS || granule > 3) begin
+      tb_errors++;
+      $error("straps: %0d channels and granule code %0d are not a setting", channels, granule);
+      return;
+    end
+    strap_channels = channels == 2;
+    strap_granule  = 2'(granule);
+  endfunction
+
+  // Lines of one channel since count_clear, and its share of both
+  task automatic channel_traffic();
+    longint lines[PORTS];
+    longint total;
+    total = 0;
+    for (int c = 0; c < PORTS; c++) begin
+      lines[c] = (dram_bytes(c, 1'b0, 1'b0) + dram_bytes(c, 1'b0, 1'b1) +
+                  dram_bytes(c, 1'b1, 1'b0) + dram_bytes(c, 1'b1, 1'b1)) / 64;
+      total += lines[c];
+    end
+    for (int c = 0; c < PORTS; c++) begin
+      $display(
+          "[%0d] channel %0d: data lines %0d read and %0d written, metadata lines %0d read and %0d written, %0.1f%% of %0d lines",
+          cycle, c, dram_bytes(c, 1'b0, 1'b0) / 64, dram_bytes(c, 1'b0, 1'b1) / 64,
+          dram_bytes(c, 1'b1, 1'b0) / 64, dram_bytes(c, 1'b1, 1'b1) / 64,
+          total == 0 ? 0.0 : 100.0 * real'(lines[c]) / real'(total), total);
+    end
+  endtask
+
+  task automatic channel_check(input int unsigned channel, input longint min_reads,
+                               input longint min_writes);
+    longint reads;
+    longint writes;
+    if (channel >= PORTS) begin
+      tb_errors++;
+      $error("chan_check: no channel %0d", channel);
+      return;
+    end
+    reads  = (dram_bytes(channel, 1'b0, 1'b0) + dram_bytes(channel, 1'b1, 1'b0)) / 64;
+    writes = (dram_bytes(channel, 1'b0, 1'b1) + dram_bytes(channel, 1'b1, 1'b1)) / 64;
+    $display("[%0d] channel %0d: %0d reads and %0d writes, at least %0d and %0d expected", cycle,
+             channel, reads, writes, min_reads, min_writes);
+    if (reads < min_reads || writes < min_writes) begin
+      tb_errors++;
+      $error("channel %0d carried too few lines", channel);
+    end
+  endtask
+
+  task automatic channel_op(input string op);
+    case (op)
+      "dram_chan": begin
+        dram_select = int'(number());
+        if (dram_select > PORTS) begin
+          tb_errors++;
+          $error("dram_chan %0d: channel 0, 1 or 2 expected", dram_select);
+          dram_select = PORTS;
+        end
+      end
+      "dram_rate": begin
+        int unsigned beats;
+        int unsigned window;
+        beats  = int'(number());
+        window = int'(number());
+        if (dram_selected(0)) u_dram0.set_rate(beats, window);
+        if (dram_selected(1)) u_dram1.set_rate(beats, window);
+        if (beats == 0 || window == 0)
+          $display("[%0d] DRAM rate limit off on %s", cycle, dram_selection());
+        else
+          $display("[%0d] DRAM rate limit on %s: %0d R beats in %0d cycles", cycle,
+                   dram_selection(), beats, window);
+      end
+      "straps": begin
+        int unsigned channels;
+        int unsigned granule;
+        channels = int'(number());
+        granule  = int'(number());
+        strap_drive(channels, granule);
+        $display("[%0d] straps: %s, granule code %0d, taken at the next cold reset", cycle,
+                 channels == 2 ? "two channels" : "one channel", granule);
+      end
+      "chan_traffic": channel_traffic();
+      "chan_check": begin
+        int unsigned channel;
+        longint min_reads;
+        channel   = int'(number());
+        min_reads = longint'(number());
+        channel_check(channel, min_reads, longint'(number()));
+      end
+      default: ;
+    endcase
   endtask
 
   // Initialization refusal race
@@ -1269,8 +1626,8 @@ module tb_top;
 
     // Wait until the held write is the only transaction left
     start = cycle;
-    while (!u_dram.b_held_pending() || u_dram.outstanding != 1 ||
-           cycle - u_dram.last_progress < quiet) begin
+    while (!(u_dram0.b_held_pending() || u_dram1.b_held_pending()) || dram_outstanding() != 1 ||
+           cycle - dram_last_progress() < quiet) begin
       @(posedge clk);
       if (cycle - start > RACE_LIMIT) begin
         tb_errors++;
@@ -1302,7 +1659,7 @@ module tb_top;
     end
     race_fall = -1;
     race_armed = 1'b1;
-    u_dram.b_release_cycle = release_at;
+    image.b_release_cycle = release_at;
     foreach (race_txns[i]) begin
       race_txns[i].not_before = release_at + race_lag + race_txns[i].race_offset - 1;
       race_txns[i].deferred = 1'b0;
@@ -1311,7 +1668,7 @@ module tb_top;
              cycle, release_at, race_lag < 0 ? -1 : release_at + race_lag);
     race_poll(start);
     race_armed = 1'b0;
-    u_dram.b_hold = 1'b0;
+    image.b_hold = 1'b0;
     if (race_fall < 0) begin
       tb_errors++;
       $error("race: no interrupt within %0d cycles", RACE_LIMIT);
@@ -1320,7 +1677,7 @@ module tb_top;
     end
 
     // Measure the lag from the response to the fall
-    b_cycle = u_dram.write_b_cycle.exists(held[39:6]) ? u_dram.write_b_cycle[held[39:6]] : -1;
+    b_cycle = image.write_b_cycle.exists(held[39:6]) ? image.write_b_cycle[held[39:6]] : -1;
     if (b_cycle != release_at) begin
       tb_errors++;
       $error("race: held response in cycle %0d, planned for %0d", b_cycle, release_at);
@@ -1444,9 +1801,9 @@ module tb_top;
       "dram_hold_b": begin
         logic [39:0] addr;
         addr = 40'(number());
-        u_dram.b_hold = 1'b1;
-        u_dram.b_hold_line = addr[39:6];
-        u_dram.b_release_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
+        image.b_hold = 1'b1;
+        image.b_hold_line = addr[39:6];
+        image.b_release_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
       end
       "init_race": begin
         logic [39:0] held;
@@ -1455,18 +1812,23 @@ module tb_top;
       end
       "race_report": race_report();
       "init_start_race": init_start_race(APB_DATA_W'(number()));
-      "dram_write_slow": u_dram.write_slowdown = int'(number());
+      "dram_write_slow": begin
+        int unsigned factor;
+        factor = int'(number());
+        if (dram_selected(0)) u_dram0.write_slowdown = factor;
+        if (dram_selected(1)) u_dram1.write_slowdown = factor;
+      end
       "dram_watch_refetch": begin
         int slot;
         longint least;
         slot  = int'(number());
         least = longint'(number());
         $display("[%0d] %0d reads of %h..%h within %0d cycles of its write response, at least %0d expected",
-                 cycle, u_dram.watch_refetches[slot], u_dram.watch_lo[slot], u_dram.watch_hi[slot],
-                 u_dram.REFETCH_GAP, least);
-        if (u_dram.watch_refetches[slot] < least) begin
+                 cycle, image.watch_refetches[slot], image.watch_lo[slot], image.watch_hi[slot],
+                 u_dram0.REFETCH_GAP, least);
+        if (image.watch_refetches[slot] < least) begin
           tb_errors++;
-          $error("too few fetches of %h right after its write-back", u_dram.watch_lo[slot]);
+          $error("too few fetches of %h right after its write-back", image.watch_lo[slot]);
         end
       end
       default: ;
@@ -1487,6 +1849,7 @@ module tb_top;
       finish_test(1'b1);
     end
     $display("[%0d] scenario %s", cycle, scenario_name);
+    channel_examples();
 
     // Leave reset with both resets together
     repeat (8) @(posedge clk);
@@ -1568,21 +1931,40 @@ module tb_top;
           load_key(slot, tree, KEY_W'(number()));
         end
         "bp": begin
+          int unsigned gaps[2];
           u_master.valid_gap_pct = int'(number());
           u_master.ready_gap_pct = int'(number());
-          u_dram.ready_gap_pct   = int'(number());
-          u_dram.valid_gap_pct   = int'(number());
+          foreach (gaps[k]) gaps[k] = int'(number());
+          if (dram_selected(0)) begin
+            u_dram0.ready_gap_pct = gaps[0];
+            u_dram0.valid_gap_pct = gaps[1];
+          end
+          if (dram_selected(1)) begin
+            u_dram1.ready_gap_pct = gaps[0];
+            u_dram1.valid_gap_pct = gaps[1];
+          end
         end
         "dram_timing": begin
-          u_dram.read_latency = int'(number());
-          u_dram.write_latency = int'(number());
-          u_dram.latency_jitter = int'(number());
-          u_dram.reorder_pct = int'(number());
-          u_dram.interleave_pct = int'(number());
+          int unsigned timing[5];
+          foreach (timing[k]) timing[k] = int'(number());
+          if (dram_selected(0)) begin
+            u_dram0.read_latency = timing[0];
+            u_dram0.write_latency = timing[1];
+            u_dram0.latency_jitter = timing[2];
+            u_dram0.reorder_pct = timing[3];
+            u_dram0.interleave_pct = timing[4];
+          end
+          if (dram_selected(1)) begin
+            u_dram1.read_latency = timing[0];
+            u_dram1.write_latency = timing[1];
+            u_dram1.latency_jitter = timing[2];
+            u_dram1.reorder_pct = timing[3];
+            u_dram1.interleave_pct = timing[4];
+          end
         end
         "meta": begin
-          u_dram.meta_lo = 40'(number());
-          u_dram.meta_hi = 40'(number());
+          image.meta_lo = 40'(number());
+          image.meta_hi = 40'(number());
         end
         "watchdog": watchdog_limit = int'(number());
         "rd": burst(1'b0, 1'b0);
@@ -1608,30 +1990,30 @@ module tb_top;
         "dram_poke": begin
           logic [39:0] addr;
           addr = 40'(number());
-          u_dram.poke(addr, line_data_t'(number()));
+          image.poke(addr, line_data_t'(number()));
         end
         "dram_expect": begin
           logic [39:0] addr;
           line_data_t expected;
           addr = 40'(number());
           expected = line_data_t'(number());
-          if (u_dram.peek(addr) !== expected) begin
+          if (image.peek(addr) !== expected) begin
             tb_errors++;
             if (tb_errors <= REPORT_LIMIT * 5)
-              $error("DRAM line %h: %h, expected %h", addr, u_dram.peek(addr), expected);
+              $error("DRAM line %h: %h, expected %h", addr, image.peek(addr), expected);
           end
         end
         "dram_snap": begin
           string name;
           name = token();
-          u_dram.snapshot(name, 40'(number()));
+          image.snapshot(name, 40'(number()));
         end
         "dram_restore": begin
           string name;
           logic [39:0] addr;
           name = token();
           addr = 40'(number());
-          if (!u_dram.restore(name, addr)) begin
+          if (!image.restore(name, addr)) begin
             tb_errors++;
             if (tb_errors <= REPORT_LIMIT * 5) $error("no snapshot %s", name);
           end
@@ -1639,7 +2021,7 @@ module tb_top;
         "dram_flip": begin
           logic [39:0] addr;
           addr = 40'(number());
-          u_dram.flip(addr, int'(number()));
+          image.flip(addr, int'(number()));
         end
         "dram_error": begin
           bit write;
@@ -1648,32 +2030,32 @@ module tb_top;
           write = 1'(number());
           addr  = 40'(number());
           resp  = 2'(number());
-          u_dram.add_error(write, addr, resp, int'(number()));
+          image.add_error(write, addr, resp, int'(number()));
         end
         "dram_delay": begin
           logic [39:0] addr;
           addr = 40'(number());
-          u_dram.extra_delay[addr[39:6]] = int'(number());
+          image.extra_delay[addr[39:6]] = int'(number());
         end
         "dram_write_delay": begin
           logic [39:0] addr;
           addr = 40'(number());
-          u_dram.extra_write_delay[addr[39:6]] = int'(number());
+          image.extra_write_delay[addr[39:6]] = int'(number());
         end
         "dram_quiet": begin
           longint span;
           span = longint'(number());
-          while (u_dram.outstanding != 0 || cycle - u_dram.last_progress < span) @(posedge clk);
+          while (dram_outstanding() != 0 || cycle - dram_last_progress() < span) @(posedge clk);
         end
         "dram_watch": begin
           int slot;
           slot = int'(number());
-          u_dram.watch_lo[slot] = 40'(number());
-          u_dram.watch_hi[slot] = 40'(number());
-          u_dram.watch_reads[slot] = 0;
-          u_dram.watch_writes[slot] = 0;
-          u_dram.watch_last_b[slot] = -1;
-          u_dram.watch_refetches[slot] = 0;
+          image.watch_lo[slot] = 40'(number());
+          image.watch_hi[slot] = 40'(number());
+          image.watch_reads[slot] = 0;
+          image.watch_writes[slot] = 0;
+          image.watch_last_b[slot] = -1;
+          image.watch_refetches[slot] = 0;
         end
         "dram_watch_check": begin
           int slot;
@@ -1681,15 +2063,15 @@ module tb_top;
           slot = int'(number());
           max_reads = longint'(number());
           max_writes = longint'(number());
-          if (u_dram.watch_reads[slot] > max_reads || u_dram.watch_writes[slot] > max_writes) begin
+          if (image.watch_reads[slot] > max_reads || image.watch_writes[slot] > max_writes) begin
             tb_errors++;
             if (tb_errors <= REPORT_LIMIT * 5)
               $error(
                   "%0d DRAM reads and %0d writes in %h..%h, at most %0d and %0d expected",
-                  u_dram.watch_reads[slot],
-                  u_dram.watch_writes[slot],
-                  u_dram.watch_lo[slot],
-                  u_dram.watch_hi[slot],
+                  image.watch_reads[slot],
+                  image.watch_writes[slot],
+                  image.watch_lo[slot],
+                  image.watch_hi[slot],
                   max_reads,
                   max_writes
               );
@@ -1702,14 +2084,17 @@ module tb_top;
           min_reads = longint'(number());
           min_writes = longint'(number());
           $display("[%0d] %0d DRAM reads and %0d writes in %h..%h, at least %0d and %0d expected",
-                   cycle, u_dram.watch_reads[slot], u_dram.watch_writes[slot],
-                   u_dram.watch_lo[slot], u_dram.watch_hi[slot], min_reads, min_writes);
-          if (u_dram.watch_reads[slot] < min_reads || u_dram.watch_writes[slot] < min_writes) begin
+                   cycle, image.watch_reads[slot], image.watch_writes[slot],
+                   image.watch_lo[slot], image.watch_hi[slot], min_reads, min_writes);
+          if (image.watch_reads[slot] < min_reads || image.watch_writes[slot] < min_writes) begin
             tb_errors++;
-            $error("too few DRAM accesses in %h..%h", u_dram.watch_lo[slot], u_dram.watch_hi[slot]);
+            $error("too few DRAM accesses in %h..%h", image.watch_lo[slot], image.watch_hi[slot]);
           end
         end
-        "count_clear": u_dram.clear_counts();
+        "count_clear": begin
+          u_dram0.clear_counts();
+          u_dram1.clear_counts();
+        end
         "count_check": begin
           bit write;
           write = 1'(number());
@@ -1753,13 +2138,21 @@ module tb_top;
           int unsigned bounds[4];
           seed = 32'(number());
           foreach (bounds[k]) bounds[k] = int'(number());
-          if (seed == 0)
-            $display("[%0d] random DRAM latency off, largest drawn %0d for reads and %0d for writes",
-                     cycle, u_dram.read_latency_max_seen, u_dram.write_latency_max_seen);
-          else
-            $display("[%0d] random DRAM latency, seed %h, reads %0d to %0d, writes %0d to %0d cycles",
-                     cycle, seed, bounds[0], bounds[1], bounds[2], bounds[3]);
-          u_dram.set_random_latency(seed, bounds[0], bounds[1], bounds[2], bounds[3]);
+          if (seed == 0) begin
+            if (dram_selected(0))
+              $display("[%0d] channel 0 random DRAM latency off, largest drawn %0d for reads and %0d for writes",
+                       cycle, u_dram0.read_latency_max_seen, u_dram0.write_latency_max_seen);
+            if (dram_selected(1))
+              $display("[%0d] channel 1 random DRAM latency off, largest drawn %0d for reads and %0d for writes",
+                       cycle, u_dram1.read_latency_max_seen, u_dram1.write_latency_max_seen);
+          end else begin
+            $display("[%0d] random DRAM latency on %s, seed %h, reads %0d to %0d, writes %0d to %0d cycles",
+                     cycle, dram_selection(), seed, bounds[0], bounds[1], bounds[2], bounds[3]);
+          end
+          if (dram_selected(0))
+            u_dram0.set_random_latency(seed, bounds[0], bounds[1], bounds[2], bounds[3]);
+          if (dram_selected(1))
+            u_dram1.set_random_latency(seed, bounds[0], bounds[1], bounds[2], bounds[3]);
         end
         "overtake_begin", "wlat_begin": begin
           u_master.history.delete();
@@ -1786,6 +2179,7 @@ module tb_top;
         "race", "dram_hold_b", "init_race", "race_report", "dram_write_slow", "init_start_race",
             "dram_watch_refetch":
         race_op(op);
+        "dram_chan", "dram_rate", "straps", "chan_traffic", "chan_check": channel_op(op);
         "w_unsent": begin
           int unsigned expected, unsent;
           expected = int'(number());

@@ -67,6 +67,107 @@ package ume_tb_top_pkg;
     return bits;
   endfunction
 
+  // Channel of a line under a captured strap setting, granule codes 0 to 2
+  function automatic bit channel_of(input logic [39:0] addr, input bit two,
+                                    input logic [1:0] granule);
+    int unsigned shift;
+    if (!two) return 1'b0;
+    shift = 7 + int'(granule);
+    return addr[shift] ^ addr[shift+8] ^ addr[shift+16];
+  endfunction
+
+  // Strap granule as captured, with the reserved code read as 256 B
+  function automatic logic [1:0] captured_granule(input logic [1:0] strap);
+    return strap == 2'd3 ? 2'd1 : strap;
+  endfunction
+
+  // Error injected into the next reads or writes of one line
+  class dram_error_rule;
+    bit write;
+    logic [33:0] line;
+    logic [1:0] resp;
+    int unsigned count;
+  endclass
+
+  // Memory image and address-based settings shared by the DRAM models of both channels
+  class dram_image;
+    typedef logic [33:0] line_index_t;
+
+    line_data_t mem[line_index_t];
+    line_data_t snapshots[string];
+
+    // Timing of the last access of each line, on whichever channel holds it
+    longint last_beat_cycle[line_index_t];
+    longint write_commit_cycle[line_index_t];
+    longint write_b_cycle[line_index_t];
+
+    // Delays and errors by line
+    int unsigned extra_delay[line_index_t];
+    int unsigned extra_write_delay[line_index_t];
+    dram_error_rule rules[$];
+
+    // One line whose write response is held until a release cycle
+    bit b_hold = 1'b0;
+    line_index_t b_hold_line;
+    longint b_release_cycle = 0;
+
+    // Metadata region and watched ranges
+    logic [39:0] meta_lo = '0;
+    logic [39:0] meta_hi = '0;
+    logic [39:0] watch_lo[2] = '{'0, '0};
+    logic [39:0] watch_hi[2] = '{'0, '0};
+    longint watch_reads[2] = '{0, 0};
+    longint watch_writes[2] = '{0, 0};
+    longint watch_last_b[2] = '{-1, -1};
+    longint watch_refetches[2] = '{0, 0};
+
+    function line_data_t peek(input logic [39:0] addr);
+      if (mem.exists(addr[39:6])) return mem[addr[39:6]];
+      return pattern_line(addr, '0);
+    endfunction
+
+    function void poke(input logic [39:0] addr, input line_data_t data);
+      mem[addr[39:6]] = data;
+    endfunction
+
+    function void snapshot(input string name, input logic [39:0] addr);
+      snapshots[name] = peek(addr);
+    endfunction
+
+    function bit restore(input string name, input logic [39:0] addr);
+      if (!snapshots.exists(name)) return 1'b0;
+      poke(addr, snapshots[name]);
+      return 1'b1;
+    endfunction
+
+    function void flip(input logic [39:0] addr, input int unsigned bit_index);
+      line_data_t data;
+      data = peek(addr);
+      data[bit_index] = ~data[bit_index];
+      poke(addr, data);
+    endfunction
+
+    function void add_error(input bit write, input logic [39:0] addr, input logic [1:0] resp,
+                            input int unsigned count);
+      dram_error_rule rule = new();
+      rule.write = write;
+      rule.line  = addr[39:6];
+      rule.resp  = resp;
+      rule.count = count;
+      rules.push_back(rule);
+    endfunction
+
+    function logic [1:0] take_error(input bit write, input logic [39:0] addr);
+      foreach (rules[i]) begin
+        if (rules[i].write == write && rules[i].line == addr[39:6] && rules[i].count > 0) begin
+          rules[i].count--;
+          return rules[i].resp;
+        end
+      end
+      return 2'b00;
+    endfunction
+  endclass
+
   // Address of beat n of a burst
   function automatic logic [39:0] beat_addr(input logic [39:0] start, input logic [7:0] len,
                                             input logic [2:0] size, input logic [1:0] burst,

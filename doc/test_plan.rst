@@ -1164,6 +1164,198 @@ and must lock the engine.
      - none
      - passes
 
+Two-channel interleaving
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are written by ``dv/gen/gen_tc_cases.py``. Each file list sets
+the straps with ``+channels`` and ``+granule``, and each scenario first reads
+``CHANNELS``, so a file list that does not match its scenario fails at once.
+The reference model takes the channel of every line from the specification's
+channel function, which the generator checks against the worked examples
+before it writes anything. Addresses that a test needs on a given channel, for
+example a data line whose counter line and MAC line lie on the other channel,
+are chosen with that function, and the run log names each such line with its
+channel.
+
+The model also counts the line transactions that the engine must make on each
+port: every line that reaches DRAM, and the lines of a re-encryption and of an
+initialization, but no retry and no metadata line. ``chan_check`` requires at
+least these counts on each port, so a test that needs both ports shows that
+it used them, and ``chan_traffic`` prints each channel's share of data and
+metadata lines. Where no metadata moves and no error is injected the counts
+are exact, and those tests compare them with ``CH0_RD_LINES`` to
+``CH1_WR_LINES``. In one-channel mode the tests check that port 1 counted
+nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 54 16
+
+   * - Test
+     - Checks
+     - Result
+   * - ``top_tc_throughput_128``, ``top_tc_throughput_256``,
+       ``top_tc_throughput_512``
+     - The throughput measurement of ``top_throughput`` with two channels at
+       each granule, each memory model giving the first beat 40 cycles after
+       AR and at most 3 beats in any 4 cycles. At least 0.95 beats per cycle,
+       no metadata traffic, half of the lines on each port, and the channel
+       statistics exact.
+     - fails, 0.997, 0.941 and 0.895, assertion
+   * - ``top_tc_throughput_one``
+     - The same stream with one such memory model in one-channel mode. The
+       figure is printed and not checked, because one model carries at most
+       0.75 beats per cycle.
+     - passes, 0.750
+   * - ``top_tc_read_latency``
+     - The measurement of ``top_read_latency`` in two-channel mode at 256 B,
+       timed from the last beat on the port that carried each line, at most
+       10 cycles.
+     - passes, 10 cycles
+   * - ``top_tc_meta_traffic_read``, ``top_tc_meta_traffic_write``
+     - The 1 MiB streams of the metadata-traffic tests in two-channel mode at
+       256 B, at most 16% and 30% with the flush, with each channel's share
+       of data and metadata lines printed.
+     - pass, 13.41% and 14.32%
+   * - ``top_tc_idle_gating``, ``top_tc_idle_gating_one``
+     - The steps of ``top_idle_gating`` in two-channel mode, with traffic on
+       both channels, on channel 0 only and on channel 1 only before each
+       idle check, and in one-channel mode. The channel 1 gate must be low
+       after 16 idle cycles, and in one-channel mode low outside reset.
+     - two channels fails, assertion, one channel passes
+   * - ``top_tc_slow_channel``
+     - Channel 1 answers 800 cycles after AR and B 400 cycles after the data,
+       with 60% gaps on its readies and valids, while channel 0 answers after
+       40. Reads and writes of other IDs to channel 0 finish before the first
+       answer to an ID waiting on channel 1, also with twelve lines waiting
+       there. IDs whose reads, writes and eight-line bursts alternate between
+       the channels keep their order. Seeds 1 and 2.
+     - fails, assertion
+   * - ``top_tc_collide``
+     - Both channels answer reads and writes 40 cycles after the request, at
+       128 B, so that answers for the tracker meet: single-line reads in
+       address order, writes in address order, a read of one channel and a
+       write of the other in turn, and a random mix of one ID with gaps on the
+       master's valids. Every response is checked, the channel statistics are
+       exact and every line reads back. Seeds 1 and 2.
+     - fails, assertion
+   * - ``top_tc_dn_error``
+     - Errors on channel 1 only, with traffic of channel 0 beside them:
+       passthrough and protected read errors returned upstream, a passthrough
+       write error, counter line and MAC line fills with no update waiting,
+       a counter line fill of a full write, data writes retried one to four
+       times, a partial write whose old line read and MAC line fill are
+       retried, and a counter line write-back retried in a flush. Then a data
+       write that fails every attempt locks the engine with ``DN_FATAL`` and
+       its address, and after a cold reset so does a counter line
+       write-back of a flush. ``DN_ERRORS`` counts every failed attempt.
+     - fails, assertion
+   * - ``top_tc_dn_update_fetch``
+     - A dirty counter line evicted while its level-1 node, on channel 1, is
+       not cached, so that its update walk fetches the node. The fetch fails
+       twice and is retried, the line reads back, and then the same with
+       another line whose parent fetch fails every attempt, which locks the
+       engine with ``DN_FATAL`` and the node's address.
+     - passes
+   * - ``top_tc_evict_busy_channel``
+     - Sixteen dirty counter lines on both channels, whose level-1 nodes lie
+       on channel 1 and have been evicted, are evicted while channel 1 answers
+       after 300 cycles and is filled with data reads of other pages. Every
+       update walk finishes, every counter line is written back and its parent
+       fetched again, the lines read back, and after a flush the counter lines
+       and nodes in DRAM match the model.
+     - passes
+   * - ``top_tc_warm_reset``
+     - A warm reset in the middle of protected and passthrough traffic on both
+       ports, with the straps changed to one channel just before. Requests on
+       both ports, an APB read and a key load in the first cycle after it.
+       ``CHANNELS`` keeps the captured setting and traffic uses both ports
+       again, then a cold reset takes the new straps and port 1 stays idle.
+       Seeds 1 and 2.
+     - seed 1 fails, assertion, seed 2 passes
+   * - ``top_tc_cold_reset``
+     - The same with a cold reset, which takes two channels at 512 B in place
+       of 128 B, and bring-up and traffic on both ports under the new setting.
+       Seeds 1 and 2.
+     - seed 1 fails, assertion, seed 2 passes
+   * - ``top_tc_start_x_one``, ``top_tc_start_x_two``
+     - Each starts from unknown state in one mode (every flop of the RTL is
+       unknown until the first reset, and the port checks fail on any unknown
+       valid or ready). The register values after reset, ``CHANNELS``
+       read-only, the unmapped offsets around the new registers, passthrough
+       lines counted exactly per channel in ``PASS_LINES`` and the channel
+       statistics, a write that clears them, and protected traffic. Then the
+       straps of the other mode, a cold reset and the same again. The
+       one-channel test ends with the reserved granule code, taken as 256 B.
+     - fails, assertion
+   * - ``top_tc_quiesce_flush``
+     - A quiesce with reads and writes in flight while counter lines, MAC
+       lines and nodes on both channels are dirty. Each port carries at least
+       the write-backs of its dirty lines, the metadata image is whole, and
+       after the exit every line is fetched and verified again.
+     - fails, assertion
+   * - ``top_tc_init_region``
+     - An initialization of pages 5 to 12 for another key ID, with edge pages 5
+       and 12 whose counter lines lie on channel 1, while the region holds
+       dirty data, counter and MAC lines on both channels and traffic runs
+       outside it. The region reads zeros, its neighbours keep their data, and
+       the metadata image after a flush matches the model. Seeds 1 and 2.
+     - fails, old tags kept
+   * - ``top_tc_reenc_page``
+     - A minor overflow of a page whose lines lie on both channels at 512 B,
+       with reads of every line in flight. Each port carries the reads and
+       writes of its lines, and the page is stored under the new major.
+     - fails, assertion
+   * - ``top_tc_tamper``
+     - A flipped ciphertext bit of a line on channel 1 whose counter line and
+       MAC line lie on channel 0, a flipped tag bit in a MAC line on
+       channel 1, and a flipped bit of a counter line on channel 1, each after
+       a cold reset. Each is caught and logged as the specification states.
+     - passes
+   * - ``top_tc_splice``
+     - Two lines on different channels, each with its MAC line on the other
+       channel, swapped in DRAM together with their tags after a flush.
+     - passes
+   * - ``top_tc_replay``
+     - A line on channel 0 replayed with its counter line and MAC line on
+       channel 1, caught at the tree with ``TREE_MAC`` at level 1.
+     - passes
+
+The results come from one run of ``make test`` with
+``TEST_FILTER='top_tc_*'`` on two jobs, on commit de670b0 with these tests
+added. A result marked assertion means that the test passed every check of its
+own but the run failed, because the concurrent assertion
+``a_ready_one_channel`` of the channel stage fired in two-channel mode. It
+fires in most two-channel runs, also in ``top_two_channel_smoke`` and
+``top_random_2ch_g256``, and never in one-channel mode. The throughput
+figures are 0.997 beats per cycle at 128 B, 0.941 at 256 B and 0.895 at
+512 B, so the target is missed at 256 B and 512 B, and one channel of the same
+memory gives 0.750. In ``top_tc_meta_traffic_read`` and
+``top_tc_meta_traffic_write`` each channel carried 50.0% of the lines, and
+the worst read latency was 10 cycles. ``top_tc_init_region`` fails on both
+seeds. With seed 1 a region line written before the command fails its tag
+check after the command, which locks the engine, and with seed 2 a flush after
+the command writes back the tags that four region lines had before it. Its
+scenario fails the same way in one-channel mode, and a shorter form of it
+fails on the release 1.1 design, so the command does not drop the region's
+dirty MAC tags as the specification requires.
+
+The review of two-channel interleaving is covered as follows. The throughput
+tests measure every granule against the channel memory of 3 beats in 4
+cycles. The reset tests change the straps in the middle of a run and show that
+only a cold reset takes them. The start tests leave reset from unknown state in
+each mode and then switch to the other mode, and the idle-gating tests check
+the channel 1 gate in both modes.
+
+The cover points of the channels in ``dv/top/tb_cover.sv`` are aimed at by
+these tests: ``cp_chan_granule`` by the throughput tests, one granule each,
+``cp_chan_held_answer`` on both ports by ``top_tc_collide``,
+``cp_chan_held_request`` on port 1 by ``top_tc_slow_channel`` and on both
+ports by the tests that run with random ready gaps on both models, and
+``cp_chan_dn_error`` on port 1 by ``top_tc_dn_error`` and on port 0 by the
+error tests of one channel. ``make coverage`` has not been run with these
+tests, so the hits are not confirmed yet.
+
 Measured targets
 ~~~~~~~~~~~~~~~~
 

@@ -38,6 +38,7 @@ REG_ERR_CLEAR = 0x03C
 REG_INT_STATUS = 0x040
 REG_INT_ENABLE = 0x044
 REG_ARB_SHARE = 0x048
+REG_CHANNELS = 0x04C
 REG_STAT_BASE = 0x080
 REG_STAT_REFUSED = 0x0AC
 
@@ -74,6 +75,12 @@ ERR_FIELDS = 0x7F1
 
 ARB_SHARE_RESET = 0x0824
 ARB_SHARE_FIELDS = 0x1FFF
+
+# Channel setting from the straps, and the granule shift of each granule code
+CHANNELS_TWO = 1 << 0
+CHANNELS_GRANULE_SHIFT = 1
+GRANULE_SHIFTS = (7, 8, 9)
+GRANULE_RESERVED = 3
 
 CAUSE_DATA_TAG = 1
 CAUSE_TREE_MAC = 2
@@ -118,6 +125,14 @@ def tree_mac(tree_key, addr, child):
     nonce = bytes(12)
     ghash = xor(AESGCM(tree_key).encrypt(nonce, b"", child)[:16], aes(tree_key, nonce + b"\0\0\0\1"))
     return aes(tree_key, xor(ghash, (addr >> 6 << 94).to_bytes(16, "big")))[:8]
+
+
+def line_channel(addr, two, granule):
+    """Channel of the line at addr under a captured setting (two channels or one, granule code)."""
+    if not two:
+        return 0
+    shift = GRANULE_SHIFTS[granule]
+    return (addr >> shift ^ addr >> (shift + 8) ^ addr >> (shift + 16)) & 1
 
 
 def pattern(addr, length, seed):
@@ -217,9 +232,14 @@ class Engine:
         self.dram = {}
         self.unknown = set()
         self.dram_errors = {}
+        self.straps = (1, 1)
         self.cold_reset()
 
     def cold_reset(self):
+        # Capture the straps, the reserved granule code as 256 B
+        channels, granule = self.straps
+        self.two = channels == 2
+        self.granule = 1 if granule == GRANULE_RESERVED else granule
         self.init_done = False
         self.init_refused = False
         self.init_page = 0
@@ -270,6 +290,9 @@ class Engine:
         for counter in STAT_COUNTERS if name is None else (name,):
             self.stats[counter] = 0
             self.stats_unknown.discard(counter)
+
+    def channel(self, addr):
+        return line_channel(addr, self.two, self.granule)
 
     # Address classes
     def in_meta(self, addr):
@@ -5819,6 +5842,26 @@ def check_examples():
     assert [entry[0] for entry in model.ext_entries(0) if entry[2]] == [0] * 7
     model.group = {}
     model.check_counters()
+
+    # Channels of the worked examples at 128 B, 256 B and 512 B, and one channel for all
+    examples = {
+        0x0: (0, 0, 0), 0x80: (1, 0, 0), 0x100: (0, 1, 0), 0x180: (1, 1, 0), 0x200: (0, 0, 1),
+        0x8000: (1, 0, 0), 0x8080: (0, 0, 0), 0x10000: (0, 1, 0), 0x100_0080: (1, 1, 0),
+        0x80_0000_0100: (0, 1, 0),
+    }
+    for addr, channels in examples.items():
+        for granule, channel in enumerate(channels):
+            model.straps = (2, granule)
+            model.cold_reset()
+            assert model.channel(addr) == channel, "channel of %x at code %d" % (addr, granule)
+            model.straps = (1, granule)
+            model.cold_reset()
+            assert model.channel(addr) == 0
+    model.straps = (2, GRANULE_RESERVED)
+    model.cold_reset()
+    assert (model.two, model.granule) == (True, 1) and model.channel(0x100) == 1
+    model.warm_reset()
+    assert (model.two, model.granule) == (True, 1)
 
 
 def main():

@@ -1,0 +1,5 @@
+-f dv/top/tb_top.f
++define+UME_TB_GATE_PATHS
++channels=2
++granule=1
++scenario=dv/tests/cases/top_tc_idle_gating.txt

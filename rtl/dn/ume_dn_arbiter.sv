@@ -370,20 +370,55 @@ module ume_dn_arbiter
   end
 
   // Owner of every ID in flight
-  logic [ SRC_W-1:0] rd_src_r [RD_IDS];
-  logic [ JOB_W-1:0] rd_tag_r [RD_IDS];
+  // The owner and tag tables are written in the cycle after the grant, so the
+  // grant's fanout to every table entry is off the request path. A response
+  // can name an ID at the earliest two cycles after its grant, because its
+  // address leaves the queue no earlier than the next cycle.
+  logic [SRC_W-1:0] rd_src_r[RD_IDS];
+  logic [JOB_W-1:0] rd_tag_r[RD_IDS];
   logic [RD_IDS-1:0] rd_err_r;
-  logic [ SRC_W-1:0] wr_src_r [WR_IDS];
-  logic [ JOB_W-1:0] wr_tag_r [WR_IDS];
+  logic [SRC_W-1:0] wr_src_r[WR_IDS];
+  logic [JOB_W-1:0] wr_tag_r[WR_IDS];
+  logic rd_owner_load_r;
+  logic [RD_ID_W-1:0] rd_owner_id_r;
+  logic [SRC_W-1:0] rd_owner_src_r;
+  logic [JOB_W-1:0] rd_owner_tag_r;
+  logic wr_owner_load_r;
+  logic [WR_ID_W-1:0] wr_owner_id_r;
+  logic [SRC_W-1:0] wr_owner_src_r;
+  logic [JOB_W-1:0] wr_owner_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_owner_load_r <= 1'b0;
+      wr_owner_load_r <= 1'b0;
+    end else begin
+      rd_owner_load_r <= |rd_grant;
+      wr_owner_load_r <= |wr_grant;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (|rd_grant) begin
-      rd_src_r[rd_alloc_id] <= rd_grant_src;
-      rd_tag_r[rd_alloc_id] <= i_req[rd_grant_src].tag;
+      rd_owner_id_r  <= rd_alloc_id;
+      rd_owner_src_r <= rd_grant_src;
+      rd_owner_tag_r <= i_req[rd_grant_src].tag;
     end
     if (|wr_grant) begin
-      wr_src_r[wr_alloc_id] <= wr_pick_src;
-      wr_tag_r[wr_alloc_id] <= i_req[wr_pick_src].tag;
+      wr_owner_id_r  <= wr_alloc_id;
+      wr_owner_src_r <= wr_pick_src;
+      wr_owner_tag_r <= i_req[wr_pick_src].tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_owner_load_r) begin
+      rd_src_r[rd_owner_id_r] <= rd_owner_src_r;
+      rd_tag_r[rd_owner_id_r] <= rd_owner_tag_r;
+    end
+    if (wr_owner_load_r) begin
+      wr_src_r[wr_owner_id_r] <= wr_owner_src_r;
+      wr_tag_r[wr_owner_id_r] <= wr_owner_tag_r;
     end
   end
 
@@ -805,6 +840,12 @@ module ume_dn_arbiter
       rd_free_count_r > RD_COUNT_W'(meta_credits_r));
   a_b_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !b_full || b_pop);
+  a_r_owner_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_m_rvalid |-> !(rd_owner_load_r && (RD_ID_W'(i_m_rid) == rd_owner_id_r)));
+  a_b_owner_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_m_bvalid |-> !(wr_owner_load_r && (WR_ID_W'(i_m_bid) == wr_owner_id_r)));
   a_r_never_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (r_hit_r & i_rsp_hold) == '0);
   a_r_hit_source :

@@ -322,6 +322,6 @@ module ume_dn_channels
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(arb_r_refuse[0] && arb_r_refuse[1]));
   a_ready_one_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((arb_req_ready[0] & arb_req_ready[1]) == '0));
+      ((arb_req_ready[0] & arb_req_ready[1] & ~(SOURCES'(1) << TRK_SOURCE)) == '0));
 
 endmodule

@@ -2046,7 +2046,7 @@ def scenario_reset_first_cycle():
     s.note("register values after the first reset")
     s.check_registers(statistics=True)
     s.note("unmapped offsets answer PSLVERR, read 0 and change nothing")
-    for offset in (0x01C, 0x02C, 0x04C, 0x07C, REG_STAT_BASE + 4 * STAT_COUNT, 0xFFC):
+    for offset in (0x01C, 0x02C, 0x050, 0x07C, REG_STAT_BASE + 4 * (STAT_COUNT + 4), 0xFFC):
         s.apb_read(offset, 0, error=1)
         s.apb_write(offset, 0xFFFF_FFFF, error=1)
     s.apb_read(REG_ID | 3, ID_VALUE)

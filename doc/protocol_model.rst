@@ -15,7 +15,8 @@ Murphi models check this protocol.
   does not expect it is an error. It holds the counter line bit for bit at a
   small size: two page entries of major, base and written bits, and a shared
   extension whose entries each name a page and a line and hold the high part
-  of its delta.
+  of its delta. It can also send its reads over two downstream channels with
+  read slots of their own (see Two downstream channels).
 - ``dv/model/ume_pipeline.m`` is a cycle model of the counter cache pipeline
   with its MSHR table, waiter lists, write-back entry and the walker's
   expected-MAC store. Every stage moves in one rule per clock cycle. It models
@@ -38,23 +39,18 @@ compressed``) or several at once (``make -C dv/model -j3 -k``).
 and logs go to ``$(BUILD)/model`` (``build/model`` by default). Rumur comes
 from the Debian package ``rumur``, and ``make model`` is not part of CI.
 
-On the final models every configuration was run once more from a clean
-clone, while a CI run shared the machine: ``make model THREADS=2`` passed the
-17 configurations that must pass, one after the other, and
-``make -C dv/model variants -j3 -k THREADS=1`` saw all 32 earlier-rule
-variants fail with their expected messages. Every state count matched the
-table below. Times differ with the load, for example 103 s for ``tree``,
-223 s for ``reenc_long`` and 204 s for ``pipeline_split`` in that run.
-
 The configurations in the first table must pass. They run with four threads
-unless ``THREADS`` sets another count. The figures below were measured with
-``THREADS=1`` and three configurations at a time (``make -j3 -k``), except
-where the table says three threads, on an eight-core machine shared with
-other jobs at a load average of about 30 to 40. Compiling one verifier took
-one to five minutes there, so running every configuration three at a time
-took about an hour, most of it compiling. With one thread ``init_edge`` and
-``pipeline_split_stall`` came within a minute of the limit. ``make -C dv/model long``
-was not run for these figures.
+unless ``THREADS`` sets another count. The figures below come from one run of
+``make model -j2 -k THREADS=1`` from a clean build folder, two configurations
+at a time, on an eight-core machine shared with other jobs at a load average
+of about 15 to 20. Each line it prints gives the states, the rules fired and
+the time of the search alone. All 21 configurations of the first table
+passed, and all 35 of the second table failed with their expected messages.
+The whole run took 39 minutes, about half of it compiling (30 to 60 s for
+each verifier). Every state count of the earlier configurations is the same
+as before the channels were added. With one thread ``pipeline_split`` came
+within 11 s of the limit, so run it with two threads on a loaded machine.
+``make -C dv/model long`` was not run for these figures.
 
 .. list-table:: Configurations that must pass
    :header-rows: 1
@@ -62,100 +58,143 @@ was not run for these figures.
    * - Run
      - Size
      - States
+     - Rules fired
      - Time
    * - ``tree``
      - 3 pages in 2 counter lines under one level-1 node, requests to the
        first page of each line, 2 node levels in DRAM, 1-line counter and
        node caches, 2 walk slots, 3 entries, 3 requests
      - 3,807,189
-     - 236 s
+     - 19,789,710
+     - 160 s
    * - ``tree_merge``
      - as ``tree`` with 3 walk slots, 2 entries and 3 requests, so that two
        verify walks merge on one node
      - 1,807,509
-     - 36 s (three threads)
+     - 8,292,706
+     - 78 s
    * - ``reenc``
      - 2 pages of 2 lines in one counter line, counters that overflow on the
        first write, wrong key IDs, 3 entries, 3 requests
      - 1,555,432
-     - 107 s
+     - 5,216,933
+     - 60 s
    * - ``reenc_long``
      - as ``reenc`` with 1 page and 4 requests
      - 2,976,995
-     - 131 s
+     - 10,971,987
+     - 99 s
    * - ``order``
      - 1 line, 3 entries, 3 requests
      - 2,860
+     - 8,415
      - 0 s
    * - ``overflow_chain``
      - 3 pages of 1 line in 2 counter lines, counters that overflow on the
        first write, one read ID, a fixed order of 5 requests
      - 62,707
+     - 260,582
      - 4 s
    * - ``line_errors``
      - 1 page of 2 lines, partial writes, 2 read errors, 1 retry, 3 requests
      - 916,586
-     - 37 s
+     - 3,012,303
+     - 30 s
    * - ``held_write``
      - 2 pages of 2 lines in one counter line, line 0 at minor 0 and line 1
        at the last minor, 3 entries, 3 requests, the master holding W beats
        for later reads
      - 602,352
-     - 29 s
+     - 1,997,413
+     - 23 s
    * - ``init_held_write``
      - 1 page of 2 lines that overflow on the first write, its counter line's
        second page outside the window, one initialization command, 3 entries,
        3 requests, W beats held as in ``held_write``
      - 421,091
-     - 16 s
+     - 1,636,050
+     - 13 s
    * - ``compressed``
      - 2 pages of 2 lines in one counter line, 1 extension entry, minors up
        to 2, page 0 at minors 2 and 0 (line 0 holds the entry) and page 1 at
        1 and 0, so that a rebase and both overflow causes are one write away,
        3 entries, 3 requests
      - 559,866
-     - 26 s
+     - 1,880,321
+     - 21 s
    * - ``init_edge``
      - 2 pages of 2 lines in one counter line that is not cached, counters
        that overflow on the first write, an initialization command over one
        page (an edge page), 1 downstream error on the edge fetch, 1 retry, 2
        entries, 3 requests
      - 4,099,240
-     - 277 s
+     - 15,490,397
+     - 146 s
    * - ``init_first``
      - a window of 3 pages of 1 line, no counter line cached or ever written,
        the first command over the whole window, then 2 requests, 2 entries
      - 6,567
+     - 17,914
      - 0 s
+   * - ``channels``
+     - as ``tree`` with 2 entries and 3 requests, two channels of 2 read
+       slots with 1 kept for metadata, map 2
+     - 1,229,653
+     - 5,505,786
+     - 49 s
+   * - ``channels_evict``
+     - as ``channels`` with map 0, a fixed order of 4 requests, 2 data reads
+       of other lines, and data reads of the level-1 node's channel held
+       while an eviction is in progress
+     - 1,369,153
+     - 6,066,551
+     - 57 s
+   * - ``channels_evict_together``
+     - as ``channels_evict`` with map 1
+     - 1,366,577
+     - 6,047,443
+     - 58 s
+   * - ``channels_evict_one``
+     - as ``channels_evict`` with one channel of 2 read slots
+     - 1,365,057
+     - 6,036,863
+     - 59 s
    * - ``pipeline``
      - 3 pages in 2 counter lines, 1-line cache, one execute stage, 5
        requests
      - 996,065
-     - 193 s
+     - 19,667,876
+     - 114 s
    * - ``pipeline_split``
      - as ``pipeline`` with a split execute stage and the bypass
      - 2,546,781
-     - 143 s (three threads)
+     - 48,854,996
+     - 289 s
    * - ``pipeline_split_stall``
      - as ``pipeline`` with a split execute stage and the stall
      - 1,866,387
-     - 256 s
+     - 35,867,420
+     - 199 s
    * - ``pipeline_init``
      - as ``pipeline`` with 4 requests and an initialization command over
        counter line 0
      - 487,174
-     - 96 s
+     - 9,844,090
+     - 56 s
    * - ``pipeline_init_edge``
      - as ``pipeline_split`` with 4 requests and an initialization command
        over page 1, an edge page
      - 1,875,592
-     - 108 s (three threads)
+     - 38,248,226
+     - 229 s
    * - ``tree_long`` (``long``)
      - as ``tree`` with 2 entries and 4 requests, W beats with their AWs
      - not run
      - not run
+     - not run
    * - ``line_errors_long`` (``long``)
      - as ``line_errors`` with 4 requests, W beats with their AWs
+     - not run
      - not run
      - not run
 
@@ -322,10 +361,24 @@ own beats wait behind the held ones, and is left to
        command has dropped (DR-33)
      - dropped line installed again
      - ``top_held_w_init_refuse``
+   * - ``channels_shared_reserve``
+     - the reserved read slots are counted over both channels together
+     - deadlock
+     - ``top_ch_evict_parent_busy``
+   * - ``channels_no_reserve``
+     - no read slot is kept for metadata, two channels
+     - deadlock
+     - ``top_ch_evict_parent_busy_no_credits``
+   * - ``channels_one_no_reserve``
+     - no read slot is kept for metadata, one channel
+     - deadlock
+     - ``top_ch_evict_parent_busy_one``
 
 The requirements' case of a dirty counter eviction racing a walk to its
-parent has no earlier rule to fail. The ``tree`` runs reach it (a cover
-point), and ``dirty_eviction_races_parent_walk`` tests it.
+parent has no earlier rule to fail without read slots. The ``tree`` runs
+reach it (a cover point), and ``dirty_eviction_races_parent_walk`` tests it.
+With read slots the last three variants fail on it (see Two downstream
+channels).
 
 Message model
 -------------
@@ -379,6 +432,9 @@ configuration.
   cached is fetched straight from DRAM, and a line that DRAM holds behind the
   engine fails the check the tree would make.
 - DRAM, which answers every request in any order and can fail a read.
+- The downstream channels, read slots and request ports, in the
+  configurations that set ``CHANNELS`` or ``CREDITS`` (see Two downstream
+  channels).
 
 Values are abstracted as follows.
 
@@ -425,14 +481,21 @@ Values are abstracted as follows.
      - A state with no enabled rule is an error unless the model is at rest
        or locked. Beats that the master holds for a read are sent only once
        that read has returned, so a cycle of waits through them is a
-       deadlock.
+       deadlock. In the eviction configurations DRAM holds data reads while
+       an eviction is in progress, so an eviction that waits for a data read
+       is a deadlock.
    * - Races reached
      - Cover points mark each race of the review and the requirements' case
        of a dirty counter eviction racing a walk to its parent, and in the
        new configurations a rebase, each overflow cause, a write of the other
        page of a line under re-encryption, an edge rewrite after a fetch, an
        edge fetch error and an edge rewrite while the other page is
-       re-encrypted. A cover point that is never hit fails the run.
+       re-encrypted. The channel configurations add a dirty eviction while
+       data reads fill their share of the parent's channel, an update walk's
+       node fetch taking a reserved slot, and in ``channels`` a node fetch of
+       an update walk waiting behind data reads and a master holding a fetch
+       for a free channel behind one for a full channel. A cover point that
+       is never hit fails the run.
 
 Pipeline model
 --------------
@@ -498,12 +561,117 @@ alone, an edge page. It keeps the line, refuses requests to page 1, and
 sends one edge request for page 1 down the pipeline, which changes page 1's
 count like an increment while page 0 goes on being served.
 
+Two downstream channels
+-----------------------
+
+With ``CHANNELS`` set to 2 the message model sends every read to the channel
+of its line: a tracker line read, a re-encryption read, a counter line fetch
+and a node fetch. A read takes one of its channel's ``CREDITS`` read slots
+and gives it back when DRAM answers. Data reads may hold at most
+``CREDITS`` - ``RESERVED`` slots of a channel, so the other ``RESERVED``
+slots stay free for metadata. Each channel answers its own reads in any
+order, and the two channels are independent. Writes and write-backs take no
+slot. With one channel and ``CREDITS`` set, the same slots apply to the
+release's single port.
+
+Masters send in request order. The walker's node fetches and the counter
+cache's line fetches each wait in a request port of their own, and only the
+oldest may take a slot. A fetch whose channel has no free slot therefore
+holds every later fetch of its master, whatever their channel. The tracker
+sends the oldest line read of each channel, so a full channel never holds a
+read bound for the other one.
+
+The channel of each line is set by ``MAP``. The configurations send requests
+to pages 0 and 2, in counter lines 0 and 1, so the table lists those lines.
+
+.. list-table:: Channel of each line
+   :header-rows: 1
+
+   * - Map
+     - Counter line 0
+     - Counter line 1
+     - Level-1 node (their parent)
+     - Level-2 node
+     - Data, page 0
+     - Data, page 2
+   * - 0 (apart)
+     - 0
+     - 0
+     - 1
+     - 0
+     - 1
+     - 0
+   * - 1 (together)
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+   * - 2 (mixed)
+     - 0
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+
+The one-channel model already lets DRAM answer every read and write in any
+order, so two channels add no order of answers that the model did not have.
+Slots and request ports only remove choices. Every safety check of the
+earlier runs therefore carries over, and the channel runs are kept small and
+check progress.
+
+DRAM in the model answers every read sooner or later, so a wait for a slot
+alone can never be a deadlock. To check the eviction argument, the eviction
+configurations hold every data read on the level-1 node's channel in DRAM
+while an update walk is queued or running (``HOLD_BUSY``), and two data reads
+of other lines (``BACKGROUND``) can take slots on that channel at any time.
+Their four requests write page 2, page 0 and page 2 again and then read
+page 0, in counter lines 1, 0, 1 and 0, so every miss after the first evicts
+a dirty counter line and its update walk needs the level-1 node. An eviction that waits for
+a data read's answer then shows as a deadlock. With real DRAM it is a wait as
+long as the data reads take, which traffic to other lines can keep up without
+end.
+
+Every channel configuration passes with a slot kept for metadata on each
+channel. The three earlier rules fail as follows. Counted over both channels
+(``channels_shared_reserve``), the rule lets data reads take both slots of
+channel 1 while channel 0 holds none, because three data reads of four slots
+are allowed.
+
+#. Write page 2, then page 0. Counter line 0 is fetched first, with both
+   nodes, and the write of page 0 lands, so counter line 0 is cached dirty.
+#. The miss of page 2 evicts counter line 0, and the write of page 2 lands,
+   so counter line 1 is cached dirty. Write page 2 again, which waits behind
+   the first write of its line.
+#. Read page 0. The update walk of counter line 0 writes the level-1 node,
+   fetches the level-2 node over channel 0 and finishes. Installing the
+   level-2 node evicts the dirty level-1 node. Counter line 0 is fetched
+   again once its write-back has been acknowledged, and its install evicts
+   counter line 1.
+#. The update walk of counter line 1 needs the level-1 node. Its fetch enters
+   the walker's port once the node's write-back has been acknowledged.
+#. Two data reads of other lines take both slots of channel 1. DRAM holds
+   them while the eviction is in progress, and the node fetch never gets a
+   slot.
+
+Without a reserved slot (``channels_no_reserve``) the same steps fail in two
+channels. In one channel (``channels_one_no_reserve``) the first eviction
+already fails, because its update walk waits for the level-2 node behind the
+two data reads. The register's ``META_CREDITS`` of 0 acts as 1 for this
+reason. In the run of the first table, ``channels_shared_reserve`` and
+``channels_no_reserve`` each found their deadlock after 763,839 states and
+3,457,414 rules fired in 33 s, and ``channels_one_no_reserve`` after 83,703
+states and 315,443 rules fired in 4 s. The decision taken is rule 22 below, and ``top_ch_evict_parent_busy``
+turns the cases into tests.
+
 Rules confirmed
 ---------------
 
 The specification keeps the following rules. The models pass with all of
 them, and a model fails as listed above when the rule of a marked case is
-dropped. Rules 1, 2, 10 (for a settled expected MAC), 12 and 14 are the
+dropped. Rules 1, 2, 10 (for a settled expected MAC), 12, 14 and 22 are the
 plan's own. The others are new or sharpen a rule of the plan. Rules 7 and 8
 come from counterexamples of the pipeline model while it was built, a
 request that overtook the waiters of its line and a fill that evicted a
@@ -592,6 +760,23 @@ line whose waiters were still draining.
    entries and marks the line dirty before the command writes any data line
    of the page. A downstream error on the edge fetch is retried, and a fetch
    that still fails locks the engine (DR-23).
+#. Every downstream read holds a read slot of its own channel until it is
+   answered. The walker and the counter cache send their requests in order,
+   so a request that waits for a slot holds the later ones of its master,
+   whatever their channel. The tracker picks the oldest read of each channel
+   on its own. A fetch enters its master's port only once its write-back has
+   been acknowledged and no update walk still carries its MAC (rule 9). This
+   cannot deadlock, because every slot is held by a read that DRAM answers,
+   and no answer waits for a request (``channels``).
+#. Each channel's arbiter keeps ``META_CREDITS`` read slots that data reads
+   may not take, counted on that channel alone, and a value of 0 acts as 1.
+   An update walk then waits only for metadata reads on its node's channel,
+   never for a data read, whether the counter line and its parent share a
+   channel or not (``channels_evict``, ``channels_evict_together``,
+   ``channels_evict_one``). A reserve counted over both channels lets data
+   reads fill the channel of the node (``channels_shared_reserve``), and no
+   reserve lets them fill any channel (``channels_no_reserve``,
+   ``channels_one_no_reserve``).
 
 Decisions
 ---------
@@ -660,6 +845,14 @@ The plan left the following open, and the models settle them as stated.
 - The tree configurations send requests only to the first page of each
   counter line, because the tree sees counter lines and not pages. The two
   pages of a line meet in every configuration without the tree.
+- A fetch waits for its write-back and for update walks before it enters its
+  master's port (rule 21). If it waited at the head of the port instead,
+  and the port let reads pass writes, the fetch would hold its own
+  write-back. The model keeps write-backs out of the ports, so it does not
+  show this case.
+- The arbiters in the model grant any request that finds a slot. The
+  weighted share only decides which of several such requests goes first,
+  and the model already tries every order.
 
 What the models leave out
 -------------------------
@@ -704,6 +897,27 @@ The following are outside the models, and the tests must cover them.
   increments before the compare.
 - In the pipeline model, the bits of the format. A rebase or an overflow is
   one step of the execute stage like a plain minor add.
+- For two channels, the channel function itself. Each line is given a
+  channel by the map, which any address function can produce.
+- Write slots and write-data order. Writes and write-backs take no slot and
+  never wait in a master's port behind a read.
+- The merge of answers, with at most one answer per master and cycle and the
+  channels taking turns. It is a matter of cycles, and every answer is taken.
+- MAC line fills, which the model does not make, and initialization's
+  writes. Re-encryption reads take slots, but no channel configuration has an
+  overflow, and a line read that is dropped in flight gives its slot back at
+  once.
+- A counter cache port with two fetches in it. Two walk slots leave one for
+  verify walks, so the hold is reached at the walker's port only.
+- More than 2 read slots per channel. The built ports have many more, so the
+  data reads that the engine can have in flight may never fill a port's data
+  share (see ``top_ch_evict_parent_busy``).
+- Starvation. A fetch that waits while other metadata reads keep taking the
+  reserved slots is a livelock, which the model does not report. With real
+  DRAM, a reserve counted over both channels also fails only in this way,
+  because the data reads are answered in the end.
+- The straps, their capture at cold reset, the clock gate of channel 1 and
+  the resets (DR-26, DR-27).
 
 Directed tests
 --------------
@@ -1231,3 +1445,62 @@ unit tests, because their timing is set inside the cache.
        from 0 to 80 in steps of 1.
      - Every access returns its data, counter line 8 is written back once
        with its increment, and the later read of page 16 refetches it.
+
+Two channels
+~~~~~~~~~~~~
+
+The counterexamples of the channel runs become the test below and its two
+variants. They use the granule of 256 bytes, where the line at address a lies
+on channel a[8] ^ a[16] ^ a[24]. With the layout of the specification and a
+metadata base of 0x2_0000_0000, counter line g (0x2_8000_0000 + g * 0x40)
+then lies on channel g[2] ^ g[10], level-1 node n (0x2_8800_0000 + n * 0x40)
+on channel n[2] ^ n[10], and line l of page p below 4096 on channel
+l[2] ^ p[4]. Pages 64 to 79 have counter lines 32 to 39 and level-1 node 4
+(0x2_8800_0100) on channel 1. Counter lines 32 to 35 lie on channel 0, apart
+from their parent, and 36 to 39 on channel 1, with it.
+
+``top_ch_evict_parent_busy``
+............................
+
+Dirty counter lines are evicted while data reads fill port 1, the port of
+their parent (``channels_shared_reserve``).
+
+#. Start with ``+channels=2 +granule=1``, and set up as in the common setup
+   with 8192 pages in the window.
+#. Write line 0 of pages 64, 66, ..., 78 with patterns A0 to A7.
+#. Make the DRAM model hold every read of lines 4 to 7 of pages 0 to 5 (24
+   lines, all on channel 1) for 50,000 cycles, and read those lines with IDs
+   32 to 55.
+#. For j = 0 to 7 and m = 1 to 15, read line 0 of page 64 + 2j + 512m with
+   ID 0. Each read fills counter set 32 + j and node set 5, so every dirty
+   counter line of step 2 is evicted, and level-1 node 4 is evicted and
+   fetched again over port 1 by their update walks.
+#. Read line 0 of pages 64, 66, ..., 78.
+
+Expected: every read of steps 4 and 5 completes while the reads of step 3
+are still held, steps 4 and 5 return zeros and A0 to A7, and the DRAM model of
+channel 1 sees at least one read of 0x2_8800_0100 during the hold. The reads
+of step 3 return zeros after it. Nothing is locked or logged.
+
+The test tells the rules apart only if port 1 has no more read slots than
+the 24 held reads and ``META_CREDITS`` together. With more slots the held
+reads never fill the data share of the port, and the test shows only that no
+eviction waits for a data read of its node's channel. A testbench of the
+steering stage with a few read slots per port checks the rule itself.
+
+``top_ch_evict_parent_busy_no_credits``
+.......................................
+
+As ``top_ch_evict_parent_busy``, with ``META_CREDITS`` written 0 before
+step 3 (``channels_no_reserve``).
+
+Expected: as ``top_ch_evict_parent_busy``, because a value of 0 acts as 1.
+
+``top_ch_evict_parent_busy_one``
+................................
+
+As ``top_ch_evict_parent_busy_no_credits``, in one-channel mode
+(``+channels=1``), so that the held reads and every metadata read share
+port 0 (``channels_one_no_reserve``).
+
+Expected: as ``top_ch_evict_parent_busy``, with every read on port 0.

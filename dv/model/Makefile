@@ -36,6 +36,14 @@ EDGE := TREE=false PAGES=2 LINES=2 LEVELS=1 CTR_LINES=1 ENTRIES=2 OPS=3 \
 FIRST := TREE=false PAGES=3 LINES=1 LEVELS=1 CTR_LINES=2 ENTRIES=2 OPS=2 \
   MINOR_MAX=1 MAJOR_MAX=2 INIT=true INIT_WHOLE=true FIRST_INIT=true CACHED_START=false
 
+# Downstream channels with two read slots each, one of them kept for metadata
+CHANNELS_ANY := PAGES=3 FIRST_PAGES_ONLY=true ENTRIES=2 OPS=3 CHANNELS=2 MAP=2 \
+  CREDITS=2 RESERVED=1 CHANNEL_RACES=true HOLD_RACES=true
+EVICT := PAGES=3 FIRST_PAGES_ONLY=true ENTRIES=2 OPS=4 SCENARIO=2 CREDITS=2 RESERVED=1 \
+  BACKGROUND=2 HOLD_BUSY=true CHANNEL_RACES=true
+EVICT_APART := $(EVICT) CHANNELS=2 MAP=0
+EVICT_TOGETHER := $(EVICT) CHANNELS=2 MAP=1
+
 .PHONY: all rules variants long
 
 all: rules variants
@@ -43,7 +51,8 @@ all: rules variants
 # The rules the specification keeps
 RULES := tree tree_merge reenc reenc_long order \
   overflow_chain line_errors held_write init_held_write compressed \
-  init_edge init_first pipeline pipeline_split pipeline_split_stall \
+  init_edge init_first channels channels_evict channels_evict_together \
+  channels_evict_one pipeline pipeline_split pipeline_split_stall \
   pipeline_init pipeline_init_edge
 rules: $(RULES)
 
@@ -83,6 +92,18 @@ init_edge:
 init_first:
 	@$(RUN) init_first $(PROTOCOL) pass $(FIRST)
 
+channels:
+	@$(RUN) channels $(PROTOCOL) pass $(CHANNELS_ANY)
+
+channels_evict:
+	@$(RUN) channels_evict $(PROTOCOL) pass $(EVICT_APART)
+
+channels_evict_together:
+	@$(RUN) channels_evict_together $(PROTOCOL) pass $(EVICT_TOGETHER)
+
+channels_evict_one:
+	@$(RUN) channels_evict_one $(PROTOCOL) pass $(EVICT)
+
 pipeline:
 	@$(RUN) pipeline $(PIPELINE) pass
 
@@ -104,6 +125,7 @@ VARIANTS := tree_no_snoop tree_refetch_early tree_node_refetch_early tree_instal
   order_late_copy overflow_chain_plan line_errors_skip partial_errors_skip held_write_at_alloc \
   held_write_gives_up held_write_gives_up_restored held_write_queue_head held_write_no_chain held_write_reenc_older \
   init_held_write_served compressed_owned_ext compressed_line_copy init_edge_dropped init_first_odd_edge \
+  channels_shared_reserve channels_no_reserve channels_one_no_reserve \
   pipeline_no_forward pipeline_split_no_bypass pipeline_split_free_early pipeline_split_blind pipeline_split_page_bypass pipeline_snoop_settled pipeline_init_served
 variants: $(VARIANTS)
 
@@ -208,6 +230,18 @@ init_edge_dropped:
 init_first_odd_edge:
 	@$(RUN) init_first_odd_edge $(PROTOCOL) "false mismatch on a counter line" \
 	  $(FIRST) EDGE_IN_WINDOW=false
+
+channels_shared_reserve:
+	@$(RUN) channels_shared_reserve $(PROTOCOL) deadlock \
+	  $(EVICT_APART) RESERVE_PER_CHANNEL=false
+
+channels_no_reserve:
+	@$(RUN) channels_no_reserve $(PROTOCOL) deadlock \
+	  $(EVICT_APART) RESERVED=0
+
+channels_one_no_reserve:
+	@$(RUN) channels_one_no_reserve $(PROTOCOL) deadlock \
+	  $(EVICT) RESERVED=0
 
 pipeline_no_forward:
 	@$(RUN) pipeline_no_forward $(PIPELINE) "miss joins a free MSHR" FORWARD=false

@@ -41,6 +41,7 @@ status=0
 timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1 || status=$?
 seconds=$((SECONDS - start))
 states=$(grep -o '^[[:space:]]*[0-9]* states' "$out/$name.log" | tail -1 | tr -dc '0-9')
+fired=$(grep -o '[0-9]* rules fired' "$out/$name.log" | tail -1 | tr -dc '0-9')
 found=$(grep -A2 'error trace for the error' "$out/$name.log" | tail -1 | sed 's/^[[:space:]]*//' || true)
 
 if [ "$status" -eq 124 ]; then
@@ -49,7 +50,7 @@ if [ "$status" -eq 124 ]; then
 fi
 if [ "$expect" = pass ]; then
   if [ "$status" -eq 0 ] && grep -q 'No error found' "$out/$name.log"; then
-    echo "model: $name: passed, ${states} states in ${seconds} s"
+    echo "model: $name: passed, ${states} states, ${fired} rules fired in ${seconds} s"
     exit 0
   fi
   echo "model: $name: FAILED: ${found:-see $out/$name.log}"
@@ -57,7 +58,7 @@ if [ "$expect" = pass ]; then
   exit 1
 fi
 if [ "$status" -ne 0 ] && [ "$found" = "$expect" ]; then
-  echo "model: $name: failed as expected ($found) in ${seconds} s"
+  echo "model: $name: failed as expected ($found), ${states} states, ${fired} rules fired in ${seconds} s"
   exit 0
 fi
 echo "model: $name: FAILED, expected \"$expect\", got \"${found:-no error}\""

@@ -40,6 +40,16 @@ const
   CACHED_START : true;
   EDGE_RACES : false;
 
+  -- Downstream channels. CREDITS 0 leaves reads without a slot limit.
+  CHANNELS : 1;
+  MAP : 0;
+  CREDITS : 0;
+  RESERVED : 1;
+  BACKGROUND : 0;
+  HOLD_BUSY : false;
+  CHANNEL_RACES : false;
+  HOLD_RACES : false;
+
   -- Rule switches. True, or the highest value, selects the rule the
   -- specification keeps.
   SNOOP_EXPECTED : true;
@@ -63,6 +73,7 @@ const
   LINE_IN_PLACE : true;
   EDGE_RETRY : true;
   EDGE_IN_WINDOW : true;
+  RESERVE_PER_CHANNEL : true;
 
 type
   Page : 0..PAGES-1;
@@ -94,6 +105,12 @@ type
   Tries : 0..RETRIES;
   ErrCount : 0..DN_ERRORS;
   OpCount : 0..OPS;
+  Chan : 0..CHANNELS-1;
+  SlotUse : 0..CREDITS;
+  BackCount : 0..BACKGROUND;
+  PortIdx : 0..LEVELS-1;
+  PortCount : 0..LEVELS;
+  Tally : 0..ENTRIES+SLOTS+LEVELS+CREDITS+1;
 
   -- A counter line or a tree node. The fields of the counter line are kept
   -- flat, with written bit i of page h at h * LINES + i, because nested
@@ -172,7 +189,7 @@ type
     gv : boolean;
   end;
 
-  FetchState : enum { N_IDLE, N_NEED, N_PEND, N_HAVE };
+  FetchState : enum { N_IDLE, N_NEED, N_PORT, N_PEND, N_HAVE };
 
   NodeFetch : record
     st : FetchState;
@@ -184,7 +201,7 @@ type
   end;
 
   WalkKind : enum { K_FREE, K_VERIFY, K_UPDATE };
-  BlockState : enum { B_NEED, B_PEND, B_HAVE };
+  BlockState : enum { B_NEED, B_PORT, B_PEND, B_HAVE };
 
   Walk : record
     kind : WalkKind;
@@ -218,7 +235,7 @@ type
                  REACH_CHANNEL_HELD, REACH_OWED, REACH_PASS, REACH_YOUNG_COPY,
                  REACH_HOLD, REACH_INIT_LATE, REACH_REBASE, REACH_LIMIT, REACH_FULL,
                  REACH_SHARED, REACH_EDGE, REACH_EDGE_FETCH, REACH_EDGE_ERROR,
-                 REACH_EDGE_BUSY };
+                 REACH_EDGE_BUSY, REACH_EVICT_BUSY, REACH_RESERVED };
 
   ReencState : enum { R_IDLE, R_WAIT, R_NEXT, R_PEND, R_WRITE, R_WACK };
 
@@ -273,6 +290,15 @@ var
   errs : ErrCount;
   init : InitCmd;
   mark : Major;
+
+  -- Request ports of the walker and of the counter cache, oldest first,
+  -- and the data reads that keep the parent's channel busy
+  wport : array[PortIdx] of Level;
+  wport_n : PortCount;
+  cport : array[Slot] of Slot;
+  cport_n : SlotCount;
+  back : SlotUse;
+  back_left : BackCount;
 
   -- Ghost state
   gmeta : array[Item] of Meta;
@@ -601,6 +627,15 @@ begin
   return true;
 end;
 
+-- Tell whether an entry needs its line from DRAM and has not asked yet
+function wants_line(e : Ent) : boolean;
+begin
+  if !ent[e].live then return false; end;
+  if ent[e].dst != D_NONE | older_write_live(e) then return false; end;
+  if !ent[e].write then return ent[e].cst != C_BUSY; end;
+  return ent[e].partial & ent[e].cst = C_HAVE & !ent[e].verified;
+end;
+
 function hold_target_exists() : boolean;
 begin
   for o : Ent do
@@ -835,6 +870,17 @@ begin
       case 4: return w & p = 2;
     end;
   end;
+  -- Write the two counter lines in turn and read the first, so that every
+  -- miss after the first evicts a dirty line
+  if SCENARIO = 2 then
+    if bad | part | l != 0 | i != 0 then return false; end;
+    switch ops
+      case 0: return w & p = 2;
+      case 1: return w & p = 0;
+      case 2: return w & p = 2;
+      case 3: return !w & p = 0;
+    end;
+  end;
   return false;
 end;
 
@@ -899,6 +945,136 @@ begin
   return dmeta[node_item(k)].ent[index];
 end;
 
+-- Downstream channels
+
+-- Map each line to its channel. Map 0 puts the counter lines on channel 0
+-- and their parent on channel 1, map 1 puts both on channel 1, and map 2
+-- splits the counter lines so that line 0 and its parent differ and line 1
+-- and its parent match. Level 2 lies on channel 0 and data lines alternate.
+function data_channel(p : Page; l : Line) : Chan;
+begin
+  if CHANNELS = 1 then return 0; end;
+  return (cl(p) + l + 1) % 2;
+end;
+
+function ctr_channel(c : CLine) : Chan;
+begin
+  if CHANNELS = 1 then return 0; end;
+  switch MAP
+    case 0: return 0;
+    case 1: return 1;
+  end;
+  return c % 2;
+end;
+
+function node_channel(k : Level) : Chan;
+begin
+  if CHANNELS = 1 then return 0; end;
+  if k = 1 then return 1; end;
+  return 0;
+end;
+
+function eviction_pending() : boolean;
+begin
+  return uq_n > 0 | exists s : Slot do walk[s].kind = K_UPDATE endexists;
+end;
+
+-- Tell whether DRAM holds the data reads of the channel. The channel of
+-- the counter lines' parent holds them while an eviction is in progress,
+-- so that an eviction that waits for a data read is a deadlock.
+function held_busy(c : Chan) : boolean;
+begin
+  return HOLD_BUSY & c = node_channel(1) & eviction_pending();
+end;
+
+function data_reads(c : Chan) : Tally;
+var n : Tally;
+begin
+  n := 0;
+  for e : Ent do
+    if ent[e].live then
+      if ent[e].dst = D_PEND & data_channel(ent[e].page, ent[e].line) = c then n := n + 1; end;
+    end;
+  end;
+  if re.st = R_PEND then
+    if data_channel(re.page, re.line) = c then n := n + 1; end;
+  end;
+  if c = node_channel(1) then n := n + back; end;
+  return n;
+end;
+
+function meta_reads(c : Chan) : Tally;
+var n : Tally;
+begin
+  n := 0;
+  for s : Slot do
+    if walk[s].kind = K_VERIFY then
+      if walk[s].bst = B_PEND & ctr_channel(walk[s].ctr) = c then n := n + 1; end;
+    end;
+  end;
+  for k : Level do
+    if nm[k].st = N_PEND & node_channel(k) = c then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- Tell whether a read may take a slot of channel c. Data reads may not take
+-- the reserved slots, counted per channel or, in the earlier rule, over
+-- both channels together.
+function slot_free(c : Chan; data : boolean) : boolean;
+var total : Tally;
+begin
+  if CREDITS = 0 then return true; end;
+  if data_reads(c) + meta_reads(c) >= CREDITS then return false; end;
+  if !data then return true; end;
+  if RESERVE_PER_CHANNEL then return data_reads(c) + RESERVED < CREDITS; end;
+  total := 0;
+  for d : Chan do
+    total := total + data_reads(d);
+  end;
+  return total + RESERVED < CHANNELS * CREDITS;
+end;
+
+-- Tell whether a later request of a port waits behind a head that has no
+-- slot on its channel while its own channel has one
+function held_for(head : Chan; c : Chan) : boolean;
+begin
+  return head != c & !slot_free(head, false) & slot_free(c, false);
+end;
+
+function walker_holds() : boolean;
+begin
+  if wport_n < 2 then return false; end;
+  return exists j : PortIdx do
+    j > 0 & j < wport_n & held_for(node_channel(wport[0]), node_channel(wport[j]))
+  endexists;
+end;
+
+function counter_cache_holds() : boolean;
+begin
+  if cport_n < 2 then return false; end;
+  return exists j : Slot do
+    j > 0 & j < cport_n
+    & held_for(ctr_channel(walk[cport[0]].ctr), ctr_channel(walk[cport[j]].ctr))
+  endexists;
+end;
+
+-- Tell whether an update walk's node fetch waits at the head of the
+-- walker's port while data reads hold every slot they may take on its channel
+function update_waits_behind_data() : boolean;
+var k : Level;
+    c : Chan;
+begin
+  if wport_n = 0 then return false; end;
+  k := wport[0];
+  c := node_channel(k);
+  if slot_free(c, false) then return false; end;
+  if data_reads(c) + RESERVED < CREDITS then return false; end;
+  return exists s : Slot do
+    walk[s].kind = K_UPDATE & walk[s].pos = k & !walk[s].hashing
+  endexists;
+end;
+
 -- Actions
 
 -- Mark the races the runs must reach
@@ -929,6 +1105,8 @@ begin
     case REACH_EDGE_FETCH: cover "an edge page is rewritten after a fetch of its line" hit;
     case REACH_EDGE_ERROR: cover "an edge fetch gets a downstream error" hit;
     case REACH_EDGE_BUSY: cover "an edge page is rewritten while the other page is re-encrypted" hit;
+    case REACH_EVICT_BUSY: cover "a dirty counter line is evicted while data reads fill their share of its parent's channel" hit;
+    case REACH_RESERVED: cover "an update walk's node fetch takes a reserved slot" hit;
   end;
 end;
 
@@ -1330,6 +1508,12 @@ begin
   re.st := R_IDLE;
   undefine init;
   init.st := I_IDLE;
+  undefine wport;
+  wport_n := 0;
+  undefine cport;
+  cport_n := 0;
+  back := 0;
+  back_left := BACKGROUND;
   mark := 0;
   locked := false;
   ops := 0;
@@ -1421,6 +1605,10 @@ begin
     reached(REACH_EDGE_BUSY, true);
   end;
   if !EDGE_RACES | DN_ERRORS = 0 then reached(REACH_EDGE_ERROR, true); end;
+  if !CHANNEL_RACES then
+    reached(REACH_EVICT_BUSY, true);
+    reached(REACH_RESERVED, true);
+  end;
 
   -- Keep every counter line cached when the tree is left out
   for i : CtrIdx do
@@ -1556,10 +1744,14 @@ ruleset e : Ent do
     push_chan(e);
   end;
 
+  -- Pick the oldest line read of each channel
   rule "tracker reads the line"
-    ent[e].live & !locked & ent[e].dst = D_NONE & !older_write_live(e)
-    & ((!ent[e].write & ent[e].cst != C_BUSY)
-       | (ent[e].write & ent[e].partial & ent[e].cst = C_HAVE & !ent[e].verified))
+    wants_line(e) & !locked
+    & (CREDITS = 0
+       | (slot_free(data_channel(ent[e].page, ent[e].line), true)
+          & !(exists o : Ent do o != e & wants_line(o) & older(o, e)
+              & data_channel(ent[o].page, ent[o].line) = data_channel(ent[e].page, ent[e].line)
+              endexists)))
   ==>
   begin
     ent[e].dst := D_PEND;
@@ -1567,6 +1759,7 @@ ruleset e : Ent do
 
   rule "DRAM returns the line"
     ent[e].live & !locked & ent[e].dst = D_PEND
+    & !held_busy(data_channel(ent[e].page, ent[e].line))
   ==>
   begin
     ent[e].data := ddata[ent[e].page][ent[e].line];
@@ -1576,6 +1769,7 @@ ruleset e : Ent do
   -- Fail only reads whose counters have already moved
   rule "DRAM fails the line read"
     ent[e].live & !locked & ent[e].dst = D_PEND & ent[e].write & errs < DN_ERRORS
+    & !held_busy(data_channel(ent[e].page, ent[e].line))
   ==>
   begin
     errs := errs + 1;
@@ -1760,10 +1954,23 @@ end;
 
 ruleset s : Slot do
   rule "walker fetches the counter line"
-    walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_NEED & fetch_allowed(walk[s].ctr)
+    CREDITS = 0 & walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_NEED
+    & fetch_allowed(walk[s].ctr)
   ==>
   begin
     walk[s].bst := B_PEND;
+  end;
+
+  -- Enter the counter cache's request port only once the fetch may go, so
+  -- that a fetch waiting for its write-back never holds the port
+  rule "counter cache queues a line fetch"
+    CREDITS > 0 & walk[s].kind = K_VERIFY & !locked & walk[s].bst = B_NEED
+    & fetch_allowed(walk[s].ctr)
+  ==>
+  begin
+    cport[cport_n] := s;
+    cport_n := cport_n + 1;
+    walk[s].bst := B_PORT;
   end;
 
   rule "DRAM returns the counter line"
@@ -1816,6 +2023,10 @@ ruleset s : Slot do
       if walk[s].blk.ver != gmeta[p].ver then error "stale counter line accepted"; end;
       if wb_holds(p) then error "counter line cached while its write-back is pending"; end;
       reached(REACH_EVICT_RACE, cc[v].valid & cc[v].dirty & (nm[1].st != N_IDLE | !node_cached(1)));
+      if CHANNEL_RACES then
+        reached(REACH_EVICT_BUSY, cc[v].valid & cc[v].dirty
+                                  & data_reads(node_channel(1)) + RESERVED >= CREDITS);
+      end;
       evict_ctr(v);
       cc[v].valid := true;
       cc[v].ctr := p;
@@ -1829,14 +2040,37 @@ ruleset s : Slot do
   end;
 end;
 
+-- Send the oldest line fetch of the counter cache once its channel has a
+-- slot. The fetches behind it wait, whatever their channel.
+rule "counter cache sends a line fetch"
+  CREDITS > 0 & cport_n > 0 & !locked & slot_free(ctr_channel(walk[cport[0]].ctr), false)
+==>
+begin
+  walk[cport[0]].bst := B_PEND;
+  for j : Slot do
+    if j + 1 < cport_n then cport[j] := cport[j + 1]; end;
+  end;
+  cport_n := cport_n - 1;
+  undefine cport[cport_n];
+end;
+
 -- Walker: node fetches, merged across walks
 
 ruleset k : Level do
   rule "walker fetches a node"
-    nm[k].st = N_NEED & !locked & fetch_allowed(node_item(k))
+    CREDITS = 0 & nm[k].st = N_NEED & !locked & fetch_allowed(node_item(k))
   ==>
   begin
     nm[k].st := N_PEND;
+  end;
+
+  rule "walker queues a node fetch"
+    CREDITS > 0 & nm[k].st = N_NEED & !locked & fetch_allowed(node_item(k))
+  ==>
+  begin
+    wport[wport_n] := k;
+    wport_n := wport_n + 1;
+    nm[k].st := N_PORT;
   end;
 
   rule "DRAM returns a node"
@@ -1922,6 +2156,24 @@ ruleset k : Level do
       end;
     end;
   end;
+end;
+
+rule "walker sends a node fetch"
+  CREDITS > 0 & wport_n > 0 & !locked & slot_free(node_channel(wport[0]), false)
+==>
+begin
+  if CHANNEL_RACES then
+    reached(REACH_RESERVED, data_reads(node_channel(wport[0])) + RESERVED >= CREDITS
+                            & exists s : Slot do
+                                walk[s].kind = K_UPDATE & walk[s].pos = wport[0] & !walk[s].hashing
+                              endexists);
+  end;
+  nm[wport[0]].st := N_PEND;
+  for j : PortIdx do
+    if j + 1 < wport_n then wport[j] := wport[j + 1]; end;
+  end;
+  wport_n := wport_n - 1;
+  undefine wport[wport_n];
 end;
 
 -- Walker: update walks
@@ -2014,6 +2266,23 @@ ruleset b : WbIdx do
   end;
 end;
 
+-- Data reads of other lines that keep the parent's channel busy
+
+rule "tracker sends a data read of another line"
+  back_left > 0 & !locked & slot_free(node_channel(1), true)
+==>
+begin
+  back := back + 1;
+  back_left := back_left - 1;
+end;
+
+rule "DRAM returns a data read of another line"
+  back > 0 & !locked & !held_busy(node_channel(1))
+==>
+begin
+  back := back - 1;
+end;
+
 -- Re-encryption engine
 
 rule "engine sees the old copies settle"
@@ -2025,8 +2294,17 @@ begin
   re.st := R_NEXT;
 end;
 
+function reenc_next() : 0..LINES;
+begin
+  for l : Line do
+    if l != re.skip & !re.done[l] then return l; end;
+  end;
+  return LINES;
+end;
+
 rule "engine picks the next line"
   re.st = R_NEXT & !locked
+  & (reenc_next() = LINES | slot_free(data_channel(re.page, reenc_next()), true))
 ==>
 var found : boolean;
 begin
@@ -2046,7 +2324,7 @@ begin
 end;
 
 rule "DRAM returns a line to the engine"
-  re.st = R_PEND & !locked
+  re.st = R_PEND & !locked & !held_busy(data_channel(re.page, re.line))
 ==>
 begin
   re.data := ddata[re.page][re.line];
@@ -2056,6 +2334,7 @@ end;
 
 rule "DRAM fails an engine read"
   re.st = R_PEND & !locked & errs < DN_ERRORS & ENGINE_ERRORS
+  & !held_busy(data_channel(re.page, re.line))
 ==>
 begin
   errs := errs + 1;
@@ -2312,3 +2591,9 @@ invariant "the tree authenticates every uncached copy at rest"
        (!node_cached(k) & k < LEVELS -> node_entry(k + 1, 0) = dmeta[node_item(k)].ver)
        & (!node_cached(k) & k = LEVELS -> droot = dmeta[node_item(k)].ver)
      endforall);
+
+cover "an update walk's node fetch waits for a slot behind data reads"
+  !HOLD_RACES | update_waits_behind_data();
+
+cover "a master holds a request for a free channel behind a busy one"
+  !HOLD_RACES | walker_holds() | counter_cache_holds();

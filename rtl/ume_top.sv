@@ -202,6 +202,8 @@ module ume_top
   logic [CHANNELS-1:0] trk_dn_req_valid;
   logic [CHANNELS-1:0] trk_dn_req_ready;
   dn_req_t [CHANNELS-1:0] trk_dn_req;
+  logic trk_dn_rd_valid;
+  dn_rsp_t trk_dn_rd;
 
   assign cold_rst_n = i_rst_n;
 
@@ -662,6 +664,8 @@ module ume_top
       .o_dn_req        (trk_dn_req),
       .i_dn_rsp_valid  (dn_rsp_valid[DN_SRC_TRACKER]),
       .i_dn_rsp        (dn_rsp[DN_SRC_TRACKER]),
+      .i_dn_rd_valid   (trk_dn_rd_valid),
+      .i_dn_rd         (trk_dn_rd),
       .o_err_valid     (err_valid[ERR_TRACKER]),
       .o_err           (err[ERR_TRACKER]),
       .o_refuse_valid  (trk_refuse_valid),
@@ -1235,6 +1239,8 @@ module ume_top
       .i_req           (dn_req),
       .o_rsp_valid     (dn_rsp_valid),
       .o_rsp           (dn_rsp),
+      .o_trk_rd_valid  (trk_dn_rd_valid),
+      .o_trk_rd        (trk_dn_rd),
       .o_m_awvalid     (m_awvalid),
       .i_m_awready     (m_awready),
       .o_m_awid        (m_awid),

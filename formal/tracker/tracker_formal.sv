@@ -258,6 +258,8 @@ module tracker_formal
       .o_dn_req        (dn_port_req),
       .i_dn_rsp_valid  (dn_rsp_valid),
       .i_dn_rsp        (dn_rsp),
+      .i_dn_rd_valid   (1'b0),
+      .i_dn_rd         ('0),
       .o_err_valid     (),
       .o_err           (),
       .o_refuse_valid  (),
@@ -457,8 +459,8 @@ module tracker_formal
     if (!rst_n) begin
       shadow_r[0] <= '0;
       shadow_r[1] <= '0;
-      rd_open_r <= '0;
-      wr_open_r <= '0;
+      rd_open_r   <= '0;
+      wr_open_r   <= '0;
     end else begin
       // Close completed entries
       if (rd_rsp_fire) begin
@@ -480,10 +482,10 @@ module tracker_formal
         end
       end
       if (rd_fire) begin
-        expect_r[rd_alloc_idx] <= expected_now;
-        stamp_r[rd_alloc_idx] <= now;
+        expect_r[rd_alloc_idx]  <= expected_now;
+        stamp_r[rd_alloc_idx]   <= now;
         rd_open_r[rd_alloc_idx] <= 1'b1;
-        rd_id_r[rd_alloc_idx] <= rd_id;
+        rd_id_r[rd_alloc_idx]   <= rd_id;
         for (int e = 0; e < ENTRIES; e++) begin
           rd_older_r[e][rd_alloc_idx] <= rd_open_r[e];
           rd_older_r[rd_alloc_idx][e] <= 1'b0;
@@ -508,9 +510,9 @@ module tracker_formal
     if (!rst_n) begin
       wr_alloc_count_r[0] <= '0;
       wr_alloc_count_r[1] <= '0;
-      wr_ack_count_r[0] <= '0;
-      wr_ack_count_r[1] <= '0;
-      mac_write_count_r <= '0;
+      wr_ack_count_r[0]   <= '0;
+      wr_ack_count_r[1]   <= '0;
+      mac_write_count_r   <= '0;
     end else begin
       if (wr_fire) begin
         wr_alloc_count_r[any_wr_line] <= wr_alloc_count_r[any_wr_line] + 1'b1;
@@ -574,7 +576,7 @@ module tracker_formal
         end
       end
       if (mac_rsp_valid && !mac_rsp.tag[TRK_TAG_W-1]) begin
-        mac_got_r[mac_rsp_slot] <= 1'b1;
+        mac_got_r[mac_rsp_slot]  <= 1'b1;
         mac_seen_r[mac_rsp_slot] <= mac_rsp.mac;
       end
       if (gh_rsp_valid && !gh_rsp.job[TRK_TAG_W-1]) begin
@@ -592,7 +594,7 @@ module tracker_formal
         iv_line_r[0][rd_alloc_idx] <= rd_alloc.line_addr;
       end
       if (wr_fire) begin
-        iv_ok_r[1][wr_alloc_idx] <= 1'b0;
+        iv_ok_r[1][wr_alloc_idx]   <= 1'b0;
         iv_line_r[1][wr_alloc_idx] <= wr_alloc.line_addr;
       end
     end

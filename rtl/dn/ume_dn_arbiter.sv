@@ -26,6 +26,7 @@ module ume_dn_arbiter
 
     // Owner of the R beat on the port, and a refusal of that beat
     output logic [SOURCES-1:0] o_r_owner,
+    output logic [  JOB_W-1:0] o_r_tag,
     input  logic               i_r_refuse,
 
     // AXI4 master write address
@@ -560,6 +561,7 @@ module ume_dn_arbiter
   assign o_m_rready = i_rst_n && !i_r_refuse;
   assign o_m_bready = i_rst_n;
   assign o_r_owner = i_m_rvalid ? SOURCES'(1) << rd_src_r[RD_ID_W'(i_m_rid)] : '0;
+  assign o_r_tag = rd_tag_r[RD_ID_W'(i_m_rid)];
 
   logic r_valid_r;
   logic [RD_ID_W-1:0] r_id_r;

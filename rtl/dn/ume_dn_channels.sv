@@ -32,6 +32,10 @@ module ume_dn_channels
     output logic    [SOURCES-1:0] o_rsp_valid,
     output dn_rsp_t [SOURCES-1:0] o_rsp,
 
+    // A second read beat for the tracker, to the other bank of a read entry
+    output logic    o_trk_rd_valid,
+    output dn_rsp_t o_trk_rd,
+
     // AXI4 master ports, one per channel
     output logic [CHANNELS-1:0]             o_m_awvalid,
     input  logic [CHANNELS-1:0]             i_m_awready,
@@ -136,6 +140,7 @@ module ume_dn_channels
   dn_rsp_t [CHANNELS-1:0][SOURCES-1:0] arb_rsp;
   logic    [CHANNELS-1:0][SOURCES-1:0] arb_rsp_hold;
   logic    [CHANNELS-1:0][SOURCES-1:0] arb_r_owner;
+  logic    [CHANNELS-1:0][  JOB_W-1:0] arb_r_tag;
   logic    [CHANNELS-1:0]              arb_r_refuse;
   logic    [CHANNELS-1:0]              arb_busy;
   logic    [CHANNELS-1:0]              arb_stat_meta_rd;
@@ -198,6 +203,7 @@ module ume_dn_channels
         .o_rsp           (arb_rsp[c]),
         .i_rsp_hold      (arb_rsp_hold[c]),
         .o_r_owner       (arb_r_owner[c]),
+        .o_r_tag         (arb_r_tag[c]),
         .i_r_refuse      (arb_r_refuse[c]),
         .o_m_awvalid     (o_m_awvalid[c]),
         .i_m_awready     (i_m_awready[c]),
@@ -245,10 +251,15 @@ module ume_dn_channels
   // Both beats are still before their handshake, so the refused one waits on
   // its port and a beat taken is answered in the next cycle. The two channels
   // take turns per master.
+  // The tracker takes two beats in one cycle when both are for read entries
+  // and go to different banks of its read line buffer.
   logic [SOURCES-1:0] r_collide;
   logic [SOURCES-1:0] r_turn_r;
+  logic trk_pair;
 
-  assign r_collide = arb_r_owner[0] & arb_r_owner[1];
+  assign trk_pair = !arb_r_tag[0][TRK_TAG_W-1] && !arb_r_tag[1][TRK_TAG_W-1] &&
+      (i_m_rlast[0] != i_m_rlast[1]);
+  assign r_collide = arb_r_owner[0] & arb_r_owner[1] & ~(SOURCES'(trk_pair) << TRK_SOURCE);
   assign arb_r_refuse[0] = |(r_collide & r_turn_r);
   assign arb_r_refuse[1] = |(r_collide & ~r_turn_r);
 
@@ -267,14 +278,18 @@ module ume_dn_channels
       read_offer1[s] = arb_rsp_valid[1][s] && !arb_rsp[1][s].write;
       write_collide[s] = arb_rsp_valid[0][s] && arb_rsp_valid[1][s] && !read_offer0[s] &&
           !read_offer1[s];
-      arb_rsp_hold[0][s] = arb_rsp_valid[0][s] &&
+      arb_rsp_hold[0][s] = arb_rsp_valid[0][s] && !read_offer0[s] &&
           (read_offer1[s] || (write_collide[s] && write_turn_r[s]));
-      arb_rsp_hold[1][s] = arb_rsp_valid[1][s] &&
+      arb_rsp_hold[1][s] = arb_rsp_valid[1][s] && !read_offer1[s] &&
           (read_offer0[s] || (write_collide[s] && !write_turn_r[s]));
       o_rsp_valid[s] = arb_rsp_valid[0][s] || arb_rsp_valid[1][s];
       o_rsp[s] = (arb_rsp_valid[0][s] && !arb_rsp_hold[0][s]) ? arb_rsp[0][s] : arb_rsp[1][s];
     end
   end
+
+  // Channel 1's beat of a pair goes to the tracker's second read port
+  assign o_trk_rd_valid = read_offer0[TRK_SOURCE] && read_offer1[TRK_SOURCE];
+  assign o_trk_rd = arb_rsp[1][TRK_SOURCE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -311,10 +326,17 @@ module ume_dn_channels
 
   // At most one R beat a master, and one answer held on every collision
   a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read_offer0 & read_offer1) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (read_offer0 & read_offer1 & ~(SOURCES'(1) << TRK_SOURCE)) == '0);
+  a_tracker_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_trk_rd_valid |-> !arb_rsp[0][TRK_SOURCE].tag[TRK_TAG_W-1] &&
+      !arb_rsp[1][TRK_SOURCE].tag[TRK_TAG_W-1] &&
+      (arb_rsp[0][TRK_SOURCE].beat != arb_rsp[1][TRK_SOURCE].beat));
   a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((arb_rsp_valid[0] & ~arb_rsp_hold[0]) & (arb_rsp_valid[1] & ~arb_rsp_hold[1])) == '0);
+      ((arb_rsp_valid[0] & ~arb_rsp_hold[0]) & (arb_rsp_valid[1] & ~arb_rsp_hold[1]) &
+      ~(SOURCES'(o_trk_rd_valid) << TRK_SOURCE)) == '0);
   a_hold_only_on_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((arb_rsp_hold[0] | arb_rsp_hold[1]) & ~(arb_rsp_valid[0] & arb_rsp_valid[1])) == '0);

@@ -15,6 +15,10 @@ module ume_tracker_buffers
     input  logic                 i_rbuf_beat,
     input  logic  [RD_IDX_W-1:0] i_rbuf_widx,
     input  logic  [  DATA_W-1:0] i_rbuf_wdata,
+    input  logic                 i_rbuf2_we,
+    input  logic                 i_rbuf2_beat,
+    input  logic  [RD_IDX_W-1:0] i_rbuf2_widx,
+    input  logic  [  DATA_W-1:0] i_rbuf2_wdata,
     input  logic                 i_rbuf_re,
     input  logic  [RD_IDX_W-1:0] i_rbuf_ridx,
     output line_t                o_rbuf_rdata,
@@ -57,16 +61,20 @@ module ume_tracker_buffers
 
   assign rpad_ridx = i_rbuf_ridx;
 
-  // Read line buffer
+  // Read line buffer, each bank written from either beat port
   for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : g_rbuf
+    logic second;
+
+    assign second = i_rbuf2_we && (i_rbuf2_beat == 1'(beat));
+
     ume_ram_1r1w #(
         .DEPTH(READ_ENTRIES),
         .WIDTH(DATA_W)
     ) u_bank (
         .i_clk  (i_clk),
-        .i_we   (i_rbuf_we && (i_rbuf_beat == 1'(beat))),
-        .i_waddr(i_rbuf_widx),
-        .i_wdata(i_rbuf_wdata),
+        .i_we   ((i_rbuf_we && (i_rbuf_beat == 1'(beat))) || second),
+        .i_waddr(second ? i_rbuf2_widx : i_rbuf_widx),
+        .i_wdata(second ? i_rbuf2_wdata : i_rbuf_wdata),
         .i_re   (i_rbuf_re),
         .i_raddr(i_rbuf_ridx),
         .o_rdata(o_rbuf_rdata[beat*DATA_W+:DATA_W])

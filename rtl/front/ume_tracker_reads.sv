@@ -12,15 +12,15 @@ module ume_tracker_reads
     input logic i_rst_n,
 
     // Allocation and release, in any order
-    input  logic                           i_alloc,
-    input  logic       [        IDX_W-1:0] i_alloc_idx,
-    input  trk_alloc_t                     i_alloc_op,
-    input  logic       [         ID_W-1:0] i_alloc_id,
-    input  logic                           i_alloc_last,
-    input  logic       [WRITE_ENTRIES-1:0] i_alloc_dep,
-    input  logic       [WRITE_ENTRIES-1:0] i_wr_clear,
-    input  logic                           i_free,
-    input  logic       [        IDX_W-1:0] i_free_idx,
+    input logic                           i_alloc,
+    input logic       [        IDX_W-1:0] i_alloc_idx,
+    input trk_alloc_t                     i_alloc_op,
+    input logic       [         ID_W-1:0] i_alloc_id,
+    input logic                           i_alloc_last,
+    input logic       [WRITE_ENTRIES-1:0] i_alloc_dep,
+    input logic       [WRITE_ENTRIES-1:0] i_wr_clear,
+    input logic                           i_free,
+    input logic       [        IDX_W-1:0] i_free_idx,
 
     // Requests sent on behalf of an entry
     input logic                           i_ctr_sent,
@@ -42,6 +42,8 @@ module ume_tracker_reads
     input  aes_rsp_t [AES_LANES-1:0] i_aes_rsp,
     input  logic                     i_dn_rsp_valid,
     input  dn_rsp_t                  i_dn_rsp,
+    input  logic                     i_dn_rd_valid,
+    input  dn_rsp_t                  i_dn_rd,
     input  logic                     i_mac_rsp_valid,
     input  mac_rsp_t                 i_mac_rsp,
     input  logic                     i_gh_rsp_valid,
@@ -110,6 +112,7 @@ module ume_tracker_reads
   logic [READ_ENTRIES-1:0] data_in;
   logic [IDX_W-1:0] ctr_rsp_idx;
   logic [IDX_W-1:0] dn_rsp_idx;
+  logic [IDX_W-1:0] dn_rd_idx;
   logic [IDX_W-1:0] mac_rsp_idx;
   logic [IDX_W-1:0] gh_rsp_idx;
 
@@ -123,6 +126,7 @@ module ume_tracker_reads
 
   assign ctr_rsp_idx = IDX_W'(i_ctr_rsp.tag);
   assign dn_rsp_idx  = IDX_W'(i_dn_rsp.tag);
+  assign dn_rd_idx   = IDX_W'(i_dn_rd.tag);
   assign mac_rsp_idx = IDX_W'(i_mac_rsp.tag);
   assign gh_rsp_idx  = IDX_W'(i_gh_rsp.job);
 
@@ -157,7 +161,7 @@ module ume_tracker_reads
   assign o_tag_fail = i_gh_rsp_valid && (i_gh_rsp.hash[BLOCK_W-1-:MAC_W] != tagx_r[gh_rsp_idx]);
 
   // Entries in use
-  assign free_vec = i_free ? (READ_ENTRIES'(1) << i_free_idx) : '0;
+  assign free_vec   = i_free ? (READ_ENTRIES'(1) << i_free_idx) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -282,6 +286,12 @@ module ume_tracker_reads
             dn_resp_r[e] <= i_dn_rsp.resp;
           end
         end
+        if (i_dn_rd_valid && (dn_rd_idx == IDX_W'(e))) begin
+          beats_r[e][i_dn_rd.beat] <= 1'b1;
+          if (i_dn_rd.resp != RESP_OKAY) begin
+            dn_resp_r[e] <= i_dn_rd.resp;
+          end
+        end
         if (i_mac_rsp_valid && (mac_rsp_idx == IDX_W'(e))) begin
           mac_got_r[e] <= 1'b1;
           mac_err_r[e] <= i_mac_rsp.error;
@@ -314,7 +324,8 @@ module ume_tracker_reads
   // Reads keep the minor they are given
   logic unused_inputs;
   assign unused_inputs = ^{i_ctr_rsp.major_old, i_ctr_rsp.minor_old, i_ctr_rsp.overflow,
-                          i_dn_rsp.write, i_dn_rsp.data, i_mac_rsp.src};
+                          i_dn_rsp.write, i_dn_rsp.data, i_dn_rd.write, i_dn_rd.data,
+                          i_mac_rsp.src};
 
 `ifndef SYNTHESIS
   // Answers only reach entries that wait for them
@@ -325,6 +336,10 @@ module ume_tracker_reads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dn_rsp_valid |-> valid_r[dn_rsp_idx] && dn_sent_r[dn_rsp_idx] &&
           !beats_r[dn_rsp_idx][i_dn_rsp.beat]);
+  a_dn_rd_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dn_rd_valid |-> valid_r[dn_rd_idx] && dn_sent_r[dn_rd_idx] &&
+          !beats_r[dn_rd_idx][i_dn_rd.beat] && !(i_dn_rsp_valid && (dn_rsp_idx == dn_rd_idx)));
   a_mac_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mac_rsp_valid |-> mac_sent_r[mac_rsp_idx] && !mac_got_r[mac_rsp_idx]);

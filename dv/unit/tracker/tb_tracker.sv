@@ -156,6 +156,8 @@ module tb_tracker;
       .o_dn_req        (dn_req),
       .i_dn_rsp_valid  (dn_rsp_valid),
       .i_dn_rsp        (dn_rsp),
+      .i_dn_rd_valid   (1'b0),
+      .i_dn_rd         ('0),
       .o_err_valid     (err_valid),
       .o_err           (err),
       .o_refuse_valid  (refuse_valid),
@@ -437,7 +439,7 @@ module tb_tracker;
       if (wr_alloc_valid && wr_alloc_ready) begin
         automatic op_t op = wr_todo.pop_front();
         wr_data_todo.push_back('{wr_alloc_idx, op.data, op.strb,
-                                 cycle + 1 + data_lat_min + $urandom_range(data_lat_max)});
+                               cycle + 1 + data_lat_min + $urandom_range(data_lat_max)});
         if (op.alloc.cls != TRK_REFUSED && op.resp == RESP_OKAY) begin
           plain_ref[op.alloc.line_addr] = merge(
             plain_ref.exists(
@@ -447,8 +449,17 @@ module tb_tracker;
             op.strb
           );
         end
-        wr_expect[wr_alloc_idx] = '{op.alloc.line_addr, '0, op.resp, 1'b0, op.alloc.cls,
-                                    op.alloc.key_id, op.seq, op.id, op.last};
+        wr_expect[wr_alloc_idx] = '{
+            op.alloc.line_addr,
+            '0,
+            op.resp,
+            1'b0,
+            op.alloc.cls,
+            op.alloc.key_id,
+            op.seq,
+            op.id,
+            op.last
+        };
         wr_id_order[op.id].push_back(op.seq);
       end
       if (rd_alloc_valid && rd_alloc_ready) begin
@@ -458,8 +469,17 @@ module tb_tracker;
         value = plain_ref.exists(
             op.alloc.line_addr
         ) ? plain_ref[op.alloc.line_addr] : '0;
-        rd_expect[rd_alloc_idx] = '{op.alloc.line_addr, value, op.resp, op.check_data,
-                                    op.alloc.cls, op.alloc.key_id, op.seq, op.id, op.last};
+        rd_expect[rd_alloc_idx] = '{
+            op.alloc.line_addr,
+            value,
+            op.resp,
+            op.check_data,
+            op.alloc.cls,
+            op.alloc.key_id,
+            op.seq,
+            op.id,
+            op.last
+        };
         rd_id_order[op.id].push_back(op.seq);
       end
 
@@ -586,8 +606,8 @@ module tb_tracker;
 
   task automatic queue_read(input line_addr_t line_addr, input axi_resp_e resp = RESP_OKAY,
                             input bit check_data = 1'b1, input trk_cls_e cls_force = TRK_PROT,
-                            input bit force_cls = 1'b0, input int key_force = -1,
-                            input int id = -1, input bit last = 1'b1);
+                            input bit force_cls = 1'b0, input int key_force = -1, input int id = -1,
+                            input bit last = 1'b1);
     op_t op;
     trk_cls_e cls = in_window(line_addr) ? TRK_PROT : TRK_PASS;
     if (force_cls) cls = cls_force;
@@ -670,8 +690,7 @@ module tb_tracker;
   endfunction
 
   // The increment needs a new entry and every entry is taken
-  function automatic bit entries_full(input page_idx_t page,
-                                      input logic [LINE_IN_PAGE_W-1:0] line);
+  function automatic bit entries_full(input page_idx_t page, input logic [LINE_IN_PAGE_W-1:0] line);
     return pages[page].minor[line] == lowest_minor(page) + 1 &&
         lines_ahead(page) + lines_ahead(page ^ 1'b1) == CTR_EXT_ENTRIES;
   endfunction
@@ -1229,11 +1248,9 @@ module tb_tracker;
                    burst_id, 1'b1);
       end else if (kind < 90) begin
         // Protected writes are partial a quarter of the time
-        queue_write(line_addr, random_line(),
-                    (!in_window(line_addr) || ($urandom_range(3) == 0)) ?
-                    {$urandom(), $urandom()} : '1);
-      end
-      else if (kind < 95) queue_read(line_addr, RESP_SLVERR, 1'b0, TRK_REFUSED, 1'b1);
+        queue_write(line_addr, random_line(), (!in_window(line_addr) || ($urandom_range(3
+                    ) == 0)) ? {$urandom(), $urandom()} : '1);
+      end else if (kind < 95) queue_read(line_addr, RESP_SLVERR, 1'b0, TRK_REFUSED, 1'b1);
       else queue_write(line_addr, random_line(), '1, RESP_SLVERR, 1'b1);
     end
     drain("random traffic");
@@ -1345,7 +1362,7 @@ module tb_tracker;
     queue_write(hot, random_line());
     drain("entries-full setup");
     for (int l = 0; l < 7; l++) begin
-      pages[page].minor[l] = 7'd5 + 7'(l);
+      pages[page].minor[l]  = 7'd5 + 7'(l);
       pages[other].minor[l] = 7'd9 + 7'(l);
     end
     for (int l = 0; l < 7; l++) begin
@@ -1354,14 +1371,17 @@ module tb_tracker;
     end
     queue_write(line_of(other, 30), random_line());
     drain("fourteen lines ahead");
-    if (lines_ahead(page) + lines_ahead(other) != CTR_EXT_ENTRIES ||
-        pages[page].minor[20] != 7'd1) begin
+    if (lines_ahead(
+            page
+        ) + lines_ahead(
+            other
+        ) != CTR_EXT_ENTRIES || pages[page].minor[20] != 7'd1) begin
       errors++;
-      $error("entries full: %0d lines ahead and minor %0d before the overflow",
-             lines_ahead(page) + lines_ahead(other), pages[page].minor[20]);
+      $error("entries full: %0d lines ahead and minor %0d before the overflow", lines_ahead(page
+             ) + lines_ahead(other), pages[page].minor[20]);
     end
     major_before = pages[page].major;
-    busy_before = busy_answers;
+    busy_before  = busy_answers;
     foreach (other_minors[l]) other_minors[l] = pages[other].minor[l];
 
     // The overflowing write, with reads and writes of both pages around it
@@ -1387,8 +1407,8 @@ module tb_tracker;
                pages[other].minor[l], expected);
       end
     end
-    $display("[%0d] entries full: %0d overflows below minor 127 so far, %0d busy answers",
-             cycle, full_overflows, busy_answers - busy_before);
+    $display("[%0d] entries full: %0d overflows below minor 127 so far, %0d busy answers", cycle,
+             full_overflows, busy_answers - busy_before);
     if (full_overflows == 0) begin
       errors++;
       $error("entries full: no overflow by the entries-full cause");
@@ -1455,7 +1475,7 @@ module tb_tracker;
   // read of its line waits for it
   task automatic phase_held_data();
     int unsigned page = FRESH_PAGE + 9;
-    line_addr_t held = line_of(page, 6);
+    line_addr_t  held = line_of(page, 6);
     int unsigned reads_before;
     int unsigned start;
     queue_write(held, random_line());
@@ -1499,7 +1519,7 @@ module tb_tracker;
     queue_read(line_addr);
     queue_read(line_of(page + 1, 2), RESP_OKAY, 1'b1, TRK_PROT, 1'b0, -1, 30);
     repeat (50) @(posedge clk);
-    init_page = page_idx_t'(page);
+    init_page  = page_idx_t'(page);
     init_pages = 1;
     @(posedge clk);
     init_active = 1'b1;
@@ -1518,7 +1538,7 @@ module tb_tracker;
   // full-hold flag. One free entry, or the data, clears it.
   task automatic phase_all_held();
     int unsigned page = FRESH_PAGE + 13;
-    line_addr_t line_addr = line_of(page, 4);
+    line_addr_t  line_addr = line_of(page, 4);
     int unsigned start;
     $display("[%0d] all read entries held by write data", cycle);
     queue_write(line_addr, random_line());
@@ -1666,8 +1686,9 @@ module tb_tracker;
     dn_lat_max = 40;
     data_lat_min = 0;
     data_lat_max = 4;
-    $display("[%0d] write latency: %0d cycles from the line's data reaching the tracker to its answer",
-             cycle, worst_write_latency);
+    $display(
+        "[%0d] write latency: %0d cycles from the line's data reaching the tracker to its answer",
+        cycle, worst_write_latency);
     first_done = 0;
     start = rd_done_count;
     for (int i = 0; i < lines; i++) queue_read(image[i%IMAGE_LINES].line_addr);
@@ -1920,8 +1941,7 @@ module tb_tracker;
       errors++;
       $error("slot busy: no cycle had a slot used by writes alone");
     end
-    $display("[%0d] %0d reads answered ahead of an older read of another ID", cycle,
-             rd_overtakes);
+    $display("[%0d] %0d reads answered ahead of an older read of another ID", cycle, rd_overtakes);
     if (rd_overtakes == 0) begin
       errors++;
       $error("no read was answered ahead of an older one");

@@ -296,9 +296,10 @@ In one-channel mode port 1 never raises ``o_m1_awvalid``, ``o_m1_wvalid`` or
      - in, out
      - 1
      - Read data. ``o_mC_rready`` is high outside reset, except in a cycle in
-       which the other port's valid beat goes to the same unit and the turn is
-       the other port's (see `Response merge`_). It then depends on
-       ``i_mC_rvalid`` and ``i_mC_rid`` of both ports in that cycle.
+       which the other port's valid beat goes to the same unit, the two beats
+       cannot both be taken and the turn is the other port's (see
+       `Response merge`_). It then depends on ``i_mC_rvalid``, ``i_mC_rid``
+       and ``i_mC_rlast`` of both ports in that cycle.
    * - ``i_mC_rid``, ``i_mC_rdata``, ``i_mC_rresp``, ``i_mC_rlast``
      - in
      - 8, 256, 2, 1
@@ -1104,9 +1105,12 @@ Response merge
 ~~~~~~~~~~~~~~
 
 Each unit takes at most one answer per cycle, a read beat or a write response.
-When both channels have an answer for the same unit in the same cycle, one
-channel holds its answer for that cycle, and on every such collision for that
-unit the channels take turns. Which channel goes first after reset is free.
+The tracker also takes a second read beat in the same cycle when the two beats
+are for read entries and for different beats of their lines, because its read
+line buffer keeps each beat in its own bank. Otherwise, when both channels
+have an answer for the same unit in the same cycle, one channel holds its
+answer for that cycle, and on every such collision for that unit the channels
+take turns. Which channel goes first after reset is free.
 
 * Two R beats for one unit are sorted out on the ports, before their
   handshake. ``o_mC_rready`` of the port whose turn it is not is low in that

@@ -2138,6 +2138,23 @@ one retry.
      - Initialization sends an edge page to the counter cache, the rewrite is
        done, and an edge fetch fails.
      - hit
+   * - ``cp_chan_held_answer``
+     - A port's R beat waits with RREADY low while the other port's beat is
+       taken, for each port.
+     - not run yet
+   * - ``cp_chan_pair``
+     - The tracker takes one read beat from each channel in one cycle.
+     - not run yet
+   * - ``cp_chan_held_request``
+     - An AR or AW waits on one port while the other port moves, for each
+       port.
+     - not run yet
+   * - ``cp_chan_granule``
+     - Two-channel mode is captured at 128 B, 256 B and 512 B.
+     - not run yet
+   * - ``cp_chan_dn_error``
+     - A downstream error is answered on each port.
+     - not run yet
 
 The missed cover points are listed in ``dv/cov/known_issues.txt`` with their
 reasons, so ``make coverage`` reports them without failing. An update that

@@ -104,6 +104,7 @@ module tb_cover;
   int unsigned chan_granule;
   logic [PORTS-1:0] chan_dn_error;
   logic [PORTS-1:0] chan_held_request;
+  bit chan_pair;
 
   covergroup cg_plan;
     cp_same_cycle_ar_aw: coverpoint same_cycle_ar_aw {bins hit = {1};}
@@ -157,6 +158,7 @@ module tb_cover;
     cp_chan_granule: coverpoint chan_granule {bins g128 = {1}; bins g256 = {2}; bins g512 = {3};}
     cp_chan_dn_error: coverpoint chan_dn_error {bins port0 = {1, 3}; bins port1 = {2, 3};}
     cp_chan_held_request: coverpoint chan_held_request {bins port0 = {1, 3}; bins port1 = {2, 3};}
+    cp_chan_pair: coverpoint chan_pair {bins hit = {1};}
   endgroup
 
   cg_plan plan = new();
@@ -236,6 +238,7 @@ module tb_cover;
     warm_clean = 0;
     idle_gated = 0;
     chan_held_answer = 0;
+    chan_pair = `COV_DUT.u_dn.o_trk_rd_valid;
     chan_granule = 0;
     chan_dn_error = 0;
     chan_held_request = 0;

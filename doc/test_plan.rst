@@ -1320,6 +1320,30 @@ nothing.
      - A line on channel 0 replayed with its counter line and MAC line on
        channel 1, caught at the tree with ``TREE_MAC`` at level 1.
      - passes
+   * - ``top_ch_evict_parent_busy``
+     - In a window of 8192 pages, line 0 of pages 64 to 78 (even) is written,
+       which leaves counter lines 32 to 39 dirty on both channels with their
+       level-1 node 4 on channel 1. ``META_CREDITS`` is set to 31, and 24
+       reads and the old-line reads of 9 partial writes, all on channel 1, are
+       held in DRAM for 50,000 cycles, so data reads take every read ID that
+       data may take on port 1. Then 120 reads of counter sets 32 to 39 and
+       node set 5 evict the dirty lines, and the written lines are read back.
+       Every read of ID 0 must finish before the first held answer, port 1
+       must read the node and the counter lines must be written back during
+       the hold, and a further data read of channel 1 must wait for the hold.
+       The held reads return zeros, the partial writes read back and the
+       metadata after a flush matches the model.
+     - passes, node read 8 times during the hold, further read answered
+       after 49,107 cycles
+   * - ``top_ch_evict_parent_busy_no_credits``
+     - The same with ``META_CREDITS`` written 0 and no further read. The 33
+       held reads leave 30 data IDs of port 1 open, so the test shows that
+       the evictions finish during the hold but cannot show that 0 acts as 1.
+     - passes, node read 8 times during the hold
+   * - ``top_ch_evict_parent_busy_one``
+     - The same as ``top_ch_evict_parent_busy_no_credits`` in one-channel
+       mode, with every read on port 0.
+     - passes, node read 8 times during the hold
 
 The results come from one run of ``make test`` with
 ``TEST_FILTER='top_tc_*'`` on two jobs, on commit de670b0 with these tests
@@ -1339,6 +1363,23 @@ the command writes back the tags that four region lines had before it. Its
 scenario fails the same way in one-channel mode, and a shorter form of it
 fails on the release 1.1 design, so the command does not drop the region's
 dirty MAC tags as the specification requires.
+
+The three ``top_ch_evict_parent_busy`` tests turn the deadlocks that the
+message model found with a reserve counted over both channels or with none
+into tests. The engine holds at most the data reads of its 32 read entries,
+16 write entries and one re-encryption, far fewer than the 63 read IDs that
+data may take on a port with ``META_CREDITS`` at 0 or 1. Only with the
+credits raised can held reads fill the data share of port 1. The first test
+therefore writes 31, which leaves 33 IDs for data, and shows the rule by the
+further read. It would get an ID at once with the reserve counted over both
+ports or missing. The other two show only that the evictions finish. In the
+run below the 128 reads of ID 0 took 3,500 to 3,900 cycles and finished about
+45,000 cycles before the first held answer, and each run took 40 to 90 s. The
+scenario of the first test was also run once with the credits at 30, and the
+further read was then answered 64 cycles after its address, so port 1 took
+exactly 33 data reads at 31 and a 34th at 30. These tests were run with
+``make test`` and ``TEST_FILTER='top_ch_*'`` on two jobs, on commit dc80dd8
+with these tests added.
 
 The review of two-channel interleaving is covered as follows. The throughput
 tests measure every granule against the channel memory of 3 beats in 4

@@ -2,6 +2,7 @@
 """Write the top-level tests of two-channel interleaving and their expected results."""
 import gen_top_cases as top
 from gen_top_cases import (
+    ARB_SHARE_RESET,
     CAUSE_DATA_TAG,
     CAUSE_DN_FATAL,
     CAUSE_TREE_MAC,
@@ -21,6 +22,7 @@ from gen_top_cases import (
     OKAY,
     PAGE,
     PASS_BASE,
+    REG_ARB_SHARE,
     REG_CHANNELS,
     REG_INT_ENABLE,
     REG_STAT_BASE,
@@ -58,6 +60,16 @@ LEVEL1_SET_PAGES = 512
 EVICT_PAGES = 4224
 
 GRANULE_BYTES = (128, 256, 512)
+
+# Reads held in DRAM while dirty counter lines are evicted, and the window that evicts them
+PARENT_BUSY_PAGES = 8192
+HOLD_CYCLES = 50_000
+HELD_READ_IDS = range(32, 56)
+HELD_WRITE_IDS = range(8, 17)
+PROBE_ID = 60
+META_CREDITS_SHIFT = 8
+META_CREDITS_MASK = 0x1F << META_CREDITS_SHIFT
+META_CREDITS_MAX = 31
 
 
 def page_line(page, line=0):
@@ -839,6 +851,133 @@ def scenario_evict_busy_channel():
     s.save()
 
 
+# Dirty counter lines evicted while held data reads fill the port of their parent
+def parent_busy_lines(m, busy):
+    """Lines 4 to 7 of pages 0 to 5 to hold as reads, nine more lines of page 0 to hold as partial
+    writes, and a line of page 3 to probe with, all on the busy channel."""
+    held = [page_line(page, line) for page in range(6) for line in range(4, 8)]
+    partial = page_lines(m, busy, 0, range(8, 64))[:9]
+    probe = page_lines(m, busy, 3, range(16, 64))[0]
+    assert len(held) == len(HELD_READ_IDS) and len(partial) == len(HELD_WRITE_IDS)
+    assert on_channel(m, busy, held + partial + [probe]) == held + partial + [probe], \
+        "held lines off channel %d" % busy
+    return held, partial, probe
+
+
+def scenario_evict_parent_busy(name, seed, channels, credits, probe_share):
+    """Evictions whose update walks need a level-1 node on a port full of held data reads.
+
+    A port has 64 read IDs, of which data may take all but META_CREDITS. The engine's data reads
+    are its 32 read entries, the old-line reads of its 16 write entries and the few lines of a
+    re-encryption, so held reads fill the data share of a port only with the credits raised. With
+    probe_share the credits are 31, 33 data reads are held, and a further data read of that port
+    must wait for the hold while the update walks fetch the node. A reserve counted over both
+    ports, or none, lets that read through. With the credits written 0 and in one-channel mode,
+    30 data IDs stay open, so those runs show that no eviction waits for a held data read, but
+    not that 0 acts as 1.
+    """
+    s = TcScenario(name, seed, channels, 1)
+    m = s.model
+    s.quiet_timing()
+    s.op("watchdog", 200000)
+    s.bring_up(PARENT_BUSY_PAGES, [1], 1)
+    s.enable_error_interrupts()
+
+    # Check the placement of the counter lines, their parent and the held lines
+    targets = list(range(64, 80, 2))
+    lines = [m.ctr_addr(page >> 1) for page in targets]
+    parents = {m.node_index(1, page) for page in targets}
+    assert parents == {4}, "pages %s do not share level-1 node 4" % targets
+    parent = m.node_addr(1, 4)
+    busy = m.channel(parent)
+    if m.two:
+        assert busy == 1
+        both_channels(m, lines, "the dirty counter lines")
+    held, partial, probe = parent_busy_lines(m, busy)
+    s.note("counter lines %x to %x on channels %s, their level-1 node %x on channel %d" % (
+        lines[0], lines[-1], " ".join(str(m.channel(line)) for line in lines), parent, busy))
+    s.note("held reads of %x to %x and partial writes of %x to %x on channel %d" % (
+        held[0], held[-1], partial[0], partial[-1], busy))
+
+    # Cache the metadata of the held lines
+    for addr in sorted({addr & ~(8 * LINE - 1) for addr in held + partial + [probe]}):
+        s.read_lines(addr, 1, user=1, ident=1)
+    s.sync()
+
+    s.note("step 1: write line 0 of pages %d to %d" % (targets[0], targets[-1]))
+    for n, page in enumerate(targets):
+        s.write_lines(page_line(page), 1, user=1, ident=0, seed=0xA0 + n)
+    s.sync()
+
+    arb_share = ARB_SHARE_RESET & ~META_CREDITS_MASK | credits << META_CREDITS_SHIFT
+    s.note("META_CREDITS %d" % credits)
+    s.apb_write(REG_ARB_SHARE, arb_share)
+    m.arb_share = arb_share
+    s.apb_read(REG_ARB_SHARE, arb_share)
+
+    s.note("step 2: hold %d reads and the old-line reads of %d partial writes for %d cycles" % (
+        len(held), len(partial), HOLD_CYCLES))
+    s.count_clear()
+    s.op("dram_watch", 0, page_line(0), page_line(6))
+    for addr in held + partial:
+        s.op("dram_delay", addr, HOLD_CYCLES)
+    hold_start = len(s.lines)
+    s.op("overtake_begin")
+    for ident, addr in zip(HELD_READ_IDS, held):
+        s.read_lines(addr, 1, user=1, ident=ident)
+    for ident, addr in zip(HELD_WRITE_IDS, partial):
+        beats = [s.rng.randbytes(32), s.rng.randbytes(32)]
+        s.write(addr, beats, [0x0000_00FF, 0xFF00_0000], user=1, ident=ident)
+    s.op("accepted")
+    s.op("idle", 1000)
+    s.op("dram_watch_least", 0, len(held) + len(partial), 0)
+    s.op("dram_watch_check", 0, len(held) + len(partial), 0)
+    if probe_share:
+        s.note("a further data read of channel %d waits for a data ID" % busy)
+        s.read_lines(probe, 1, user=1, ident=PROBE_ID)
+
+    # Keep the data reads of steps 3 and 4 off the busy channel, so that only metadata needs it
+    s.op("dram_watch", 0, lines[0], lines[-1] + LINE)
+    s.op("dram_watch", 1, parent, parent + LINE)
+    s.note("step 3: churn counter sets 32 to 39 and node set 5")
+    for j in range(8):
+        for k in range(1, 16):
+            page = 64 + 2 * j + LEVEL1_SET_PAGES * k
+            addr = page_line(page) if not m.two else page_lines(m, 1 - busy, page)[0]
+            s.read_lines(addr, 1, user=1, ident=0)
+    s.note("step 4: read back the written lines")
+    if m.two:
+        assert not on_channel(m, busy, [page_line(page) for page in targets])
+    for page in targets:
+        s.read_lines(page_line(page), 1, user=1, ident=0)
+    s.op("wait_ids", 1 << 0, 0)
+    assert "sync" not in s.lines[hold_start:], "%s: a sync waits for the held reads" % name
+    s.note("during the hold: counter lines written back and their parent fetched")
+    s.op("dram_watch_least", 0, 0, len(lines))
+    s.op("dram_watch_least", 1, 1, 0)
+
+    s.note("every read of ID 0 finished before the first answer to a held ID")
+    for ident in list(HELD_READ_IDS) + list(HELD_WRITE_IDS):
+        s.op("overtake_end", ident, 0)
+    if probe_share:
+        s.op("overtake_end", PROBE_ID, HELD_READ_IDS[0])
+    s.sync()
+    for addr in held + partial:
+        s.op("dram_delay", addr, 0)
+    s.chan_check()
+
+    s.note("the partial writes read back, and a flush leaves the metadata as the model has it")
+    for addr in partial:
+        s.read_lines(addr, 1, user=1, ident=2)
+    s.sync()
+    s.flush()
+    s.expect_metadata(sample=0.02)
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(0x1F)
+    s.save()
+
+
 # Resets in the middle of traffic on both ports
 def traffic_both_ports(s):
     """Protected and passthrough reads and writes of both channels, left in flight."""
@@ -1372,6 +1511,9 @@ def main():
     scenario_tamper()
     scenario_splice()
     scenario_replay()
+    scenario_evict_parent_busy("ch_evict_parent_busy", 5025, 2, META_CREDITS_MAX, True)
+    scenario_evict_parent_busy("ch_evict_parent_busy_no_credits", 5026, 2, 0, False)
+    scenario_evict_parent_busy("ch_evict_parent_busy_one", 5027, 1, 0, False)
 
 
 if __name__ == "__main__":

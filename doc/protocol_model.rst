@@ -1482,11 +1482,17 @@ are still held, steps 4 and 5 return zeros and A0 to A7, and the DRAM model of
 channel 1 sees at least one read of 0x2_8800_0100 during the hold. The reads
 of step 3 return zeros after it. Nothing is locked or logged.
 
-The test tells the rules apart only if port 1 has no more read slots than
-the 24 held reads and ``META_CREDITS`` together. With more slots the held
-reads never fill the data share of the port, and the test shows only that no
-eviction waits for a data read of its node's channel. A testbench of the
-steering stage with a few read slots per port checks the rule itself.
+These are the model's steps. The test in ``dv/gen/gen_tc_cases.py`` places
+them in the generator's address map, reads line 4 instead of line 0 in step 4
+for pages from 4096 up so that those reads stay on channel 0, and raises
+``META_CREDITS`` to 31, so that 33 held data reads (the 24 reads and the
+old-line reads of 9 partial writes) fill the data share of port 1. It then
+sends one more data read on channel 1, which must wait for the hold while the
+update walks still fetch the node with the reserved IDs. With the credits at
+30 that read is answered at once, which shows that the test tells the rules
+apart. The engine's own data reads cannot fill a port's data share at smaller
+credit values, so the two variants below show only that the evictions finish
+while data reads are held.
 
 ``top_ch_evict_parent_busy_no_credits``
 .......................................

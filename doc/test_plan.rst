@@ -1643,7 +1643,7 @@ depths were chosen as follows.
   ``ume_ctr_cache_props``. A copy of the counter cache with its increment
   forward path removed, so that two close increments read the same stale
   block, failed this proof at step 25 when it ran to 26 cycles with abc bmc3.
-That copy has not been run against the proof at depth 28.
+  That copy has not been run against the proof at depth 28.
 * ``hwm/rise`` is an unbounded proof by induction.
 * ``rebase/prove`` is an unbounded proof by induction over the counter
   update alone. Its harness applies one increment of a free page and line per

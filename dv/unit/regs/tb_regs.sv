@@ -31,8 +31,12 @@ module tb_regs;
   logic [ADDR_W-1:0] err_addr;
   logic [4:0] int_event;
   logic irq;
-  logic [STATS-1:0][1:0] stat_event;
+  logic [STATS-1:0][2:0] stat_event;
   logic qreq_n_sync, quiesced;
+  chan_setting_t chan;
+
+  // Two channels at 512 B, as the straps would set them
+  assign chan = '{two: 1'b1, granule: 2'd2};
 
   ume_regs u_dut (
       .i_clk           (clk),
@@ -73,7 +77,8 @@ module tb_regs;
       .o_irq           (irq),
       .i_stat_event    (stat_event),
       .i_qreq_n_sync   (qreq_n_sync),
-      .i_quiesced      (quiesced)
+      .i_quiesced      (quiesced),
+      .i_chan          (chan)
   );
 
   // Error log clear pulses only after an accepted write of 1 to ERR_CLEAR
@@ -139,7 +144,8 @@ module tb_regs;
       .o_irq           (),
       .i_stat_event    (stat_event),
       .i_qreq_n_sync   (qreq_n_sync),
-      .i_quiesced      (quiesced)
+      .i_quiesced      (quiesced),
+      .i_chan          (chan)
   );
 
   task automatic fail(input string text);
@@ -223,6 +229,7 @@ module tb_regs;
     check_reg(REG_INT_STATUS, 32'h0);
     check_reg(REG_INT_ENABLE, 32'h0);
     check_reg(REG_ARB_SHARE, SHARE_RESET);
+    check_reg(REG_CHANNELS, 32'h0000_0005);
     for (int s = 0; s < STATS; s++) check_reg(stat_addr(s), 32'h0);
   endtask
 
@@ -230,7 +237,7 @@ module tb_regs;
     logic [31:0] value;
     static
     logic [APB_ADDR_W-1:0]
-    unmapped[7] = '{12'h01C, 12'h02C, 12'h04C, 12'h07C, 12'h0C4, 12'h0FC, 12'hFFC};
+    unmapped[7] = '{12'h01C, 12'h02C, 12'h050, 12'h07C, 12'h0D4, 12'h0FC, 12'hFFC};
     static
     logic [APB_ADDR_W-1:0]
     read_only[5] = '{REG_ID, REG_STATUS, REG_ERR_INFO, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI};
@@ -534,7 +541,7 @@ module tb_regs;
     for (int s = 0; s < STATS; s++) begin
       @(negedge clk);
       stat_event = '0;
-      stat_event[s] = 2'(s % 4);
+      stat_event[s] = 3'(s % 4);
     end
     @(negedge clk);
     stat_event = '0;
@@ -567,7 +574,7 @@ module tb_regs;
 
     // Find the counter statistics at their documented offsets
     $display("tb_regs: counter statistics at 0x0B4 to 0x0C0");
-    if (STATS != 17) fail($sformatf("%0d statistics, expected 17", STATS));
+    if (STATS != 21) fail($sformatf("%0d statistics, expected 21", STATS));
     for (int s = 0; s < STATS; s++) write_reg(stat_addr(s), 32'h0);
     pulse_stats(STAT_OVF_LIMIT, 1);
     pulse_stats(STAT_OVF_FULL, 2);
@@ -582,7 +589,19 @@ module tb_regs;
     write_reg(12'h0C0, 32'h0);
     check_reg(12'h0C0, 32'd0);
     check_reg(12'h0BC, 32'd3);
-    check_reg(12'h0C4, 32'h0, 1'b1);
+
+    // Find the channel statistics after them
+    $display("tb_regs: channel statistics at 0x0C4 to 0x0D0");
+    pulse_stats(STAT_CH0_RD_LINES, 1);
+    pulse_stats(STAT_CH0_WR_LINES, 2);
+    pulse_stats(STAT_CH1_RD_LINES, 3);
+    pulse_stats(STAT_CH1_WR_LINES, 4);
+    repeat (2) @(negedge clk);
+    check_reg(12'h0C4, 32'd1);
+    check_reg(12'h0C8, 32'd2);
+    check_reg(12'h0CC, 32'd3);
+    check_reg(12'h0D0, 32'd4);
+    check_reg(12'h0D4, 32'h0, 1'b1);
 
     $display("tb_regs: quiesced status");
     quiesced = 1'b1;

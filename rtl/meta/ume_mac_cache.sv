@@ -63,6 +63,8 @@ module ume_mac_cache
   localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned COUNT_W = $clog2(WAITERS + 1);
   localparam int unsigned PAGE_SHIFT = LINE_IN_PAGE_W - WORD_W;
+  localparam int unsigned HELD_MAX = WAITERS + 3;
+  localparam int unsigned HELD_W = $clog2(HELD_MAX + 1);
 
   typedef logic [SET_W-1:0] set_t;
   typedef logic [WAY_W-1:0] way_t;
@@ -75,11 +77,18 @@ module ume_mac_cache
     mac_req_t req;
   } entry_t;
 
-  // Queue entry with its set decoded on the way in
+  // Queue entry with its set decoded on the way in, and its drop epoch
   typedef struct packed {
     logic [SETS-1:0] set_sel;
+    logic epoch;
     entry_t entry;
   } head_t;
+
+  // Waiter with its drop epoch
+  typedef struct packed {
+    logic   epoch;
+    entry_t entry;
+  } waiter_t;
 
   // Take nothing on any port during reset or in the cycle after it
   logic live_r;
@@ -131,8 +140,10 @@ module ume_mac_cache
   logic lk_valid;
   head_t lk_head;
   entry_t lk_entry;
+  logic lk_epoch;
   logic [SETS-1:0] lk_set_sel;
   logic lk_go;
+  logic epoch_r;
 
   assign pick_re = i_re_req_valid && (!i_trk_req_valid || prefer_re_r);
   assign o_trk_req_ready = !inq_full && !pick_re && live;
@@ -143,6 +154,7 @@ module ume_mac_cache
 
   // Decode the set before the queue to keep the decoder off the lookup path
   assign inq_head_in.entry = inq_in;
+  assign inq_head_in.epoch = epoch_r;
   assign inq_head_in.set_sel = SETS'(1) << inq_in.req.line[WORD_W+:SET_W];
 
   always_ff @(posedge i_clk) begin
@@ -167,6 +179,7 @@ module ume_mac_cache
   );
 
   assign lk_entry   = lk_head.entry;
+  assign lk_epoch   = lk_head.epoch;
   assign lk_set_sel = lk_head.set_sel;
 
   // Shared pipeline state
@@ -285,13 +298,14 @@ module ume_mac_cache
 
   // Replay register: the head waiter stays queued until it leaves for execute
   entry_t rp_entry_r;
+  logic rp_epoch_r;
   logic rp_err_r;
   logic [MSHR_W-1:0] rp_mshr_r;
   way_t rp_way_r;
   logic rp_load;
   logic [MSHR_W-1:0] rp_pick;
   logic rp_pick_any;
-  entry_t rp_head;
+  waiter_t rp_head;
   set_t rp_set;
   logic rp_word_ok;
 
@@ -327,7 +341,8 @@ module ume_mac_cache
 
   always_ff @(posedge i_clk) begin
     if (rp_load) begin
-      rp_entry_r <= rp_head;
+      rp_entry_r <= rp_head.entry;
+      rp_epoch_r <= rp_head.epoch;
       rp_err_r   <= mshr_error[rp_pick];
       rp_mshr_r  <= rp_pick;
       rp_way_r   <= mshr_way[rp_pick];
@@ -589,6 +604,71 @@ module ume_mac_cache
     end
   end
 
+  // Drop and flush epochs
+  // A write's tag is answered upstream as soon as this cache takes it, so a
+  // write taken before a drop or flush can still install or dirty a line after
+  // the sweep has passed its set. Each request carries the epoch it was taken
+  // in. A drop flips the epoch when it is taken and its sweep holds until no
+  // request of the earlier epoch is left in the queue, the waiter lists or the
+  // execute stage. A flush flips the epoch in a fence cycle and reaches the
+  // installer only after the same wait.
+  logic inv_accept;
+  logic inv_sweep_ready;
+  logic flush_fence_r;
+  logic flush_fence;
+  logic inst_flush_valid;
+  logic inst_flush_ready;
+  logic ex_epoch_r;
+  logic [1:0][HELD_W-1:0] held_r;
+  logic old_held;
+
+  assign old_held = (held_r[!epoch_r] != '0);
+  assign o_inv_ready = inv_sweep_ready && !old_held;
+  assign inv_accept = i_inv_valid && o_inv_ready;
+  assign flush_fence = i_flush_valid && !flush_fence_r && inst_flush_ready && !old_held;
+  assign inst_flush_valid = i_flush_valid && flush_fence_r && !old_held;
+  assign o_flush_ready = inst_flush_ready && flush_fence_r && !old_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r <= 1'b0;
+    end else if (inv_accept || flush_fence) begin
+      epoch_r <= !epoch_r;
+    end
+  end
+
+  // Keep the fence only while the same flush waits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_fence_r <= 1'b0;
+    end else begin
+      flush_fence_r <= i_flush_valid && (flush_fence_r || flush_fence) && !o_flush_ready;
+    end
+  end
+
+  // Follow the execute stage, which takes a replay or a lookup hit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ex_epoch_r <= 1'b0;
+    end else if (rp_go) begin
+      ex_epoch_r <= rp_epoch_r;
+    end else if (lk_do_hit) begin
+      ex_epoch_r <= lk_epoch;
+    end
+  end
+
+  // Count each epoch's requests from the queue to the answer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        held_r[e] <= held_r[e] + HELD_W'(inq_push && (epoch_r == 1'(e)))
+            - HELD_W'(ex_go && (ex_epoch_r == 1'(e)));
+      end
+    end
+  end
+
   // Installer and flush write-back own the data RAM once the pipeline drains
   // A line is dirty when any of its tags is
   logic [SETS-1:0][WAYS-1:0] line_dirty;
@@ -634,8 +714,8 @@ module ume_mac_cache
       .i_touch_way     (ex_way),
       .i_wb_alloc_ready(wb_alloc_ready),
       .i_wb_empty      (wb_empty),
-      .i_flush_valid   (i_flush_valid),
-      .o_flush_ready   (o_flush_ready),
+      .i_flush_valid   (inst_flush_valid),
+      .o_flush_ready   (inst_flush_ready),
       .o_flush_done    (o_flush_done),
       .o_busy          (inst_busy),
       .o_skip          (inst_skip),
@@ -661,12 +741,12 @@ module ume_mac_cache
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_live          (live),
-      .i_inv_valid     (i_inv_valid),
-      .o_inv_ready     (o_inv_ready),
+      .i_inv_valid     (i_inv_valid && !old_held),
+      .o_inv_ready     (inv_sweep_ready),
       .i_inv_first_page(i_inv_first_page),
       .i_inv_pages     (i_inv_pages),
       .o_inv_done      (o_inv_done),
-      .i_stall         (inst_busy),
+      .i_stall         (inst_busy || old_held),
       .i_wb_empty      (wb_empty),
       .o_step          (inv_step),
       .o_set           (inv_set),
@@ -744,14 +824,14 @@ module ume_mac_cache
   ume_meta_waitlist #(
       .LISTS  (MSHRS),
       .ENTRIES(WAITERS),
-      .WIDTH  ($bits(entry_t))
+      .WIDTH  ($bits(waiter_t))
   ) u_wait (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .o_free_any (wait_free_any),
       .i_push     (lk_do_merge || lk_do_miss),
       .i_push_list(lk_do_merge ? lk_mshr_idx : mshr_free_idx),
-      .i_push_data(lk_entry),
+      .i_push_data({lk_epoch, lk_entry}),
       .i_link_sel (lk_mshr_vec),
       .i_peek_list(rp_pick),
       .o_peek_data(rp_head),
@@ -827,6 +907,34 @@ module ume_mac_cache
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_fatal && wb_err_valid |=> fill_err_pending_r)
   else $error("mac_cache: fill error report lost");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ex_go |-> held_r[ex_epoch_r] != '0)
+  else $error("mac_cache: request answered in an epoch that holds none");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (held_r[0] <= HELD_W'(HELD_MAX)) && (held_r[1] <= HELD_W'(HELD_MAX)))
+  else $error("mac_cache: more requests held than the queue, waiters and execute stage take");
+
+  // Mark a drop whose sweep has started, for the checks below
+  logic inv_swept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_inv_done) begin
+      inv_swept_r <= 1'b0;
+    end else if (inv_step) begin
+      inv_swept_r <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_swept_r && ex_go && ex_write |-> !in_range(
+      page_idx_t'(ex_entry.req.line >> LINE_IN_PAGE_W), inv_first, inv_end
+  ))
+  else $error("mac_cache: tag written into the drop range behind the sweep");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_swept_r && inst_write |-> !in_range(
+      page_idx_t'(mshr_mline[inst_mshr] >> PAGE_SHIFT), inv_first, inv_end
+  ))
+  else $error("mac_cache: line of the drop range installed behind the sweep");
 
 
 endmodule

@@ -26,7 +26,11 @@ DR-38 to DR-42 come from a review of compressed counters, in which two pages
 share one counter line, made before that change was designed. It worked
 ordinary traffic, limits, errors, mode changes and the budgets through the new
 format, and each fix below is now a rule of the specification's counter line,
-counter update and initialization sections.
+counter update and initialization sections. Rows DR-43 to DR-45 come from a review of
+two-channel interleaving, made before it was designed, which worked sequential
+streams at every granule through a small cycle count, and cases of the
+setting written at the wrong time and of reset. Row DR-46 comes from a
+top-level test of initialization with two channels.
 
 The last column names the tests and runs that cover each row and their result
 on the committed design. Test results are those of the last ``make test``, in
@@ -645,6 +649,68 @@ of the protocol model runs of ``make model`` on the final models.
          zero from each source alone, and mixed pairs from both sources.
        * Proof ``hwm/rise`` passes, with its assertion that the mark equals
          the highest of the held mark and every major raised to it.
+   * - DR-43
+     - Large granules miss the throughput target. At 4 KiB a sequential
+       stream's 32 read entries all lie on one channel while its oldest line
+       is in the first half of a block, and one channel of 5 beats in 8
+       cycles carries 0.31 lines per cycle against 0.475. A count gives about
+       74% at 4 KiB and 2 KiB, 80 to 85% at 1 KiB, 88 to 95% at 512 B and
+       95 to 100% at 256 B.
+     - major
+     - Granules of 128 B, 256 B and 512 B only, tested against channels of 3
+       beats in 4 cycles. The specification counts 16 entries and at most 67
+       cycles of entry life per channel, and the tracker takes a read beat
+       from each channel in one cycle when they go to different banks of its
+       read line buffer.
+     - * ``top_tc_throughput_128`` and ``top_tc_throughput_256`` pass with
+         1.000 and 0.969 beats per cycle against 0.950.
+       * ``top_tc_throughput_512`` fails with 0.949 and is a known issue.
+       * ``top_tc_throughput_one`` prints 0.750 for one such channel alone.
+   * - DR-44
+     - A register setting that locks at the first upstream request is
+       written too late or too early. The first initialization writes both
+       channels before any upstream request, so a later write of the register
+       still takes effect and a command hangs or the engine locks on valid
+       data. A passthrough request before the firmware's write fixes a
+       two-channel system at one channel.
+     - critical
+     - The setting comes from straps captured while the cold reset is
+       asserted, held until the next one and through a warm reset, and shown
+       read-only in ``CHANNELS``. Each DRAM model of the testbench checks
+       every address it receives against its channel.
+     - * ``top_tc_warm_reset`` and ``top_tc_cold_reset`` pass. The straps
+         change in mid-traffic, a warm reset keeps ``CHANNELS`` and a cold
+         reset takes the new straps.
+       * ``top_tc_start_x_one`` and ``top_tc_start_x_two`` pass, with the
+         reserved granule code read as 256 B.
+       * Every two-channel test, including ``top_random_2ch_g128``,
+         ``top_random_2ch_g256`` and ``top_random_2ch_g512``, runs both
+         models' address checks and passes.
+   * - DR-45
+     - The second port's logic misses its synchronous reset. Its clock gate
+       is low in one-channel mode from the first reset edge, so its valids,
+       credits and ID table keep power-up values.
+     - critical
+     - Every clock gate of the block is open while either reset is asserted,
+       including the stage gates of the AES lanes, which were not before.
+       The start from X runs in both modes.
+     - * ``top_tc_start_x_one`` and ``top_tc_start_x_two`` pass, and the
+         testbench checks in every top-level test that each gate enable is
+         high in reset, port 1 of a one-channel run included.
+       * ``top_tc_idle_gating`` and ``top_tc_idle_gating_one`` pass.
+       * ``make gate-sim`` runs the reset from X in both modes (results in
+         the README).
+   * - DR-46
+     - An initialization keeps the region's old dirty MAC tags. Writes of
+       key 5 leave dirty MAC lines of pages 5 to 12 in the MAC cache, and a
+       command over those pages ends with ``DONE``. The first read of a
+       region line then fails its tag check and locks the engine, or the
+       flush writes the old tags over the command's MAC lines.
+     - critical
+     - Found by ``top_tc_init_region`` in two-channel mode. It also fails in
+       one-channel mode and on release 1.1. See the fix in the MAC cache's
+       drop of the region.
+     - * ``top_tc_init_region`` (see the test plan for its result).
    * - FV-01
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.

@@ -296,10 +296,8 @@ In one-channel mode port 1 never raises ``o_m1_awvalid``, ``o_m1_wvalid`` or
      - in, out
      - 1
      - Read data. ``o_mC_rready`` is high outside reset, except in a cycle in
-       which the other port's valid beat goes to the same unit, the two beats
-       cannot both be taken and the turn is the other port's (see
-       `Response merge`_). It then depends on ``i_mC_rvalid``, ``i_mC_rid``
-       and ``i_mC_rlast`` of both ports in that cycle.
+       which the response merge holds a beat that this port delivered earlier
+       (see `Response merge`_). It comes from registers only.
    * - ``i_mC_rid``, ``i_mC_rdata``, ``i_mC_rresp``, ``i_mC_rlast``
      - in
      - 8, 256, 2, 1
@@ -1112,10 +1110,10 @@ have an answer for the same unit in the same cycle, one channel holds its
 answer for that cycle, and on every such collision for that unit the channels
 take turns. Which channel goes first after reset is free.
 
-* Two R beats for one unit are sorted out on the ports, before their
-  handshake. ``o_mC_rready`` of the port whose turn it is not is low in that
-  cycle, and its beat waits on the port. A beat that the engine has taken
-  always reaches its unit in the next cycle.
+* A held R beat stays in its arbiter's R input register, and ``o_mC_rready``
+  of its port is low in that cycle, so the next beat of that port waits on
+  the port. The held beat goes out in the next cycle, because the turn is
+  then its channel's.
 * A write response (or the answer to a write dropped under the lock) waits in
   its arbiter while the other channel's R beat goes to the same unit, and two
   write responses take turns. ``o_mC_bready`` stays high.
@@ -2716,9 +2714,10 @@ and the first R beat are:
 
 The path holds seven registers against a limit of ten. Every skid buffer on it
 (arbiter response routing, GHASH request and response, R output) passes data
-straight through when empty. The response merge adds no register. A beat that
-loses a collision waits on its port with ``o_mC_rready`` low, and the path
-counts from the cycle in which the beat is taken.
+straight through when empty. The response merge adds no register. A beat
+that the merge holds for one cycle, which happens only when both channels
+answer the same unit and the tracker cannot take both beats, takes one cycle
+more on this path.
 
 Two-channel read budget
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2791,7 +2790,7 @@ the cycle in which the tracker allocates the entry.
 Neither the choice of arbiter nor the merge adds a register, and the tracker's
 pick and request register per channel take the cycles of its single pick, so
 the line's last R beat leaves in cycle 59 as with one channel. The rate limit
-and one beat refused by the merge add a cycle each, which gives 61 cycles against the budget
+and one beat held by the merge add a cycle each, which gives 61 cycles against the budget
 of 67. The remaining six cycles cover waits for ``i_mC_arready``, for older
 lines of the same ID and for the upstream R port. The entry itself is free
 again from cycle 58, once the front end has taken the line. At 128 B and 512 B the channels take turns in runs of two and eight

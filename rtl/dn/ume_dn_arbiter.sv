@@ -24,11 +24,6 @@ module ume_dn_arbiter
     output dn_rsp_t [SOURCES-1:0] o_rsp,
     input  logic    [SOURCES-1:0] i_rsp_hold,
 
-    // Owner of the R beat on the port, and a refusal of that beat
-    output logic [SOURCES-1:0] o_r_owner,
-    output logic [  JOB_W-1:0] o_r_tag,
-    input  logic               i_r_refuse,
-
     // AXI4 master write address
     output logic              o_m_awvalid,
     input  logic              i_m_awready,
@@ -556,12 +551,13 @@ module ume_dn_arbiter
   assign w_pop = w_valid && i_m_wready && w_beat_r;
 
   // Capture R and B, ready outside reset
-  // The response merge refuses a beat on the port when the other channel's
-  // beat goes to the same master, so a beat once taken is never held.
-  assign o_m_rready = i_rst_n && !i_r_refuse;
+  // A beat held by the response merge stays in the capture register, so
+  // RREADY drops for that cycle and the next beat waits on the port. RREADY
+  // comes from registers only, never from the port's own inputs.
+  logic r_hold;
+
+  assign o_m_rready = i_rst_n && !r_hold;
   assign o_m_bready = i_rst_n;
-  assign o_r_owner = i_m_rvalid ? SOURCES'(1) << rd_src_r[RD_ID_W'(i_m_rid)] : '0;
-  assign o_r_tag = rd_tag_r[RD_ID_W'(i_m_rid)];
 
   logic r_valid_r;
   logic [RD_ID_W-1:0] r_id_r;
@@ -579,8 +575,10 @@ module ume_dn_arbiter
       r_hit_r   <= '0;
       b_valid_r <= 1'b0;
     end else begin
-      r_valid_r <= i_m_rvalid && o_m_rready;
-      r_hit_r   <= o_m_rready ? o_r_owner : '0;
+      if (!r_hold) begin
+        r_valid_r <= i_m_rvalid;
+        r_hit_r   <= i_m_rvalid ? SOURCES'(1) << rd_src_r[RD_ID_W'(i_m_rid)] : '0;
+      end
       b_valid_r <= i_m_bvalid;
     end
   end
@@ -603,13 +601,14 @@ module ume_dn_arbiter
   logic r_error;
 
   assign r_error = (r_resp_r != RESP_OKAY);
-  assign rd_release = r_valid_r && r_last_r;
+  assign r_hold = |(r_hit_r & i_rsp_hold);
+  assign rd_release = r_valid_r && r_last_r && !r_hold;
   assign rd_release_id = r_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_err_r <= '0;
-    end else if (r_valid_r) begin
+    end else if (r_valid_r && !r_hold) begin
       rd_err_r[r_id_r] <= r_error && !r_last_r;
     end
   end
@@ -848,8 +847,16 @@ module ume_dn_arbiter
   a_b_owner_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_m_bvalid |-> !(wr_owner_load_r && (WR_ID_W'(i_m_bid) == wr_owner_id_r)));
-  a_r_never_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (r_hit_r & i_rsp_hold) == '0);
+  a_r_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_hold |=> r_valid_r && $stable(
+      r_hit_r
+  ) && $stable(
+      r_tag_r
+  ) && $stable(
+      r_data_r
+  ) && $stable(
+      r_last_r
+  ));
   a_r_hit_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       r_hit_r

@@ -139,9 +139,6 @@ module ume_dn_channels
   logic    [CHANNELS-1:0][SOURCES-1:0] arb_rsp_valid;
   dn_rsp_t [CHANNELS-1:0][SOURCES-1:0] arb_rsp;
   logic    [CHANNELS-1:0][SOURCES-1:0] arb_rsp_hold;
-  logic    [CHANNELS-1:0][SOURCES-1:0] arb_r_owner;
-  logic    [CHANNELS-1:0][  JOB_W-1:0] arb_r_tag;
-  logic    [CHANNELS-1:0]              arb_r_refuse;
   logic    [CHANNELS-1:0]              arb_busy;
   logic    [CHANNELS-1:0]              arb_stat_meta_rd;
   logic    [CHANNELS-1:0]              arb_stat_meta_wr;
@@ -202,9 +199,6 @@ module ume_dn_channels
         .o_rsp_valid     (arb_rsp_valid[c]),
         .o_rsp           (arb_rsp[c]),
         .i_rsp_hold      (arb_rsp_hold[c]),
-        .o_r_owner       (arb_r_owner[c]),
-        .o_r_tag         (arb_r_tag[c]),
-        .i_r_refuse      (arb_r_refuse[c]),
         .o_m_awvalid     (o_m_awvalid[c]),
         .i_m_awready     (i_m_awready[c]),
         .o_m_awid        (o_m_awid[c]),
@@ -247,59 +241,53 @@ module ume_dn_channels
     );
   end
 
-  // Refuse one of two R beats for one master on the ports
-  // Both beats are still before their handshake, so the refused one waits on
-  // its port and a beat taken is answered in the next cycle. The two channels
-  // take turns per master.
-  // The tracker takes two beats in one cycle when both are for read entries
-  // and go to different banks of its read line buffer.
-  logic [SOURCES-1:0] r_collide;
-  logic [SOURCES-1:0] r_turn_r;
-  logic trk_pair;
-
-  assign trk_pair = !arb_r_tag[0][TRK_TAG_W-1] && !arb_r_tag[1][TRK_TAG_W-1] &&
-      (i_m_rlast[0] != i_m_rlast[1]);
-  assign r_collide = arb_r_owner[0] & arb_r_owner[1] & ~(SOURCES'(trk_pair) << TRK_SOURCE);
-  assign arb_r_refuse[0] = |(r_collide & r_turn_r);
-  assign arb_r_refuse[1] = |(r_collide & ~r_turn_r);
-
   // Merge the answers
-  // A taken R beat always goes out. A write response or a lock-drop answer
-  // waits in its arbiter for an R beat of the other channel, and two of them
-  // take turns.
+  // A beat taken from a port waits in its arbiter's capture register, with
+  // RREADY low, while the other channel's beat goes to the same master. The
+  // tracker takes both beats in one cycle when they are for read entries and
+  // for different banks of its read line buffer. A write response or a
+  // lock-drop answer waits for an R beat of the other channel, and two of
+  // them, like two R beats, take turns per master.
   logic [SOURCES-1:0] read_offer0;
   logic [SOURCES-1:0] read_offer1;
+  logic [SOURCES-1:0] pair;
+  logic [SOURCES-1:0] read_collide;
   logic [SOURCES-1:0] write_collide;
+  logic [SOURCES-1:0] read_turn_r;
   logic [SOURCES-1:0] write_turn_r;
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       read_offer0[s] = arb_rsp_valid[0][s] && !arb_rsp[0][s].write;
       read_offer1[s] = arb_rsp_valid[1][s] && !arb_rsp[1][s].write;
+      pair[s] = (s == TRK_SOURCE) && read_offer0[s] && read_offer1[s] &&
+          !arb_rsp[0][s].tag[TRK_TAG_W-1] && !arb_rsp[1][s].tag[TRK_TAG_W-1] &&
+          (arb_rsp[0][s].beat != arb_rsp[1][s].beat);
+      read_collide[s] = read_offer0[s] && read_offer1[s] && !pair[s];
       write_collide[s] = arb_rsp_valid[0][s] && arb_rsp_valid[1][s] && !read_offer0[s] &&
           !read_offer1[s];
-      arb_rsp_hold[0][s] = arb_rsp_valid[0][s] && !read_offer0[s] &&
-          (read_offer1[s] || (write_collide[s] && write_turn_r[s]));
-      arb_rsp_hold[1][s] = arb_rsp_valid[1][s] && !read_offer1[s] &&
-          (read_offer0[s] || (write_collide[s] && !write_turn_r[s]));
+      arb_rsp_hold[0][s] = read_offer0[s] ? (read_collide[s] && read_turn_r[s]) :
+          (arb_rsp_valid[0][s] && (read_offer1[s] || (write_collide[s] && write_turn_r[s])));
+      arb_rsp_hold[1][s] = read_offer1[s] ? (read_collide[s] && !read_turn_r[s]) :
+          (arb_rsp_valid[1][s] && (read_offer0[s] || (write_collide[s] && !write_turn_r[s])));
       o_rsp_valid[s] = arb_rsp_valid[0][s] || arb_rsp_valid[1][s];
       o_rsp[s] = (arb_rsp_valid[0][s] && !arb_rsp_hold[0][s]) ? arb_rsp[0][s] : arb_rsp[1][s];
     end
   end
 
-  // Channel 1's beat of a pair goes to the tracker's second read port
-  assign o_trk_rd_valid = read_offer0[TRK_SOURCE] && read_offer1[TRK_SOURCE];
-  assign o_trk_rd = arb_rsp[1][TRK_SOURCE];
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      r_turn_r <= '0;
+      read_turn_r  <= '0;
       write_turn_r <= '0;
     end else begin
-      r_turn_r <= r_turn_r ^ r_collide;
+      read_turn_r  <= read_turn_r ^ read_collide;
       write_turn_r <= write_turn_r ^ write_collide;
     end
   end
+
+  // Channel 1's beat of a pair goes to the tracker's second read port
+  assign o_trk_rd_valid = pair[TRK_SOURCE];
+  assign o_trk_rd = arb_rsp[1][TRK_SOURCE];
 
   // Sum the events of both channels
   assign o_stat_meta_rd   = 2'(arb_stat_meta_rd[0]) + 2'(arb_stat_meta_rd[1]);
@@ -325,9 +313,6 @@ module ume_dn_channels
       !i_chan.two |-> !o_m_arvalid[1] && !o_m_awvalid[1] && !o_m_wvalid[1] && !o_ch1_clk_en);
 
   // At most one R beat a master, and one answer held on every collision
-  a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (read_offer0 & read_offer1 & ~(SOURCES'(1) << TRK_SOURCE)) == '0);
   a_tracker_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_trk_rd_valid |-> !arb_rsp[0][TRK_SOURCE].tag[TRK_TAG_W-1] &&
@@ -340,8 +325,6 @@ module ume_dn_channels
   a_hold_only_on_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((arb_rsp_hold[0] | arb_rsp_hold[1]) & ~(arb_rsp_valid[0] & arb_rsp_valid[1])) == '0);
-  a_one_refusal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(arb_r_refuse[0] && arb_r_refuse[1]));
   a_ready_one_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((arb_req_ready[0] & arb_req_ready[1] & ~(SOURCES'(1) << TRK_SOURCE)) == '0));

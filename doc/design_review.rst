@@ -707,10 +707,17 @@ of the protocol model runs of ``make model`` on the final models.
        region line then fails its tag check and locks the engine, or the
        flush writes the old tags over the command's MAC lines.
      - critical
-     - Found by ``top_tc_init_region`` in two-channel mode. It also fails in
-       one-channel mode and on release 1.1. See the fix in the MAC cache's
-       drop of the region.
-     - * ``top_tc_init_region`` (see the test plan for its result).
+     - Found by ``top_tc_init_region`` in two-channel mode, and the cause
+       fails in one-channel mode and on release 1.1 too. A write is answered
+       once the MAC cache has taken its tag, so the region's drain passed
+       while tags were still in the cache's queue and waiter lists. Each
+       request now carries the epoch it was taken in, and the drop and the
+       flush wait until the earlier epoch has left. The specification states
+       the rule among its internal ordering rules.
+     - * ``top_tc_init_region`` passes with seeds 1 and 2, after failing
+         with both.
+       * The MAC cache's new assertions that no tag is written or installed
+         in the drop range once its sweep has started run in every test.
    * - FV-01
      - A tracker entry is completed twice, or a read allocated after a write
        to its line returns the line's older data.

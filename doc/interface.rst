@@ -2117,6 +2117,11 @@ outcomes.
 #. The walker keeps one walk slot for update walks, and each downstream
    arbiter keeps ``META_CREDITS`` read IDs of its port for metadata, so an
    eviction can always finish.
+#. A write is answered once the MAC cache has taken its tag, and the cache
+   applies the tag later. A drop or a flush of the MAC cache therefore first
+   waits until every request that the cache took before it has been applied,
+   so that no tag taken earlier lands behind the sweep, where a drop would
+   leave it dirty and a flush would leave it unwritten.
 
 Metadata caches
 ~~~~~~~~~~~~~~~

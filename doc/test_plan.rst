@@ -1201,7 +1201,8 @@ nothing.
        AR and at most 3 beats in any 4 cycles. At least 0.95 beats per cycle,
        no metadata traffic, half of the lines on each port, and the channel
        statistics exact.
-     - fails, 0.997, 0.941 and 0.895, assertion
+     - 128 B and 256 B pass with 1.000 and 0.969, 512 B fails with 0.949
+       (known issue)
    * - ``top_tc_throughput_one``
      - The same stream with one such memory model in one-channel mode. The
        figure is printed and not checked, because one model carries at most
@@ -1222,7 +1223,7 @@ nothing.
        both channels, on channel 0 only and on channel 1 only before each
        idle check, and in one-channel mode. The channel 1 gate must be low
        after 16 idle cycles, and in one-channel mode low outside reset.
-     - two channels fails, assertion, one channel passes
+     - both pass
    * - ``top_tc_slow_channel``
      - Channel 1 answers 800 cycles after AR and B 400 cycles after the data,
        with 60% gaps on its readies and valids, while channel 0 answers after
@@ -1230,7 +1231,7 @@ nothing.
        answer to an ID waiting on channel 1, also with twelve lines waiting
        there. IDs whose reads, writes and eight-line bursts alternate between
        the channels keep their order. Seeds 1 and 2.
-     - fails, assertion
+     - passes
    * - ``top_tc_collide``
      - Both channels answer reads and writes 40 cycles after the request, at
        128 B, so that answers for the tracker meet: single-line reads in
@@ -1238,7 +1239,7 @@ nothing.
        write of the other in turn, and a random mix of one ID with gaps on the
        master's valids. Every response is checked, the channel statistics are
        exact and every line reads back. Seeds 1 and 2.
-     - fails, assertion
+     - passes
    * - ``top_tc_dn_error``
      - Errors on channel 1 only, with traffic of channel 0 beside them:
        passthrough and protected read errors returned upstream, a passthrough
@@ -1249,7 +1250,7 @@ nothing.
        write that fails every attempt locks the engine with ``DN_FATAL`` and
        its address, and after a cold reset so does a counter line
        write-back of a flush. ``DN_ERRORS`` counts every failed attempt.
-     - fails, assertion
+     - passes
    * - ``top_tc_dn_update_fetch``
      - A dirty counter line evicted while its level-1 node, on channel 1, is
        not cached, so that its update walk fetches the node. The fetch fails
@@ -1272,12 +1273,12 @@ nothing.
        ``CHANNELS`` keeps the captured setting and traffic uses both ports
        again, then a cold reset takes the new straps and port 1 stays idle.
        Seeds 1 and 2.
-     - seed 1 fails, assertion, seed 2 passes
+     - passes
    * - ``top_tc_cold_reset``
      - The same with a cold reset, which takes two channels at 512 B in place
        of 128 B, and bring-up and traffic on both ports under the new setting.
        Seeds 1 and 2.
-     - seed 1 fails, assertion, seed 2 passes
+     - passes
    * - ``top_tc_start_x_one``, ``top_tc_start_x_two``
      - Each starts from unknown state in one mode (every flop of the RTL is
        unknown until the first reset, and the port checks fail on any unknown
@@ -1287,13 +1288,13 @@ nothing.
        statistics, a write that clears them, and protected traffic. Then the
        straps of the other mode, a cold reset and the same again. The
        one-channel test ends with the reserved granule code, taken as 256 B.
-     - fails, assertion
+     - passes
    * - ``top_tc_quiesce_flush``
      - A quiesce with reads and writes in flight while counter lines, MAC
        lines and nodes on both channels are dirty. Each port carries at least
        the write-backs of its dirty lines, the metadata image is whole, and
        after the exit every line is fetched and verified again.
-     - fails, assertion
+     - passes
    * - ``top_tc_init_region``
      - An initialization of pages 5 to 12 for another key ID, with edge pages 5
        and 12 whose counter lines lie on channel 1, while the region holds
@@ -1305,7 +1306,7 @@ nothing.
      - A minor overflow of a page whose lines lie on both channels at 512 B,
        with reads of every line in flight. Each port carries the reads and
        writes of its lines, and the page is stored under the new major.
-     - fails, assertion
+     - passes
    * - ``top_tc_tamper``
      - A flipped ciphertext bit of a line on channel 1 whose counter line and
        MAC line lie on channel 0, a flipped tag bit in a MAC line on
@@ -1345,24 +1346,23 @@ nothing.
        mode, with every read on port 0.
      - passes, node read 8 times during the hold
 
-The results come from one run of ``make test`` with
-``TEST_FILTER='top_tc_*'`` on two jobs, on commit de670b0 with these tests
-added. A result marked assertion means that the test passed every check of its
-own but the run failed, because the concurrent assertion
-``a_ready_one_channel`` of the channel stage fired in two-channel mode. It
-fires in most two-channel runs, also in ``top_two_channel_smoke`` and
-``top_random_2ch_g256``, and never in one-channel mode. The throughput
-figures are 0.997 beats per cycle at 128 B, 0.941 at 256 B and 0.895 at
-512 B, so the target is missed at 256 B and 512 B, and one channel of the same
-memory gives 0.750. In ``top_tc_meta_traffic_read`` and
-``top_tc_meta_traffic_write`` each channel carried 50.0% of the lines, and
-the worst read latency was 10 cycles. ``top_tc_init_region`` fails on both
-seeds. With seed 1 a region line written before the command fails its tag
-check after the command, which locks the engine, and with seed 2 a flush after
-the command writes back the tags that four region lines had before it. Its
-scenario fails the same way in one-channel mode, and a shorter form of it
-fails on the release 1.1 design, so the command does not drop the region's
-dirty MAC tags as the specification requires.
+The results come from the ``make test`` of commit 254c621 (``TEST_FILTER``
+of ``top_tc_*``, ``top_ch_*`` and ``top_random_2ch*``). An earlier run, on
+commit de670b0, failed most two-channel tests on an assertion of the channel
+stage that counted the tracker's two ports as one master, and
+``top_tc_init_region`` on both seeds. The assertion was wrong and was fixed.
+``top_tc_init_region`` found a fault of the MAC cache that release 1.1 has
+too: a write is answered once the cache has taken its tag, so the region's
+drop could pass a set before a tag taken earlier reached it, and the line
+stayed dirty under its old tag. With seed 1 a region line then failed its tag
+check after the command and locked the engine, and with seed 2 the flush
+wrote the old tags of four region lines back. The MAC cache now holds its
+drop and flush until the requests taken before them have left, and the test
+passes with both seeds. The throughput figures were 0.997, 0.941 and 0.895
+beats per cycle on that commit, before the tracker took a read beat from each
+channel in one cycle, and one channel of the same memory gives 0.750. In
+``top_tc_meta_traffic_read`` and ``top_tc_meta_traffic_write`` each channel
+carried 50.0% of the lines, and the worst read latency was 10 cycles.
 
 The three ``top_ch_evict_parent_busy`` tests turn the deadlocks that the
 message model found with a reserve counted over both channels or with none

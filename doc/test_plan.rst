@@ -1394,8 +1394,8 @@ these tests: ``cp_chan_granule`` by the throughput tests, one granule each,
 ``cp_chan_held_request`` on port 1 by ``top_tc_slow_channel`` and on both
 ports by the tests that run with random ready gaps on both models, and
 ``cp_chan_dn_error`` on port 1 by ``top_tc_dn_error`` and on port 0 by the
-error tests of one channel. ``make coverage`` has not been run with these
-tests, so the hits are not confirmed yet.
+error tests of one channel. The ``make coverage`` of the ``.ci/run`` of
+commit 1568ae1 hit every bin of them.
 
 Measured targets
 ~~~~~~~~~~~~~~~~
@@ -2182,20 +2182,20 @@ one retry.
    * - ``cp_chan_held_answer``
      - A port's R beat waits with RREADY low while the other port's beat is
        taken, for each port.
-     - not run yet
+     - hit
    * - ``cp_chan_pair``
      - The tracker takes one read beat from each channel in one cycle.
-     - not run yet
+     - hit
    * - ``cp_chan_held_request``
      - An AR or AW waits on one port while the other port moves, for each
        port.
-     - not run yet
+     - hit
    * - ``cp_chan_granule``
      - Two-channel mode is captured at 128 B, 256 B and 512 B.
-     - not run yet
+     - hit
    * - ``cp_chan_dn_error``
      - A downstream error is answered on each port.
-     - not run yet
+     - hit
 
 The missed cover points are listed in ``dv/cov/known_issues.txt`` with their
 reasons, so ``make coverage`` reports them without failing. An update that
@@ -2211,17 +2211,13 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone of commit c191dde (release 1.1's RTL and tests) on 8 cores
-shared with the other CI targets. It took 1,207 s and passed all 304 runs,
-and every cover point outside ``dv/cov/known_issues.txt`` was hit. The two
-refetch-race scenarios were its longest runs, at 846 s and 849 s. The
-``.ci/run`` of commit f68a61c before it had failed this target on three runs
-(``front_end`` on seed 3, whose testbench offered its region read before its
-write had been accepted, and the two refetch-race scenarios, which ran past
-the 900 s limit of one run). The testbench was fixed, and CI now gives a
-coverage run 2,400 s. The unit ``top`` holds
-``ume_top`` and ``rtl/top``.
-The per-module figures are in the output of ``make coverage``.
+a clean clone of commit 1568ae1 (the RTL of commit 254c621 with two-channel
+interleaving) on 8 cores shared with the other CI targets and with other
+runs. It took 1,577 s and passed all 348 runs apart from
+``top_tc_throughput_512`` (a known issue), with 98.6% of the lines (5,876 of
+5,960) and 99.1% of the branches (2,182 of 2,202), and every cover point
+outside ``dv/cov/known_issues.txt`` was hit, the five of the channels
+included. The table gives that run's figures by unit.
 
 .. list-table::
    :header-rows: 1
@@ -2234,11 +2230,11 @@ The per-module figures are in the output of ``make coverage``.
      - 291 of 291, 100%
      - 142 of 142, 100%
    * - dn
-     - 262 of 262, 100%
-     - 120 of 120, 100%
+     - 338 of 338, 100%
+     - 144 of 144, 100%
    * - front
-     - 1159 of 1167, 99.3%
-     - 432 of 434, 99.5%
+     - 1200 of 1208, 99.3%
+     - 446 of 448, 99.6%
    * - init
      - 741 of 742, 99.9%
      - 330 of 332, 99.4%
@@ -2246,23 +2242,23 @@ The per-module figures are in the output of ``make coverage``.
      - 28 of 28, 100%
      - 16 of 16, 100%
    * - meta
-     - 1301 of 1315, 98.9%
-     - 465 of 470, 98.9%
+     - 1331 of 1345, 99.0%
+     - 475 of 480, 99.0%
    * - reenc
      - 339 of 340, 99.7%
      - 143 of 144, 99.3%
    * - regs
-     - 268 of 269, 99.6%
+     - 270 of 271, 99.6%
      - 89 of 92, 96.7%
    * - top
-     - 100 of 100, 100%
-     - 42 of 42, 100%
+     - 109 of 109, 100%
+     - 46 of 46, 100%
    * - tree
      - 1229 of 1288, 95.4%
      - 351 of 358, 98.0%
    * - Total
-     - 5718 of 5802, 98.6%
-     - 2130 of 2150, 99.1%
+     - 5876 of 5960, 98.6%
+     - 2182 of 2202, 99.1%
 
 Runs outside the tests
 ----------------------
@@ -2271,8 +2267,8 @@ Each unit is synthesized alone at the slow corner against the 2.60 ns clock
 with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
 of each. The AES lanes run two rounds per stage (DR-14). One lane alone meets
 the clock by 99.0 ps and the pool by 29.5 ps. ``make synth`` of the whole
-design meets it by 57.9 ps on release 1.1's RTL, with the AES pool as its
-worst pair of units. Each unit is laid out alone by ``make pnr
+design meets it by 57.9 ps on release 1.1's RTL and by 7.7 ps on the RTL of
+commit 254c621, with the AES pool as its worst pair of units both times. Each unit is laid out alone by ``make pnr
 PNR_TOP=<unit>``, and the whole design by ``make pnr``, with no negative slack
 at either corner, and every routed netlist, the whole design's included, is
 proved equal to its RTL. The synthesized netlist passes ``make gate-sim``. The

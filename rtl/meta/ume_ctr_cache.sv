@@ -134,6 +134,7 @@ module ume_ctr_cache
 
   // Shared pipeline state, declared ahead of use
   logic inst_busy;
+  logic inst_active;
   logic inst_skip;
   logic inst_read;
   logic inst_capture;
@@ -739,6 +740,7 @@ module ume_ctr_cache
       .o_flush_ready   (o_flush_ready),
       .o_flush_done    (o_flush_done),
       .o_busy          (inst_busy),
+      .o_active        (inst_active),
       .o_skip          (inst_skip),
       .o_read          (inst_read),
       .o_capture       (inst_capture),
@@ -767,7 +769,7 @@ module ume_ctr_cache
       .i_inv_first_page(i_inv_first_page),
       .i_inv_pages     (i_inv_pages),
       .o_inv_done      (o_inv_done),
-      .i_stall         (inst_busy),
+      .i_stall         (inst_active),
       .i_wb_empty      (wb_empty),
       .o_step          (inv_step),
       .o_set           (inv_set),

@@ -184,6 +184,7 @@ module ume_mac_cache
 
   // Shared pipeline state
   logic inst_busy;
+  logic inst_active;
   logic inst_skip;
   logic inst_read;
   logic inst_capture;
@@ -718,6 +719,7 @@ module ume_mac_cache
       .o_flush_ready   (inst_flush_ready),
       .o_flush_done    (o_flush_done),
       .o_busy          (inst_busy),
+      .o_active        (inst_active),
       .o_skip          (inst_skip),
       .o_read          (inst_read),
       .o_capture       (inst_capture),
@@ -746,7 +748,7 @@ module ume_mac_cache
       .i_inv_first_page(i_inv_first_page),
       .i_inv_pages     (i_inv_pages),
       .o_inv_done      (o_inv_done),
-      .i_stall         (inst_busy || old_held),
+      .i_stall         (inst_active || old_held),
       .i_wb_empty      (wb_empty),
       .o_step          (inv_step),
       .o_set           (inv_set),

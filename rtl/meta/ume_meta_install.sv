@@ -58,6 +58,7 @@ module ume_meta_install
 
     // Installer state
     output logic                    o_busy,
+    output logic                    o_active,
     output logic                    o_skip,
     output logic                    o_read,
     output logic                    o_capture,
@@ -338,6 +339,11 @@ module ume_meta_install
   );
 
   assign o_busy = (inst_state_r != I_IDLE) && (inst_state_r != I_PICK) && (inst_state_r != I_CHECK);
+
+  // A drop sweep must not step while a victim is being chosen, because the
+  // choice is taken from the valid and dirty bits it is about to clear
+  assign o_active = (inst_state_r != I_IDLE);
+
   assign o_skip = (inst_state_r == I_DECIDE) && !inst_evict_only_r && !pick_ok;
   assign o_read = (inst_state_r == I_READ);
   assign o_capture = (inst_state_r == I_CAPTURE);

@@ -34,6 +34,9 @@ module tb_dn_arbiter;
   dn_req_t [SOURCES-1:0] req;
   logic [SOURCES-1:0] rsp_valid;
   dn_rsp_t [SOURCES-1:0] rsp;
+  logic [SOURCES-1:0] rsp_hold = '0;
+  logic busy;
+  logic stat_rd_line, stat_wr_line;
 
   logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
   logic arvalid, arready, rvalid, rready, rlast;
@@ -63,6 +66,7 @@ module tb_dn_arbiter;
       .i_req           (req),
       .o_rsp_valid     (rsp_valid),
       .o_rsp           (rsp),
+      .i_rsp_hold      (rsp_hold),
       .o_m_awvalid     (awvalid),
       .i_m_awready     (awready),
       .o_m_awid        (awid),
@@ -96,6 +100,9 @@ module tb_dn_arbiter;
       .i_m_rdata       (rdata),
       .i_m_rresp       (rresp),
       .i_m_rlast       (rlast),
+      .o_busy          (busy),
+      .o_stat_rd_line  (stat_rd_line),
+      .o_stat_wr_line  (stat_wr_line),
       .o_stat_meta_rd  (stat_meta_rd),
       .o_stat_meta_wr  (stat_meta_wr),
       .o_stat_dn_errors(stat_dn_errors)
@@ -130,6 +137,10 @@ module tb_dn_arbiter;
   task automatic fail(input string text);
     errors++;
     $error("%0d: %s", cycle, text);
+    if (errors > 100) begin
+      $display("TEST FAILED: stopped after %0d errors", errors);
+      $finish;
+    end
   endtask
 
   // Traffic settings, changed per phase
@@ -141,7 +152,19 @@ module tb_dn_arbiter;
   int unsigned ar_ready_pct = 70;
   int unsigned lat_min = 1;
   int unsigned lat_max = 40;
+  int unsigned hold_pct = 0;
   bit check_data = 1'b1;
+
+  // Answers held back, by kind
+  int unsigned r_held = 0;
+  int unsigned b_held = 0;
+  int unsigned drop_held = 0;
+
+  // Line counts at the port and in the statistics
+  int unsigned ar_count = 0;
+  int unsigned aw_count = 0;
+  int unsigned stat_rd_count = 0;
+  int unsigned stat_wr_count = 0;
 
   // Source state
   typedef struct {
@@ -161,6 +184,25 @@ module tb_dn_arbiter;
   dn_class_e grant_log[$];
   line_t exp_data[line_addr_t];
   logic [LINE_BYTES-1:0] exp_strb[line_addr_t];
+
+  // Order in which each source's beats and write responses left the port
+  typedef struct {
+    line_addr_t line;
+    bit beat;
+  } beat_t;
+
+  beat_t r_order[SOURCES][$];
+  line_addr_t b_order[SOURCES][$];
+
+  function automatic int source_of(input line_addr_t line);
+    return int'(line[LINE_ADDR_W-1-:3]);
+  endfunction
+
+  function automatic int outstanding();
+    int total = 0;
+    for (int s = 0; s < SOURCES; s++) total += pending[s].size();
+    return total;
+  endfunction
 
   function automatic dn_req_t make_request(input int s);
     dn_req_t request;
@@ -184,6 +226,9 @@ module tb_dn_arbiter;
     if (!rst_n) begin
       req_valid <= '0;
     end else begin
+      // Anything accepted and not yet answered keeps the arbiter busy
+      if (outstanding() != 0 && !busy) fail("busy low while requests are outstanding");
+
       for (int s = 0; s < SOURCES; s++) begin
         bit free;
         free = !req_valid[s];
@@ -223,8 +268,15 @@ module tb_dn_arbiter;
           end
         end
 
-        // Check responses
-        if (rsp_valid[s]) begin
+        // Count answers held back for a cycle
+        if (rsp_valid[s] && rsp_hold[s]) begin
+          if (!rsp[s].write) r_held++;
+          else if (pending[s].exists(rsp[s].tag) && pending[s][rsp[s].tag].dropped) drop_held++;
+          else b_held++;
+        end
+
+        // Check the answers that are let through
+        if (rsp_valid[s] && !rsp_hold[s]) begin
           if (!pending[s].exists(rsp[s].tag)) begin
             fail($sformatf("source %0d: response for unknown tag %0d", s, rsp[s].tag));
           end else begin
@@ -237,6 +289,11 @@ module tb_dn_arbiter;
                 fail($sformatf("source %0d: read data of line %h", s, entry.line));
               if (check_data && rsp[s].resp != axi_resp_e'(resp_for(entry.line, rsp[s].beat)))
                 fail($sformatf("source %0d: read response of line %h", s, entry.line));
+              if (r_order[s].size() == 0 || r_order[s][0].line != entry.line ||
+                  r_order[s][0].beat != rsp[s].beat)
+                fail($sformatf("source %0d: beat %0d of line %h out of port order", s,
+                               rsp[s].beat, entry.line));
+              if (r_order[s].size() != 0) void'(r_order[s].pop_front());
               entry.beats++;
               pending[s][rsp[s].tag] = entry;
               if (entry.beats == 2) begin
@@ -248,6 +305,12 @@ module tb_dn_arbiter;
               expected = entry.dropped ? RESP_SLVERR : axi_resp_e'(resp_for(entry.line, 1'b0));
               if ((entry.dropped || check_data) && rsp[s].resp != expected)
                 fail($sformatf("source %0d: write response of line %h", s, entry.line));
+              if (!entry.dropped) begin
+                if (b_order[s].size() == 0 || b_order[s][0] != entry.line)
+                  fail($sformatf("source %0d: write response of line %h out of port order", s,
+                                 entry.line));
+                if (b_order[s].size() != 0) void'(b_order[s].pop_front());
+              end
               pending[s].delete(rsp[s].tag);
               done_count[s]++;
             end
@@ -267,6 +330,7 @@ module tb_dn_arbiter;
 
   typedef struct {
     logic [M_ID_W-1:0] id;
+    line_addr_t line;
     logic [1:0] resp;
     longint due;
   } b_job_t;
@@ -282,6 +346,8 @@ module tb_dn_arbiter;
   bit wr_busy[int];
   int data_rd_open = 0;
   int data_rd_peak = 0;
+  line_addr_t r_line;
+  line_addr_t b_line;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -291,9 +357,26 @@ module tb_dn_arbiter;
       awready <= 1'b0;
       wready  <= 1'b0;
     end else begin
+      // Record each beat and write response as it leaves the port
+      if (rvalid && rready) begin
+        beat_t entry;
+        entry.line = r_line;
+        entry.beat = rlast;
+        r_order[source_of(r_line)].push_back(entry);
+        if (rlast) begin
+          rd_busy.delete(rid);
+          if (class_of(r_line) == DN_DATA_RD) data_rd_open--;
+        end
+      end
+      if (bvalid && bready) begin
+        b_order[source_of(b_line)].push_back(b_line);
+        wr_busy.delete(bid);
+      end
+
       // Address and data acceptance
       if (arvalid && arready) begin
         rd_job_t job;
+        ar_count++;
         if (rd_busy.exists(arid)) fail($sformatf("read ID %0d reused in flight", arid));
         rd_busy[arid] = 1'b1;
         if (arlen != 8'd1 || arsize != 3'd5 || arburst != 2'b01 || araddr[5:0] != 0)
@@ -310,6 +393,7 @@ module tb_dn_arbiter;
         end
       end
       if (awvalid && awready) begin
+        aw_count++;
         if (wr_busy.exists(awid)) fail($sformatf("write ID %0d reused in flight", awid));
         wr_busy[awid] = 1'b1;
         if (awlen != 8'd1 || awsize != 3'd5 || awburst != 2'b01 || awaddr[5:0] != 0)
@@ -348,15 +432,17 @@ module tb_dn_arbiter;
           void'(w_strbs.pop_front());
           void'(w_lasts.pop_front());
         end
+        job.line = line;
         job.resp = resp_for(line, 1'b0);
         job.due  = cycle + $urandom_range(lat_max, lat_min);
         b_jobs.push_back(job);
       end
 
-      // Read beats from any due job, so IDs finish out of order
-      rvalid <= 1'b0;
-      begin
+      // Read beats from any due job, so IDs finish out of order; a beat that
+      // is not taken stays on the port
+      if (!rvalid || rready) begin
         automatic int ready_jobs[$];
+        rvalid <= 1'b0;
         foreach (rd_jobs[i]) if (rd_jobs[i].due <= cycle) ready_jobs.push_back(i);
         if (ready_jobs.size() > 0 && $urandom_range(99) < 80) begin
           automatic int pick;
@@ -366,9 +452,8 @@ module tb_dn_arbiter;
           rdata <= read_beat(rd_jobs[pick].line, 1'(rd_jobs[pick].beat));
           rresp <= resp_for(rd_jobs[pick].line, 1'(rd_jobs[pick].beat));
           rlast <= (rd_jobs[pick].beat == 1);
+          r_line <= rd_jobs[pick].line;
           if (rd_jobs[pick].beat == 1) begin
-            rd_busy.delete(rd_jobs[pick].id);
-            if (class_of(rd_jobs[pick].line) == DN_DATA_RD) data_rd_open--;
             rd_jobs.delete(pick);
           end else begin
             rd_jobs[pick].beat = 1;
@@ -377,9 +462,9 @@ module tb_dn_arbiter;
       end
 
       // Write responses in any order
-      bvalid <= 1'b0;
-      begin
+      if (!bvalid || bready) begin
         automatic int ready_jobs[$];
+        bvalid <= 1'b0;
         foreach (b_jobs[i]) if (b_jobs[i].due <= cycle) ready_jobs.push_back(i);
         if (ready_jobs.size() > 0 && $urandom_range(99) < 80) begin
           automatic int pick;
@@ -387,7 +472,7 @@ module tb_dn_arbiter;
           bvalid <= 1'b1;
           bid <= b_jobs[pick].id;
           bresp <= b_jobs[pick].resp;
-          wr_busy.delete(b_jobs[pick].id);
+          b_line <= b_jobs[pick].line;
           b_jobs.delete(pick);
         end
       end
@@ -398,10 +483,28 @@ module tb_dn_arbiter;
     end
   end
 
-  // Channels that are always open
+  // RREADY drops exactly while a held read beat waits, and BREADY stays high
   always @(posedge clk) begin
-    if (rst_n && (!rready || !bready)) fail("R or B not ready outside reset");
-    if (!rst_n && (rready || bready)) fail("R or B ready in reset");
+    if (rst_n) begin
+      bit read_held;
+      read_held = 1'b0;
+      for (int s = 0; s < SOURCES; s++) begin
+        read_held |= rsp_valid[s] && rsp_hold[s] && !rsp[s].write;
+      end
+      if (rready == read_held) fail($sformatf("RREADY %0d with a held beat %0d", rready, read_held));
+      if (!bready) fail("BREADY low outside reset");
+      if (stat_rd_line) stat_rd_count++;
+      if (stat_wr_line) stat_wr_count++;
+    end else if (rready || bready) begin
+      fail("R or B ready in reset");
+    end
+  end
+
+  // Random holds from the response merge, when enabled
+  always @(posedge clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      rsp_hold[s] <= (hold_pct != 0) && ($urandom_range(99) < hold_pct);
+    end
   end
 
   task automatic clear_models();
@@ -421,6 +524,14 @@ module tb_dn_arbiter;
     rd_busy.delete();
     wr_busy.delete();
     data_rd_open = 0;
+    for (int s = 0; s < SOURCES; s++) begin
+      r_order[s].delete();
+      b_order[s].delete();
+    end
+    ar_count = 0;
+    aw_count = 0;
+    stat_rd_count = 0;
+    stat_wr_count = 0;
   endtask
 
   task automatic set_budget(input int unsigned count);
@@ -446,6 +557,19 @@ module tb_dn_arbiter;
     if (!all_done()) fail($sformatf("%s: traffic did not finish", phase));
     repeat (5) @(posedge clk);
     $display("tb_dn_arbiter: %s done after %0d cycles", phase, waited);
+    check_idle(phase);
+  endtask
+
+  // An idle arbiter is not busy, and its statistics count every line at the port
+  task automatic check_idle(input string phase);
+    if (busy) fail($sformatf("%s: busy after all answers", phase));
+    if (stat_rd_count != ar_count || stat_wr_count != aw_count)
+      fail($sformatf("%s: statistics give %0d reads and %0d writes, the port %0d and %0d", phase,
+                     stat_rd_count, stat_wr_count, ar_count, aw_count));
+    for (int s = 0; s < SOURCES; s++) begin
+      if (r_order[s].size() != 0 || b_order[s].size() != 0)
+        fail($sformatf("%s: source %0d has answers that never arrived", phase, s));
+    end
   endtask
 
   task automatic reset_dut(input int cycles);
@@ -483,6 +607,75 @@ module tb_dn_arbiter;
            "%s: grant order %s breaks rounds of %0d and %0d", what, seen, data_run, meta_run));
   endtask
 
+  // Lock with writes to every region, the rest passing
+  task automatic run_lock(input string phase, input int unsigned budget);
+    cfg.win_base = {3'd2, 2'(DN_DATA_WR), 23'd0};
+    cfg.win_pages = 23'h40_0000;
+    cfg.meta_base = {3'd3, 2'(DN_META_WR), 23'd0};
+    valid_pct = 60;
+    aw_ready_pct = 100;
+    lat_min = 1;
+    lat_max = 20;
+    class_mask[0] = 4'b0010;
+    class_mask[1] = 4'b0001;
+    class_mask[2] = 4'b0010;
+    class_mask[3] = 4'b1000;
+    class_mask[4] = 4'b1111;
+    class_mask[5] = 4'b1111;
+    dropped = 0;
+    pass_after_lock = 0;
+    set_budget(budget);
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    locked = 1'b1;
+    lock_cycle = cycle;
+    run_until_done(phase, 200000);
+    $display("tb_dn_arbiter: %0d writes dropped, %0d passthrough writes sent after the lock",
+             dropped, pass_after_lock);
+    if (dropped == 0 || pass_after_lock == 0) fail("lock phase did not drop and pass writes");
+    @(negedge clk);
+    locked = 1'b0;
+    cfg.win_pages = '0;
+    aw_ready_pct = 70;
+  endtask
+
+  // Answers held back by the response merge at random
+  task automatic run_hold_test();
+    int unsigned hold_levels[2] = '{40, 85};
+
+    // Run random traffic of every class under light and heavy holds
+    for (int s = 0; s < SOURCES; s++) class_mask[s] = 4'b1111;
+    foreach (hold_levels[i]) begin
+      hold_pct = hold_levels[i];
+      $display("tb_dn_arbiter: random traffic with answers held in %0d%% of cycles", hold_pct);
+      set_budget(300);
+      run_until_done($sformatf("held answers at %0d%%", hold_pct), 400000);
+    end
+
+    // Hold drop answers under the lock as well
+    $display("tb_dn_arbiter: lock with held answers");
+    hold_pct = 50;
+    reset_dut(2);
+    run_lock("lock with held answers", 150);
+
+    // Reset while answers are held, then traffic again
+    $display("tb_dn_arbiter: reset under traffic with held answers");
+    valid_pct = 60;
+    lat_min = 1;
+    lat_max = 40;
+    for (int s = 0; s < SOURCES; s++) class_mask[s] = 4'b1111;
+    set_budget(100);
+    repeat (150) @(posedge clk);
+    reset_dut(3);
+    set_budget(100);
+    run_until_done("held answers after reset", 400000);
+    hold_pct = 0;
+
+    $display("tb_dn_arbiter: %0d read beats, %0d write responses and %0d drop answers held",
+             r_held, b_held, drop_held);
+    if (r_held == 0 || b_held == 0 || drop_held == 0) fail("some kind of answer was never held");
+  endtask
+
   initial begin
     int unsigned data_share, meta_share;
     cfg = '0;
@@ -497,6 +690,9 @@ module tb_dn_arbiter;
     end
     reset_dut(4);
 
+`ifdef DN_RSP_HOLD
+    run_hold_test();
+`else
     // Random traffic of every class on all sources
     $display("tb_dn_arbiter: random traffic");
     set_budget(300);
@@ -563,34 +759,7 @@ module tb_dn_arbiter;
     // answered SLVERR without going downstream, and the rest pass
     $display("tb_dn_arbiter: lock with writes to every region");
     reset_dut(2);
-    cfg.win_base = {3'd2, 2'(DN_DATA_WR), 23'd0};
-    cfg.win_pages = 23'h40_0000;
-    cfg.meta_base = {3'd3, 2'(DN_META_WR), 23'd0};
-    valid_pct = 60;
-    aw_ready_pct = 100;
-    lat_min = 1;
-    lat_max = 20;
-    class_mask[0] = 4'b0010;
-    class_mask[1] = 4'b0001;
-    class_mask[2] = 4'b0010;
-    class_mask[3] = 4'b1000;
-    class_mask[4] = 4'b1111;
-    class_mask[5] = 4'b1111;
-    dropped = 0;
-    pass_after_lock = 0;
-    set_budget(150);
-    repeat (200) @(posedge clk);
-    @(negedge clk);
-    locked = 1'b1;
-    lock_cycle = cycle;
-    run_until_done("lock", 200000);
-    $display("tb_dn_arbiter: %0d writes dropped, %0d passthrough writes sent after the lock",
-             dropped, pass_after_lock);
-    if (dropped == 0 || pass_after_lock == 0) fail("lock phase did not drop and pass writes");
-    @(negedge clk);
-    locked = 1'b0;
-    cfg.win_pages = '0;
-    aw_ready_pct = 70;
+    run_lock("lock", 150);
 
     // Reset in mid-traffic, then a request in the first cycle after it
     $display("tb_dn_arbiter: reset under traffic");
@@ -611,6 +780,7 @@ module tb_dn_arbiter;
     reset_dut(3);
     set_budget(100);
     run_until_done("after reset", 200000);
+`endif
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

@@ -708,8 +708,9 @@ module ume_dn_arbiter
     end
   end
 
+  // Take nothing in the first cycle of a reset, before active_r has cleared
   assign drop_grant  = active_r ? (i_req_valid & drop_want & ~drop_pending_r) : '0;
-  assign o_req_ready = rd_grant | wr_grant | drop_grant;
+  assign o_req_ready = i_rst_n ? (rd_grant | wr_grant | drop_grant) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

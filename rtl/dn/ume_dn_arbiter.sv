@@ -670,12 +670,15 @@ module ume_dn_arbiter
     end
   end
 
-  // Stop new reads of a source whose write response is stuck behind its read beats
+  // Stop new reads of a source whose write or drop answer is stuck
+  // A drop answer waits behind its source's read beats and write response,
+  // so without this a source that keeps reading could hold it back forever.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= '0;
     end else begin
-      hold_r <= b_blocked ? b_out_hit_r : '0;
+      hold_r <= (b_blocked ? b_out_hit_r : '0) |
+          (drop_pending_r & (r_hit_r | b_out_hit_r | i_rsp_hold));
     end
   end
 

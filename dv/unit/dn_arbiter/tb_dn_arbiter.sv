@@ -153,6 +153,8 @@ module tb_dn_arbiter;
   int unsigned lat_min = 1;
   int unsigned lat_max = 40;
   int unsigned hold_pct = 0;
+  int unsigned r_pct = 80;
+  int unsigned stream_write_pct = 0;
   bit check_data = 1'b1;
 
   // Answers held back, by kind
@@ -172,7 +174,13 @@ module tb_dn_arbiter;
     bit dropped;
     line_addr_t line;
     int beats;
+    longint taken;
+    int unsigned limit;
   } pending_t;
+
+  // Drop answers and their longest wait
+  int unsigned drop_answers = 0;
+  int unsigned drop_wait_max = 0;
 
   pending_t pending[SOURCES][int];
   logic [JOB_W-1:0] next_tag[SOURCES];
@@ -210,6 +218,9 @@ module tb_dn_arbiter;
     int unsigned choice[$];
     for (int c = 0; c < 4; c++) if (class_mask[s][c]) choice.push_back(c);
     cls = dn_class_e'(choice[$urandom_range(choice.size()-1)]);
+    if (stream_write_pct != 0) begin
+      cls = ($urandom_range(99) < stream_write_pct) ? DN_DATA_WR : DN_DATA_RD;
+    end
     request.cls = cls;
     request.tag = next_tag[s];
     request.line_addr = {3'(s), 2'(cls), 29'(seq[s])};
@@ -221,6 +232,21 @@ module tb_dn_arbiter;
     end
     return request;
   endfunction
+
+  // Beats and write responses that a source still waits for
+  function automatic int unsigned answers_owed(input int s);
+    int unsigned owed = 0;
+    foreach (pending[s][tag]) begin
+      if (pending[s][tag].read) owed += 2 - pending[s][tag].beats;
+      else if (!pending[s][tag].dropped) owed++;
+    end
+    return owed;
+  endfunction
+
+  // No request is taken while the arbiter is in reset
+  always @(posedge clk) begin
+    if (!rst_n && (req_valid & req_ready) != '0) fail("request taken in reset");
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -240,6 +266,11 @@ module tb_dn_arbiter;
           entry.line = req[s].line_addr;
           entry.beats = 0;
           entry.dropped = locked && !entry.read && guarded(req[s].line_addr);
+          entry.taken = cycle;
+
+          // A drop answer waits at most for the answers owed before it and
+          // the two beats of a read taken in the next cycle
+          entry.limit = answers_owed(s) + 4;
           if (entry.dropped) dropped++;
           if (pending[s].exists(req[s].tag))
             fail($sformatf("source %0d tag %0d reused", s, req[s].tag));
@@ -305,6 +336,13 @@ module tb_dn_arbiter;
               expected = entry.dropped ? RESP_SLVERR : axi_resp_e'(resp_for(entry.line, 1'b0));
               if ((entry.dropped || check_data) && rsp[s].resp != expected)
                 fail($sformatf("source %0d: write response of line %h", s, entry.line));
+              if (entry.dropped) begin
+                drop_answers++;
+                if (cycle - entry.taken > drop_wait_max) drop_wait_max = cycle - entry.taken;
+                if (hold_pct == 0 && cycle - entry.taken > entry.limit)
+                  fail($sformatf("source %0d: drop answer of line %h after %0d cycles, limit %0d",
+                                 s, entry.line, cycle - entry.taken, entry.limit));
+              end
               if (!entry.dropped) begin
                 if (b_order[s].size() == 0 || b_order[s][0] != entry.line)
                   fail($sformatf("source %0d: write response of line %h out of port order", s,
@@ -444,7 +482,7 @@ module tb_dn_arbiter;
         automatic int ready_jobs[$];
         rvalid <= 1'b0;
         foreach (rd_jobs[i]) if (rd_jobs[i].due <= cycle) ready_jobs.push_back(i);
-        if (ready_jobs.size() > 0 && $urandom_range(99) < 80) begin
+        if (ready_jobs.size() > 0 && $urandom_range(99) < r_pct) begin
           automatic int pick;
           pick = ready_jobs[$urandom_range(ready_jobs.size()-1)];
           rvalid <= 1'b1;
@@ -639,6 +677,52 @@ module tb_dn_arbiter;
     aw_ready_pct = 70;
   endtask
 
+  // Drop answers behind a stream of their own source's read beats
+  task automatic run_drop_stream(input int unsigned budget);
+    cfg.win_base = {3'd2, 2'(DN_DATA_WR), 23'd0};
+    cfg.win_pages = 23'h40_0000;
+    cfg.meta_base = {3'd3, 2'(DN_META_WR), 23'd0};
+    valid_pct = 100;
+    ar_ready_pct = 100;
+    r_pct = 100;
+    lat_min = 1;
+    lat_max = 2;
+    stream_write_pct = 3;
+    drop_answers = 0;
+    drop_wait_max = 0;
+    @(negedge clk);
+    locked = 1'b1;
+    lock_cycle = cycle;
+    req_budget[2] = budget;
+    run_until_done("drop stream", 200000);
+    $display("tb_dn_arbiter: %0d drop answers behind read beats, the slowest after %0d cycles",
+             drop_answers, drop_wait_max);
+    if (drop_answers == 0) fail("drop stream phase gave no drop answer");
+    @(negedge clk);
+    locked = 1'b0;
+    cfg.win_pages = '0;
+    stream_write_pct = 0;
+    r_pct = 80;
+    ar_ready_pct = 70;
+  endtask
+
+  // Enter reset in a cycle where requests are offered, so its first cycle sees them
+  task automatic reset_with_offers(input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      set_budget(100);
+      repeat ($urandom_range(150, 40)) @(posedge clk);
+      do begin
+        @(posedge clk);
+        #0.1;
+      end while (req_valid == '0);
+      rst_n = 1'b0;
+      @(posedge clk);
+      #0.1;
+      if (req_ready != '0) fail("request accepted in reset");
+      reset_dut(3);
+    end
+  endtask
+
   // Answers held back by the response merge at random
   task automatic run_hold_test();
     int unsigned hold_levels[2] = '{40, 85};
@@ -761,7 +845,13 @@ module tb_dn_arbiter;
     reset_dut(2);
     run_lock("lock", 150);
 
-    // Reset in mid-traffic, then a request in the first cycle after it
+    // A locked source that keeps reading still gets its drop answers
+    $display("tb_dn_arbiter: drop answers behind a stream of read beats");
+    reset_dut(2);
+    run_drop_stream(400);
+
+    // Reset in mid-traffic with requests offered in its first cycle, then a
+    // request in the first cycle after it
     $display("tb_dn_arbiter: reset under traffic");
     valid_pct = 60;
     aw_ready_pct = 70;
@@ -771,13 +861,7 @@ module tb_dn_arbiter;
     for (int s = 0; s < SOURCES; s++) begin
       class_mask[s] = 4'b1111;
     end
-    set_budget(100);
-    repeat (150) @(posedge clk);
-    rst_n = 1'b0;
-    @(posedge clk);
-    #0.1;
-    if (req_ready != '0) fail("request accepted in reset");
-    reset_dut(3);
+    reset_with_offers(8);
     set_budget(100);
     run_until_done("after reset", 200000);
 `endif

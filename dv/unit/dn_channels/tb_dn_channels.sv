@@ -51,6 +51,8 @@ module tb_dn_channels;
   dn_req_t [SOURCES-1:0] req;
   logic [SOURCES-1:0] rsp_valid;
   dn_rsp_t [SOURCES-1:0] rsp;
+  logic trk_rd_valid;
+  dn_rsp_t trk_rd;
 
   logic [CHANNELS-1:0] awvalid, awready, wvalid, wready, wlast, bvalid, bready;
   logic [CHANNELS-1:0] arvalid, arready, rvalid, rready, rlast;
@@ -87,6 +89,8 @@ module tb_dn_channels;
       .i_req           (req),
       .o_rsp_valid     (rsp_valid),
       .o_rsp           (rsp),
+      .o_trk_rd_valid  (trk_rd_valid),
+      .o_trk_rd        (trk_rd),
       .o_m_awvalid     (awvalid),
       .i_m_awready     (awready),
       .o_m_awid        (awid),
@@ -228,6 +232,8 @@ module tb_dn_channels;
       .i_req          (req),
       .o_rsp_valid    (rsp_valid),
       .o_rsp          (rsp),
+      .o_trk_rd_valid (trk_rd_valid),
+      .o_trk_rd       (trk_rd),
       .o_m_awvalid    (awvalid),
       .i_m_awready    (awready),
       .o_m_awid       (awid),
@@ -343,19 +349,27 @@ module tb_dn_channels;
   int unsigned accepted_total = 0;
   int unsigned answered_total = 0;
   int unsigned dropped_total = 0;
+  int unsigned forgotten_total = 0;
   int unsigned collisions[SOURCES];
   int unsigned collisions_two = 0;
   int unsigned r_held = 0;
   int unsigned b_held = 0;
   int unsigned drop_held = 0;
+  int unsigned write_collisions = 0;
+  int unsigned pairs = 0;
+  int unsigned bank_collisions = 0;
+  int unsigned entry_collisions = 0;
   int unsigned lines_on[CHANNELS];
   int unsigned gated_cycles = 0;
   int unsigned wakes = 0;
   int unsigned gate_delay_max = 0;
   int unsigned idle_run = 0;
   bit en_prev = 1'b1;
-  bit turn_seen[SOURCES];
-  int unsigned turn_last[SOURCES];
+  bit read_turn_seen[SOURCES];
+  int unsigned read_turn_last[SOURCES];
+  bit write_turn_seen[SOURCES];
+  int unsigned write_turn_last[SOURCES];
+  bit got[SOURCES][CHANNELS];
 
   // Build the next request of a port
   function automatic tag_t take_tag(input int unsigned s);
@@ -420,11 +434,97 @@ module tb_dn_channels;
     answered_total++;
   endtask
 
+  // Check one answer that a master takes, from its main port or, for the
+  // tracker's pair, from the second read port
+  task automatic take_answer(input int unsigned s, input dn_rsp_t answer, input int port_channel);
+    pending_t entry;
+    tag_t tag;
+    tag = answer.tag;
+    if (!pending[s].exists(int'(tag))) begin
+      fail($sformatf("master %0d: answer for unknown tag %0d", s, tag));
+      return;
+    end
+    entry = pending[s][int'(tag)];
+    if (port_channel >= 0 && int'(entry.channel) != port_channel)
+      fail($sformatf("master %0d: tag %0d of channel %0d on the port of channel %0d", s, tag,
+                     entry.channel, port_channel));
+    if (!u_dut.arb_rsp_valid[entry.channel][s])
+      fail($sformatf("master %0d: answer of tag %0d while channel %0d has none", s, tag,
+                     entry.channel));
+    if (got[s][entry.channel])
+      fail($sformatf("master %0d: two answers of channel %0d in one cycle", s, entry.channel));
+    got[s][entry.channel] = 1'b1;
+
+    if (entry.read) begin
+      bit beat;
+      beat = answer.beat;
+      if (answer.write) fail($sformatf("master %0d: write answer to read tag %0d", s, tag));
+      if (beat != 1'(entry.beats))
+        fail($sformatf("master %0d: beat %0d of tag %0d out of order", s, beat, tag));
+      if (!entry.down) fail($sformatf("master %0d: read tag %0d answered unsent", s, tag));
+      if (answer.data != read_beat(entry.line, beat))
+        fail($sformatf("master %0d: data of tag %0d, line %h", s, tag, entry.line));
+      if (answer.resp != read_resp(entry.line, beat))
+        fail($sformatf("master %0d: response of tag %0d, line %h", s, tag, entry.line));
+      if (r_order[s][entry.channel].size() == 0 ||
+          r_order[s][entry.channel][0] != {tag, beat}) begin
+        fail($sformatf("master %0d: beat %0d of tag %0d out of port order", s, beat, tag));
+      end else begin
+        void'(r_order[s][entry.channel].pop_front());
+      end
+      if (answer.resp != RESP_OKAY) entry.error = 1'b1;
+      entry.beats++;
+      pending[s][int'(tag)] = entry;
+      if (entry.beats == 2) begin
+        if (entry.error) error_count++;
+        complete(s, tag);
+      end
+    end else begin
+      if (!answer.write) fail($sformatf("master %0d: read answer to write tag %0d", s, tag));
+      if (port_channel == 1)
+        fail($sformatf("master %0d: write tag %0d on the second read port", s, tag));
+      if (entry.dropped) begin
+        if (answer.resp != RESP_SLVERR)
+          fail($sformatf("master %0d: dropped write tag %0d not refused", s, tag));
+      end else begin
+        if (!entry.b_seen) begin
+          fail($sformatf("master %0d: write tag %0d answered before its B", s, tag));
+        end else if (answer.resp != entry.b_resp) begin
+          fail($sformatf("master %0d: write response of tag %0d", s, tag));
+        end
+        if (b_order[s][entry.channel].size() == 0 || b_order[s][entry.channel][0] != tag) begin
+          fail($sformatf("master %0d: write tag %0d out of port order", s, tag));
+        end else begin
+          void'(b_order[s][entry.channel].pop_front());
+        end
+        if (answer.resp != RESP_OKAY) error_count++;
+      end
+      complete(s, tag);
+    end
+  endtask
+
+  // Count the answer that a collision held, by kind
+  function automatic void count_held(input int unsigned s, input int unsigned channel);
+    dn_rsp_t held;
+    held = u_dut.arb_rsp[channel][s];
+    if (!held.write) r_held++;
+    else if (pending[s].exists(int'(held.tag)) && pending[s][int'(held.tag)].dropped) drop_held++;
+    else b_held++;
+  endfunction
+
+  // Check that a channel does not win two collisions of one kind in a row
+  task automatic check_turn(input int unsigned s, input int unsigned winner, inout bit seen,
+                            inout int unsigned last, input string kind);
+    if (seen && last == winner)
+      fail($sformatf("master %0d: channel %0d won two %s collisions in a row", s, winner, kind));
+    seen = 1'b1;
+    last = winner;
+  endtask
+
   // Monitor of every cycle: gate, ports, answers, then masters
   always @(posedge clk) begin
     bit ch1_active;
-    bit collide[SOURCES];
-    int winner[SOURCES];
+    bit r_wait[CHANNELS];
 
     // Channel 1 clock gate
     ch1_active = 1'b0;
@@ -579,96 +679,73 @@ module tb_dn_channels;
     end
 
     // Answers to the masters
+    for (int c = 0; c < CHANNELS; c++) r_wait[c] = 1'b0;
     for (int s = 0; s < SOURCES; s++) begin
-      collide[s] = u_dut.arb_rsp_valid[0][s] && u_dut.arb_rsp_valid[1][s];
-      winner[s]  = -1;
-      if (!rst_n || !rsp_valid[s]) continue;
-      if (!pending[s].exists(int'(rsp[s].tag))) begin
-        fail($sformatf("master %0d: answer for unknown tag %0d", s, rsp[s].tag));
-      end else begin
-        pending_t entry;
-        tag_t tag;
-        tag = rsp[s].tag;
-        entry = pending[s][int'(tag)];
-        winner[s] = int'(entry.channel);
+      bit offer[CHANNELS];
+      bit read[CHANNELS];
+      bit pair;
+      for (int c = 0; c < CHANNELS; c++) begin
+        offer[c] = u_dut.arb_rsp_valid[c][s];
+        read[c] = offer[c] && !u_dut.arb_rsp[c][s].write;
+        got[s][c] = 1'b0;
+      end
+      if (!rst_n) continue;
 
-        // Count collisions and check that the channels take turns
-        if (collide[s]) begin
-          int unsigned loser;
-          tag_t loser_tag;
-          loser = 1 - entry.channel;
-          loser_tag = u_dut.arb_rsp[loser][s].tag;
-          collisions[s]++;
-          if (!chan.two) fail($sformatf("master %0d: collision in one-channel mode", s));
-          if (turn_seen[s] && turn_last[s] == entry.channel)
-            fail($sformatf("master %0d: channel %0d won two collisions in a row", s, entry.channel));
-          turn_seen[s] = 1'b1;
-          turn_last[s] = entry.channel;
-          if (!u_dut.arb_rsp[loser][s].write) r_held++;
-          else if (pending[s].exists(int'(loser_tag)) && pending[s][int'(loser_tag)].dropped)
-            drop_held++;
-          else b_held++;
-        end else if (!u_dut.arb_rsp_valid[entry.channel][s]) begin
-          fail($sformatf("master %0d: answer of tag %0d while channel %0d has none", s, tag,
-                         entry.channel));
-        end
+      // The tracker takes two read beats together for read entries and
+      // different beats, and otherwise one answer a cycle
+      pair = (s == TRACKER) && read[0] && read[1] &&
+          !u_dut.arb_rsp[0][s].tag[TRK_TAG_W-1] && !u_dut.arb_rsp[1][s].tag[TRK_TAG_W-1] &&
+          (u_dut.arb_rsp[0][s].beat != u_dut.arb_rsp[1][s].beat);
+      if (s == TRACKER && trk_rd_valid != pair)
+        fail($sformatf("second read port valid %0d where the pair rule gives %0d", trk_rd_valid,
+                       pair));
+      if (rsp_valid[s]) take_answer(s, rsp[s], pair ? 0 : -1);
+      if (s == TRACKER && trk_rd_valid) take_answer(s, trk_rd, 1);
 
-        if (entry.read) begin
-          bit beat;
-          beat = rsp[s].beat;
-          if (rsp[s].write) fail($sformatf("master %0d: write answer to read tag %0d", s, tag));
-          if (beat != 1'(entry.beats))
-            fail($sformatf("master %0d: beat %0d of tag %0d out of order", s, beat, tag));
-          if (!entry.down) fail($sformatf("master %0d: read tag %0d answered unsent", s, tag));
-          if (rsp[s].data != read_beat(entry.line, beat))
-            fail($sformatf("master %0d: data of tag %0d, line %h", s, tag, entry.line));
-          if (rsp[s].resp != read_resp(entry.line, beat))
-            fail($sformatf("master %0d: response of tag %0d, line %h", s, tag, entry.line));
-          if (r_order[s][entry.channel].size() == 0 ||
-              r_order[s][entry.channel][0] != {tag, beat}) begin
-            fail($sformatf("master %0d: beat %0d of tag %0d out of port order", s, beat, tag));
-          end else begin
-            void'(r_order[s][entry.channel].pop_front());
-          end
-          if (rsp[s].resp != RESP_OKAY) entry.error = 1'b1;
-          entry.beats++;
-          pending[s][int'(tag)] = entry;
-          if (entry.beats == 2) begin
-            if (entry.error) error_count++;
-            complete(s, tag);
-          end
+      // Collisions: read beats go before write answers, and the channels
+      // take turns between two read beats and between two write answers
+      if (offer[0] && offer[1]) begin
+        if (!chan.two) fail($sformatf("master %0d: collision in one-channel mode", s));
+        if (pair) begin
+          pairs++;
+          if (!got[s][0] || !got[s][1]) fail("tracker pair not taken together");
+        end else if (got[s][0] == got[s][1]) begin
+          fail($sformatf("master %0d: collision gave %0d answers", s, got[s][0] + got[s][1]));
         end else begin
-          if (!rsp[s].write) fail($sformatf("master %0d: read answer to write tag %0d", s, tag));
-          if (entry.dropped) begin
-            if (rsp[s].resp != RESP_SLVERR)
-              fail($sformatf("master %0d: dropped write tag %0d not refused", s, tag));
+          int unsigned winner;
+          winner = got[s][1] ? 1 : 0;
+          collisions[s]++;
+          count_held(s, 1 - winner);
+          if (read[0] && read[1]) begin
+            check_turn(s, winner, read_turn_seen[s], read_turn_last[s], "read");
+            if (s == TRACKER) begin
+              if (u_dut.arb_rsp[0][s].tag[TRK_TAG_W-1] || u_dut.arb_rsp[1][s].tag[TRK_TAG_W-1])
+                entry_collisions++;
+              else bank_collisions++;
+            end
+          end else if (read[0] || read[1]) begin
+            if (!read[winner])
+              fail($sformatf("master %0d: write answer of channel %0d went before a read beat", s,
+                             winner));
           end else begin
-            if (!entry.b_seen) begin
-              fail($sformatf("master %0d: write tag %0d answered before its B", s, tag));
-            end else if (rsp[s].resp != entry.b_resp) begin
-              fail($sformatf("master %0d: write response of tag %0d", s, tag));
-            end
-            if (b_order[s][entry.channel].size() == 0 || b_order[s][entry.channel][0] != tag) begin
-              fail($sformatf("master %0d: write tag %0d out of port order", s, tag));
-            end else begin
-              void'(b_order[s][entry.channel].pop_front());
-            end
-            if (rsp[s].resp != RESP_OKAY) error_count++;
+            write_collisions++;
+            check_turn(s, winner, write_turn_seen[s], write_turn_last[s], "write");
           end
-          complete(s, tag);
         end
+      end
+
+      // Nothing waits without a collision, and a waiting read beat keeps RREADY low
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (offer[c] && !got[s][c] && !(offer[1-c] && got[s][1-c]))
+          fail($sformatf("master %0d: answer of channel %0d held without a collision", s, c));
+        if (read[c] && !got[s][c]) r_wait[c] = 1'b1;
       end
     end
 
-    // RREADY is low exactly while a read beat loses a collision
+    // RREADY is low exactly while a read beat waits
     for (int c = 0; c < CHANNELS; c++) begin
-      bit held;
-      held = 1'b0;
-      for (int s = 0; s < SOURCES; s++) begin
-        held |= collide[s] && winner[s] != c && !u_dut.arb_rsp[c][s].write;
-      end
-      if (rst_n && rready[c] == held)
-        fail($sformatf("RREADY of port %0d is %0d with a held beat %0d", c, rready[c], held));
+      if (rst_n && rready[c] == r_wait[c])
+        fail($sformatf("RREADY of port %0d is %0d with a held beat %0d", c, rready[c], r_wait[c]));
     end
 
     // Statistics of both ports
@@ -728,9 +805,11 @@ module tb_dn_channels;
   // Forget everything in flight, keeping requests still offered
   task automatic clear_models();
     for (int s = 0; s < SOURCES; s++) begin
+      forgotten_total += pending[s].size();
       pending[s].delete();
       reserved[s].delete();
-      turn_seen[s] = 1'b0;
+      read_turn_seen[s] = 1'b0;
+      write_turn_seen[s] = 1'b0;
       for (int c = 0; c < CHANNELS; c++) begin
         r_order[s][c].delete();
         b_order[s][c].delete();
@@ -844,6 +923,27 @@ module tb_dn_channels;
              collisions_sum());
   endtask
 
+  // Tracker reads on both channels from fast memories, so that their beats meet
+  task automatic run_tracker_reads(input string phase, input int bursts);
+    class_mask = 4'b0101;
+    for (int b = 0; b < bursts; b++) begin
+      valid_pct = $urandom_range(100, 70);
+      u_dram0.randomize_timing();
+      u_dram1.randomize_timing();
+      u_dram0.lat_max = u_dram0.lat_min + $urandom_range(8);
+      u_dram1.lat_max = u_dram1.lat_min + $urandom_range(8);
+      u_dram0.r_pct = 100;
+      u_dram1.r_pct = 100;
+      set_budget(0);
+      for (int c = 0; c < CHANNELS; c++) budget[c] = $urandom_range(60, 20);
+      run_until_done(phase, 200000);
+      repeat ($urandom_range(20)) @(posedge clk);
+    end
+    class_mask = 4'b1111;
+    check_idle(phase);
+    $display("tb_dn_channels: %s done at cycle %0d, %0d tracker pairs so far", phase, cycle, pairs);
+  endtask
+
   function automatic int unsigned collisions_sum();
     int unsigned total = 0;
     for (int s = 0; s < SOURCES; s++) total += collisions[s];
@@ -908,7 +1008,8 @@ module tb_dn_channels;
     for (int s = 0; s < SOURCES; s++) begin
       next_tag[s] = '0;
       collisions[s] = 0;
-      turn_seen[s] = 1'b0;
+      read_turn_seen[s] = 1'b0;
+      write_turn_seen[s] = 1'b0;
     end
     for (int c = 0; c < CHANNELS; c++) lines_on[c] = 0;
     set_budget(0);
@@ -923,6 +1024,11 @@ module tb_dn_channels;
       run_until_done("worked examples", 20000);
       run_bursts($sformatf("bursts at %0d B", 128 << g), 12);
     end
+
+    // Tracker beat pairs, and the same-beat and write-entry beats that take turns
+    $display("tb_dn_channels: tracker reads on both channels");
+    cold_reset(1'b1, $urandom_range(2), 3);
+    run_tracker_reads("tracker reads", 6);
 
     // Lock, with writes into the window and the metadata region refused
     $display("tb_dn_channels: lock");
@@ -981,14 +1087,17 @@ module tb_dn_channels;
     run_bursts("two channels again", 4);
 
     // Summary
-    $display("tb_dn_channels: %0d requests taken, %0d answered, %0d refused by the lock",
-             accepted_total, answered_total, dropped_total);
+    $display("tb_dn_channels: %0d requests taken, %0d answered, %0d cut off by a reset, %0d %s",
+             accepted_total, answered_total, forgotten_total, dropped_total, "refused by the lock");
     $display("tb_dn_channels: %0d lines on port 0, %0d on port 1", lines_on[0], lines_on[1]);
     for (int s = 0; s < SOURCES; s++) begin
       $display("tb_dn_channels: master %0d had %0d collisions", s, collisions[s]);
     end
     $display("tb_dn_channels: held on collisions: %0d read beats, %0d write responses, %0d refusals",
              r_held, b_held, drop_held);
+    $display("tb_dn_channels: %0d collisions of two write answers", write_collisions);
+    $display("tb_dn_channels: tracker: %0d beat pairs taken together, %0d same-beat and %0d %s",
+             pairs, bank_collisions, entry_collisions, "write-entry collisions taking turns");
     $display("tb_dn_channels: channel 1 gated %0d cycles, woke %0d times, gated at most %0d cycles after its last work",
              gated_cycles, wakes, gate_delay_max);
     $display("tb_dn_channels: watched %0d read beats, %0d write responses and %0d refusals reach their masters, the slowest after %0d, %0d and %0d cycles",
@@ -1001,6 +1110,12 @@ module tb_dn_channels;
     if (collisions_sum() == 0 || r_held == 0 || b_held == 0 || drop_held == 0)
       fail("a kind of collision never happened");
     if (collisions[TRACKER] == 0) fail("the tracker never saw a collision");
+    if (write_collisions == 0) fail("two write answers never met");
+    if (pairs == 0 || bank_collisions == 0 || entry_collisions == 0)
+      fail("a kind of tracker beat collision never happened");
+    if (accepted_total != answered_total + forgotten_total)
+      fail($sformatf("%0d requests taken, %0d answered and %0d cut off by a reset", accepted_total,
+                     answered_total, forgotten_total));
     if (gated_cycles == 0 || wakes == 0) fail("channel 1 was never gated and woken");
     if (dropped_total == 0) fail("no write was refused under the lock");
     if (u_props.watched[0] == 0 || u_props.watched[1] == 0 || u_props.watched[2] == 0)

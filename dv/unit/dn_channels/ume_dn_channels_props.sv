@@ -28,6 +28,8 @@ module ume_dn_channels_props
     input dn_req_t [ SOURCES-1:0] i_req,
     input logic    [ SOURCES-1:0] o_rsp_valid,
     input dn_rsp_t [ SOURCES-1:0] o_rsp,
+    input logic                   o_trk_rd_valid,
+    input dn_rsp_t                o_trk_rd,
 
     input logic [CHANNELS-1:0]             o_m_awvalid,
     input logic [CHANNELS-1:0]             i_m_awready,
@@ -68,18 +70,35 @@ module ume_dn_channels_props
   int unsigned watch_wait_max[3] = '{0, 0, 0};
 
   // Collisions and answers taken per master
+  // A collision is of two read beats, of two write answers (write responses
+  // or refusals), or of one of each. The tracker's pair of read beats for
+  // read entries and different beats is no collision.
+  logic [CHANNELS-1:0][SOURCES-1:0] read_offer;
+  logic [CHANNELS-1:0][SOURCES-1:0] held;
   logic [SOURCES-1:0] collide;
+  logic [SOURCES-1:0] pair;
+  logic [SOURCES-1:0] read_collide;
+  logic [SOURCES-1:0] write_collide;
+  logic [SOURCES-1:0] mixed_collide;
   logic [CHANNELS-1:0][SOURCES-1:0] taken;
   logic [CHANNELS-1:0] r_held;
 
   always_comb begin
     r_held = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      collide[s] = arb_rsp_valid[0][s] && arb_rsp_valid[1][s];
       for (int c = 0; c < CHANNELS; c++) begin
+        read_offer[c][s] = arb_rsp_valid[c][s] && !arb_rsp[c][s].write;
+        held[c][s] = arb_rsp_valid[c][s] && arb_rsp_hold[c][s];
         taken[c][s] = arb_rsp_valid[c][s] && !arb_rsp_hold[c][s];
-        r_held[c] |= arb_rsp_hold[c][s] && arb_rsp_valid[c][s] && !arb_rsp[c][s].write;
+        r_held[c] |= held[c][s] && read_offer[c][s];
       end
+      pair[s] = (s == TRK_SOURCE) && read_offer[0][s] && read_offer[1][s] &&
+          !arb_rsp[0][s].tag[TRK_TAG_W-1] && !arb_rsp[1][s].tag[TRK_TAG_W-1] &&
+          (arb_rsp[0][s].beat != arb_rsp[1][s].beat);
+      collide[s] = arb_rsp_valid[0][s] && arb_rsp_valid[1][s] && !pair[s];
+      read_collide[s] = collide[s] && read_offer[0][s] && read_offer[1][s];
+      write_collide[s] = collide[s] && !read_offer[0][s] && !read_offer[1][s];
+      mixed_collide[s] = collide[s] && (read_offer[0][s] != read_offer[1][s]);
     end
   end
 
@@ -104,19 +123,27 @@ module ume_dn_channels_props
     end
   end
 
-  // Channel that won the last collision of each master
-  logic [SOURCES-1:0] turn_seen_r;
-  logic [SOURCES-1:0] turn_won_r;
+  // Channel that won the last read and write collision of each master
+  logic [SOURCES-1:0] read_seen_r;
+  logic [SOURCES-1:0] read_won_r;
+  logic [SOURCES-1:0] write_seen_r;
+  logic [SOURCES-1:0] write_won_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      turn_seen_r <= '0;
-      turn_won_r  <= '0;
+      read_seen_r  <= '0;
+      read_won_r   <= '0;
+      write_seen_r <= '0;
+      write_won_r  <= '0;
     end else begin
       for (int s = 0; s < SOURCES; s++) begin
-        if (collide[s]) begin
-          turn_seen_r[s] <= 1'b1;
-          turn_won_r[s]  <= taken[1][s];
+        if (read_collide[s]) begin
+          read_seen_r[s] <= 1'b1;
+          read_won_r[s]  <= taken[1][s];
+        end
+        if (write_collide[s]) begin
+          write_seen_r[s] <= 1'b1;
+          write_won_r[s]  <= taken[1][s];
         end
       end
     end
@@ -169,19 +196,29 @@ module ume_dn_channels_props
         end
       end
 
-      // A held answer stays for the next cycle and is not held again
-      a_held_stays :
+      // A held read beat stays and goes in the next cycle
+      // A held write answer stays in its arbiter, but that arbiter's own
+      // read beat or write response can take its place on the merge.
+      a_read_held_once :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          arb_rsp_hold[c][s] && arb_rsp_valid[c][s] |=> arb_rsp_valid[c][s] && !arb_rsp_hold[c][s])
+          held[c][s] && read_offer[c][s] |=> taken[c][s] && read_offer[c][s] &&
+          arb_rsp[c][s].tag == $past(
+          arb_rsp[c][s].tag
+      ) && arb_rsp[c][s].beat == $past(
+          arb_rsp[c][s].beat
+      ))
       else begin
         failures++;
-        $error("dn props: answer of channel %0d for master %0d not kept or held twice", c, s);
+        $error("dn props: held read beat of channel %0d for master %0d not kept or held twice", c,
+               s);
       end
 
-      // The master sees exactly the answer that is taken
+      // The master sees exactly the answer that is taken, and the tracker
+      // channel 1's beat of a pair on its second read port
       a_taken_shown :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          taken[c][s] |-> o_rsp_valid[s] && o_rsp[s] === arb_rsp[c][s])
+          taken[c][s] |-> ((c == 1) && pair[s]) ? (o_trk_rd_valid && o_trk_rd === arb_rsp[c][s]) :
+          (o_rsp_valid[s] && o_rsp[s] === arb_rsp[c][s]))
       else begin
         failures++;
         $error("dn props: master %0d does not see the answer of channel %0d", s, c);
@@ -193,27 +230,58 @@ module ume_dn_channels_props
   for (genvar s = 0; s < SOURCES; s++) begin : g_merge
     a_one_answer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(taken[0][s] && taken[1][s]) && (o_rsp_valid[s] == (taken[0][s] || taken[1][s])))
+        (pair[s] || !(taken[0][s] && taken[1][s])) &&
+        (o_rsp_valid[s] == (taken[0][s] || taken[1][s])))
     else begin
       failures++;
       $error("dn props: master %0d got %0d answers", s, taken[0][s] + taken[1][s]);
     end
 
+    // Exactly one answer waits on a collision, and none without one
     a_hold_on_collision :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (arb_rsp_hold[0][s] || arb_rsp_hold[1][s]) == collide[s])
+        ((held[0][s] || held[1][s]) == collide[s]) && !(held[0][s] && held[1][s]))
     else begin
       failures++;
       $error("dn props: master %0d answer held without a collision, or not held in one", s);
     end
 
-    a_turns :
+    a_read_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        collide[s] && turn_seen_r[s] |-> taken[1][s] != turn_won_r[s])
+        mixed_collide[s] |-> (taken[0][s] == read_offer[0][s]) && (taken[1][s] == read_offer[1][s]))
     else begin
       failures++;
-      $error("dn props: channel %0d won two collisions of master %0d in a row", turn_won_r[s], s);
+      $error("dn props: master %0d took a write answer before a read beat", s);
     end
+
+    a_read_turns :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_collide[s] && read_seen_r[s] |-> taken[1][s] != read_won_r[s])
+    else begin
+      failures++;
+      $error("dn props: channel %0d won two read collisions of master %0d in a row",
+             read_won_r[s], s);
+    end
+
+    a_write_turns :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_collide[s] && write_seen_r[s] |-> taken[1][s] != write_won_r[s])
+    else begin
+      failures++;
+      $error("dn props: channel %0d won two write collisions of master %0d in a row",
+             write_won_r[s], s);
+    end
+  end
+
+  // The tracker's second read port carries exactly the pairs, both taken
+  a_pair_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_trk_rd_valid == pair[TRK_SOURCE]) &&
+      (!pair[TRK_SOURCE] || (taken[0][TRK_SOURCE] && taken[1][TRK_SOURCE])))
+  else begin
+    failures++;
+    $error("dn props: second read port valid %0d where the pair rule gives %0d", o_trk_rd_valid,
+           pair[TRK_SOURCE]);
   end
 
   // Every gate opens in reset
@@ -311,6 +379,8 @@ module ume_dn_channels_props
   logic [1:0] req_answers_r;
   logic [CHANNELS-1:0] req_on_port;
   logic req_answer;
+  logic req_second;
+  dn_rsp_t req_rsp;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
@@ -322,7 +392,10 @@ module ume_dn_channels_props
             source_of(o_m_awaddr[c][ADDR_W-1:LINE_OFS_W]) == int'(req_source_r) &&
             tag_of(o_m_awaddr[c][ADDR_W-1:LINE_OFS_W]) == req_tag_r));
     end
+    req_second = req_watch_r && (int'(req_source_r) == TRK_SOURCE) && o_trk_rd_valid &&
+        o_trk_rd.tag == req_tag_r;
     req_answer = req_watch_r && o_rsp_valid[req_source_r] && o_rsp[req_source_r].tag == req_tag_r;
+    req_rsp = req_second ? o_trk_rd : o_rsp[req_source_r];
   end
 
   always_ff @(posedge i_clk) begin
@@ -340,7 +413,7 @@ module ume_dn_channels_props
       req_answers_r <= '0;
     end else begin
       if (req_on_port != '0) req_sent_r <= 1'b1;
-      if (req_answer) req_answers_r <= req_answers_r + 1'b1;
+      if (req_answer || req_second) req_answers_r <= req_answers_r + 1'b1;
     end
   end
 
@@ -357,9 +430,9 @@ module ume_dn_channels_props
 
   a_req_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_answer |-> o_rsp[req_source_r].write == !req_read_r && (req_drop_r || req_sent_r) &&
-      (!req_read_r || o_rsp[req_source_r].beat == req_answers_r[0]) &&
-      (!req_drop_r || o_rsp[req_source_r].resp == RESP_SLVERR))
+      req_answer || req_second |-> !(req_answer && req_second) && req_rsp.write == !req_read_r &&
+      (req_drop_r || req_sent_r) && (!req_read_r || req_rsp.beat == req_answers_r[0]) &&
+      (!req_drop_r || req_rsp.resp == RESP_SLVERR))
   else begin
     failures++;
     $error("dn props: master %0d tag %0d answered out of turn", req_source_r, req_tag_r);
@@ -456,11 +529,24 @@ module ume_dn_channels_props
   logic [1:0] watch_resp_r;
   logic watch_done_r;
   logic [AGE_W-1:0] watch_age_r;
+  logic watch_main;
+  logic watch_second;
   logic watch_seen;
+  dn_rsp_t watch_rsp;
 
-  assign watch_seen = watch_r && o_rsp_valid[watch_source_r] &&
-      o_rsp[watch_source_r].tag == watch_tag_r && o_rsp[watch_source_r].write == watch_write_r &&
-      (watch_write_r || o_rsp[watch_source_r].beat == watch_beat_r);
+  function automatic logic watch_match(input dn_rsp_t answer, input logic [JOB_W-1:0] tag,
+                                       input logic write, input logic beat);
+    return answer.tag == tag && answer.write == write && (write || answer.beat == beat);
+  endfunction
+
+  always_comb begin
+    watch_main = watch_r && o_rsp_valid[watch_source_r] &&
+        watch_match(o_rsp[watch_source_r], watch_tag_r, watch_write_r, watch_beat_r);
+    watch_second = watch_r && (int'(watch_source_r) == TRK_SOURCE) && o_trk_rd_valid &&
+        watch_match(o_trk_rd, watch_tag_r, watch_write_r, watch_beat_r);
+    watch_seen = watch_main || watch_second;
+    watch_rsp = watch_second ? o_trk_rd : o_rsp[watch_source_r];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -501,7 +587,8 @@ module ume_dn_channels_props
 
   // The watched answer reaches its master once, in time and unchanged
   a_watch_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) watch_done_r |-> !watch_seen)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(watch_main && watch_second) && !(watch_done_r && watch_seen))
   else begin
     failures++;
     $error("dn props: master %0d got tag %0d twice", watch_source_r, watch_tag_r);
@@ -518,8 +605,8 @@ module ume_dn_channels_props
 
   a_watch_content :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      watch_seen && !watch_done_r |-> o_rsp[watch_source_r].resp == watch_resp_r &&
-      (watch_write_r || o_rsp[watch_source_r].data == watch_data_r))
+      watch_seen && !watch_done_r |-> watch_rsp.resp == watch_resp_r &&
+      (watch_write_r || watch_rsp.data == watch_data_r))
   else begin
     failures++;
     $error("dn props: master %0d got tag %0d with other content", watch_source_r, watch_tag_r);

@@ -39,6 +39,8 @@ module dn_formal
   localparam int unsigned COUNT_W = $clog2(MAX_TAGS + 1);
   localparam int unsigned AGE_W = 5;
   localparam int unsigned IDLE_W = $clog2(IDLE_LIMIT + 1);
+  localparam int unsigned ENTRY_BIT = TRK_TAG_W - 1;
+  localparam int unsigned MARK_BIT = TAG_W - 2;
 
   function automatic logic at_most_one(input logic [SOURCES-1:0] bits);
     return (bits & (bits - 1'b1)) == '0;
@@ -92,9 +94,9 @@ module dn_formal
   logic [PORTS-1:0] port_mark;
   logic mark_used_r;
 
-  // Mark one request of the run, chosen freely, in the top bit of its tag.
-  // No other request carries the bit, so its path can be followed without
-  // comparing tags.
+  // Tag fields: the tracker's write-entry bit, chosen freely, the mark, the
+  // port and a count. One request of the run, chosen freely, carries the
+  // mark, so its path can be followed without comparing tags.
   always_comb begin
     logic marking;
     marking = mark_used_r || !any_watch_req;
@@ -118,7 +120,8 @@ module dn_formal
       end
       line[REGION_LSB+:REGION_W] = any_line[p][REGION_LSB+:REGION_W];
       line[SOURCE_LSB+:SOURCE_W] = SOURCE_W'(source);
-      line[TAG_LSB+:TAG_W] = {port_mark[p], 1'(p == 1), (TAG_W - 2)'(port_count_r[p])};
+      line[TAG_LSB+:TAG_W] = {any_line[p][TAG_LSB+ENTRY_BIT], port_mark[p], 1'(p == 1),
+                              (TAG_W - 3)'(port_count_r[p])};
       if (p < CHANNELS && line_channel_of(line, chan_r) != 1'(p)) begin
         line[1+chan_r.granule] = !line[1+chan_r.granule];
       end
@@ -138,7 +141,7 @@ module dn_formal
       mark_used_r <= 1'b0;
     end else begin
       for (int p = 0; p < PORTS; p++) begin
-        if (port_valid[p] && port_req[p].tag[TAG_W-1]) mark_used_r <= 1'b1;
+        if (port_valid[p] && port_req[p].tag[MARK_BIT]) mark_used_r <= 1'b1;
       end
     end
   end
@@ -186,6 +189,8 @@ module dn_formal
 
   logic [SOURCES-1:0] rsp_valid;
   dn_rsp_t [SOURCES-1:0] rsp;
+  logic trk_rd_valid;
+  dn_rsp_t trk_rd;
   logic [CHANNELS-1:0] awvalid;
   logic [CHANNELS-1:0] awready;
   logic [CHANNELS-1:0][M_ID_W-1:0] awid;
@@ -234,6 +239,8 @@ module dn_formal
       .i_req          (req),
       .o_rsp_valid    (rsp_valid),
       .o_rsp          (rsp),
+      .o_trk_rd_valid (trk_rd_valid),
+      .o_trk_rd       (trk_rd),
       .o_m_awvalid    (awvalid),
       .i_m_awready    (awready),
       .o_m_awid       (awid),
@@ -371,7 +378,7 @@ module dn_formal
   logic [CHANNELS-1:0][WR_IDS-1:0] wr_mark_r;
 
   function automatic logic marked(input logic [ADDR_W-1:0] addr);
-    return addr[LINE_OFS_W+TAG_LSB+TAG_W-1];
+    return addr[LINE_OFS_W+TAG_LSB+MARK_BIT];
   endfunction
 
   always_ff @(posedge clk) begin
@@ -399,7 +406,7 @@ module dn_formal
     arm_drop = 1'b0;
     arm_channel = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
-      if (port_valid[p] && port_ready[p] && port_req[p].tag[TAG_W-1]) begin
+      if (port_valid[p] && port_ready[p] && port_req[p].tag[MARK_BIT]) begin
         arm = 1'b1;
         arm_source = SRC_W'((p < CHANNELS) ? TRK : p - 1);
         arm_read = (port_req[p].cls == DN_DATA_RD || port_req[p].cls == DN_META_RD);
@@ -451,12 +458,21 @@ module dn_formal
     end
   end
 
-  // Answer of the marked request at its master this cycle
+  // Answer of the marked request at its master this cycle, the tracker's
+  // also on its second read port
+  logic got_main;
+  logic got_second;
   logic got;
+  dn_rsp_t got_rsp;
   logic [1:0] got_kind;
 
-  assign got = watch_r && rsp_valid[watch_source_r] && rsp[watch_source_r].tag[TAG_W-1];
-  assign got_kind = rsp[watch_source_r].write ? 2'd2 : {1'b0, rsp[watch_source_r].beat};
+  always_comb begin
+    got_main = watch_r && rsp_valid[watch_source_r] && rsp[watch_source_r].tag[MARK_BIT];
+    got_second = watch_r && (watch_source_r == SRC_W'(TRK)) && trk_rd_valid && trk_rd.tag[MARK_BIT];
+    got = got_main || got_second;
+    got_rsp = got_second ? trk_rd : rsp[watch_source_r];
+    got_kind = got_rsp.write ? 2'd2 : {1'b0, got_rsp.beat};
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -491,23 +507,42 @@ module dn_formal
   // Merge and gate state
   // -------------------------------------------------------------------------
 
-  logic [SOURCES-1:0] collide;
+  // A collision is of two read beats, of two write answers, or of one of
+  // each. The tracker's pair of read beats, both for read entries and for
+  // different beats, is no collision.
+  logic [CHANNELS-1:0][SOURCES-1:0] read_offer;
+  logic [CHANNELS-1:0][SOURCES-1:0] held;
   logic [CHANNELS-1:0][SOURCES-1:0] taken;
+  logic [SOURCES-1:0] pair;
+  logic [SOURCES-1:0] collide;
+  logic [SOURCES-1:0] read_collide;
+  logic [SOURCES-1:0] write_collide;
+  logic [SOURCES-1:0] mixed_collide;
   logic [CHANNELS-1:0] r_held;
 
   always_comb begin
     r_held = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      collide[s] = arb_rsp_valid[0][s] && arb_rsp_valid[1][s];
       for (int c = 0; c < CHANNELS; c++) begin
+        read_offer[c][s] = arb_rsp_valid[c][s] && !arb_rsp[c][s].write;
+        held[c][s] = arb_rsp_valid[c][s] && arb_rsp_hold[c][s];
         taken[c][s] = arb_rsp_valid[c][s] && !arb_rsp_hold[c][s];
-        r_held[c] |= arb_rsp_hold[c][s] && arb_rsp_valid[c][s] && !arb_rsp[c][s].write;
+        r_held[c] |= held[c][s] && read_offer[c][s];
       end
+      pair[s] = (s == TRK) && read_offer[0][s] && read_offer[1][s] &&
+          !arb_rsp[0][s].tag[ENTRY_BIT] && !arb_rsp[1][s].tag[ENTRY_BIT] &&
+          (arb_rsp[0][s].beat != arb_rsp[1][s].beat);
+      collide[s] = arb_rsp_valid[0][s] && arb_rsp_valid[1][s] && !pair[s];
+      read_collide[s] = collide[s] && read_offer[0][s] && read_offer[1][s];
+      write_collide[s] = collide[s] && !read_offer[0][s] && !read_offer[1][s];
+      mixed_collide[s] = collide[s] && (read_offer[0][s] != read_offer[1][s]);
     end
   end
 
-  logic [SOURCES-1:0] turn_seen_r;
-  logic [SOURCES-1:0] turn_won_r;
+  logic [SOURCES-1:0] read_seen_r;
+  logic [SOURCES-1:0] read_won_r;
+  logic [SOURCES-1:0] write_seen_r;
+  logic [SOURCES-1:0] write_won_r;
   logic ch1_want;
   logic [IDLE_W-1:0] ch1_idle_r;
 
@@ -520,14 +555,20 @@ module dn_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      turn_seen_r <= '0;
-      turn_won_r  <= '0;
-      ch1_idle_r  <= '0;
+      read_seen_r  <= '0;
+      read_won_r   <= '0;
+      write_seen_r <= '0;
+      write_won_r  <= '0;
+      ch1_idle_r   <= '0;
     end else begin
       for (int s = 0; s < SOURCES; s++) begin
-        if (collide[s]) begin
-          turn_seen_r[s] <= 1'b1;
-          turn_won_r[s]  <= taken[1][s];
+        if (read_collide[s]) begin
+          read_seen_r[s] <= 1'b1;
+          read_won_r[s]  <= taken[1][s];
+        end
+        if (write_collide[s]) begin
+          write_seen_r[s] <= 1'b1;
+          write_won_r[s]  <= taken[1][s];
         end
       end
       if (ch1_want) ch1_idle_r <= '0;
@@ -537,7 +578,8 @@ module dn_formal
 
   // Last cycle's values for the assertions that look one cycle back
   logic past_en_r;
-  logic [CHANNELS-1:0][SOURCES-1:0] past_hold_r;
+  logic [CHANNELS-1:0][SOURCES-1:0] past_r_held_r;
+  dn_rsp_t [CHANNELS-1:0][SOURCES-1:0] past_rsp_r;
   gate_state_t past_state_r;
   logic [CHANNELS-1:0] past_ar_wait_r;
   logic [CHANNELS-1:0] past_aw_wait_r;
@@ -551,7 +593,8 @@ module dn_formal
 
   always_ff @(posedge clk) begin
     past_en_r <= ch1_clk_en;
-    past_hold_r <= arb_rsp_hold & arb_rsp_valid;
+    past_r_held_r <= held & read_offer;
+    past_rsp_r <= arb_rsp;
     past_state_r <= ch1_state;
     past_probe_r <= probe;
     for (int c = 0; c < CHANNELS; c++) begin
@@ -614,7 +657,8 @@ module dn_formal
     end
   end
 
-  // Merge: one answer per master and cycle, turns, and nothing lost
+  // Merge: one answer per master and cycle but the tracker's pair, read
+  // beats first, turns, and nothing lost
   always_ff @(posedge clk) begin
     if (CHECKS[1] && rst_n) begin
       for (int c = 0; c < CHANNELS; c++) begin
@@ -622,42 +666,74 @@ module dn_formal
         assert (rready[c] == !r_held[c]);
 
         for (int s = 0; s < SOURCES; s++) begin
-          // The master sees exactly the answer that is taken
+          // The master sees exactly the answer that is taken, and channel 1's
+          // beat of a tracker pair arrives on the second read port
           if (taken[c][s]) begin
-            assert (rsp_valid[s] && rsp[s] == arb_rsp[c][s]);
+            if (c == 1 && pair[s]) begin
+              assert (trk_rd_valid && trk_rd == arb_rsp[c][s]);
+            end else begin
+              assert (rsp_valid[s] && rsp[s] == arb_rsp[c][s]);
+            end
           end
 
-          // A held answer stays for the next cycle and is not held again
-          if (live_r && past_hold_r[c][s]) begin
-            assert (arb_rsp_valid[c][s] && !arb_rsp_hold[c][s]);
+          // A held read beat stays and goes in the next cycle
+          if (live_r && past_r_held_r[c][s]) begin
+            assert (taken[c][s] && read_offer[c][s] && arb_rsp[c][s].tag == past_rsp_r[c][s].tag &&
+                    arb_rsp[c][s].beat == past_rsp_r[c][s].beat);
           end
         end
       end
 
       for (int s = 0; s < SOURCES; s++) begin
-        assert (!(taken[0][s] && taken[1][s]) && (rsp_valid[s] == (taken[0][s] || taken[1][s])));
-        assert ((arb_rsp_hold[0][s] || arb_rsp_hold[1][s]) == collide[s]);
-        if (collide[s] && turn_seen_r[s]) begin
-          assert (taken[1][s] != turn_won_r[s]);
+        // One answer a master, and exactly one held on every collision
+        assert ((pair[s] || !(taken[0][s] && taken[1][s])) &&
+                rsp_valid[s] == (taken[0][s] || taken[1][s]));
+        assert (((held[0][s] || held[1][s]) == collide[s]) && !(held[0][s] && held[1][s]));
+
+        // Read beats go first, and the channels take turns per kind
+        if (mixed_collide[s]) begin
+          assert (taken[0][s] == read_offer[0][s] && taken[1][s] == read_offer[1][s]);
+        end
+        if (read_collide[s] && read_seen_r[s]) begin
+          assert (taken[1][s] != read_won_r[s]);
+        end
+        if (write_collide[s] && write_seen_r[s]) begin
+          assert (taken[1][s] != write_won_r[s]);
         end
       end
+
+      // The second read port carries exactly the tracker's pairs
+      a_pair_rule : assert (trk_rd_valid == pair[TRK] &&
+                            (!pair[TRK] || (taken[0][TRK] && taken[1][TRK])));
 
       // Every answer of the marked request reaches its master once, after it
       // left its port, in time, in beat order and unchanged
       if (got) begin
+        a_answer_single : assert (!(got_main && got_second));
         a_answer_kind : assert (watch_read_r ? got_kind != 2'd2 : got_kind == 2'd2);
         a_answer_once : assert (!got_r[got_kind] && cap_r[got_kind]);
         a_answer_order : assert (got_kind != 2'd1 || got_r[0]);
-        a_answer_content : assert (rsp[watch_source_r].resp == resp_r[got_kind] &&
-                                   (got_kind == 2'd2 || rsp[watch_source_r].data[7:0] == data_r[got_kind]));
+        a_answer_content : assert (got_rsp.resp == resp_r[got_kind] &&
+                                   (got_kind == 2'd2 || got_rsp.data[7:0] == data_r[got_kind]));
       end
 
-      // A refusal waits behind its master's read beats on its channel, and
-      // new reads of that master are not held back for it, so its wait has
-      // no bound in this design and only the other answers are timed.
+      // Read beats and write responses reach their master in time
       for (int k = 0; k < 3; k++) begin
-        if (cap_r[k] && !got_r[k] && !watch_drop_r) begin
+        if (cap_r[k] && !got_r[k] && !(k == 2 && watch_drop_r)) begin
           assert (age_r[k] < AGE_W'((k == 2) ? B_BOUND : R_BOUND));
+        end
+      end
+
+      // A refusal is timed by what it waits for. It waits only while its
+      // master takes other answers, and from its second cycle its channel
+      // grants that master no new read, so in its own channel it waits only
+      // for answers already on their way.
+      if (watch_drop_r && cap_r[2] && !got_r[2]) begin
+        if (!got) begin
+          a_drop_busy : assert (rsp_valid[watch_source_r]);
+        end
+        if (age_r[2] != '0) begin
+          a_drop_holds_reads : assert (!probe[watch_channel_r].rd_grant[watch_source_r]);
         end
       end
     end
@@ -728,6 +804,12 @@ module dn_formal
         if (probe[c].b_valid) begin
           assert (!probe[c].b_full || probe[c].b_pop);
         end
+        if (rvalid[c]) begin
+          assert (!(probe[c].rd_owner_load && RD_ID_W'(rid[c]) == probe[c].rd_owner_id));
+        end
+        if (bvalid[c]) begin
+          assert (!(probe[c].wr_owner_load && WR_ID_W'(bid[c]) == probe[c].wr_owner_id));
+        end
         if (live_r && past_r_hold_r[c]) begin
           assert (probe[c].r_valid && probe[c].r_hit == past_probe_r[c].r_hit &&
                              probe[c].r_tag == past_probe_r[c].r_tag &&
@@ -775,14 +857,22 @@ module dn_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       c_collide_tracker : cover (collide[TRK]);
+      c_tracker_pair : cover (trk_rd_valid);
+      c_tracker_same_beat : cover (read_collide[TRK] && !arb_rsp[0][TRK].tag[ENTRY_BIT] &&
+                                   !arb_rsp[1][TRK].tag[ENTRY_BIT]);
+      c_tracker_write_entry : cover (read_collide[TRK] && arb_rsp[1][TRK].tag[ENTRY_BIT]);
+      c_read_first : cover (mixed_collide[1]);
+      c_write_turns : cover (write_collide[1] && write_seen_r[1]);
+      c_watch_pair : cover (got_second);
       c_read_held : cover (r_held != '0);
       c_write_held : cover (((arb_rsp_hold[0] & arb_rsp_valid[0]) != '0) && arb_rsp[0][1].write &&
                             arb_rsp_hold[0][1]);
       c_two_tracker_grants : cover (arb_req_ready[0][TRK] && arb_req_ready[1][TRK]);
-      c_turns : cover (collide[1] && turn_seen_r[1]);
+      c_turns : cover (read_collide[1] && read_seen_r[1]);
       c_gated_wake : cover (chan_r.two && !past_en_r && ch1_clk_en && ch1_want);
       c_watch_write : cover (got && got_kind == 2'd2 && !watch_drop_r && age_r[2] > 3);
       c_watch_drop : cover (got && watch_drop_r);
+      c_drop_waits : cover (got && watch_drop_r && age_r[2] > 2);
       c_watch_read_late : cover (got && got_kind == 2'd0 && age_r[0] == 1);
       c_read_done : cover (got_r[1]);
     end

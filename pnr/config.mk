@@ -48,8 +48,11 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # Repair hold to 20 ps, because routed wires at the fast corner took back the
-# last fraction of a picosecond that repair had left on a short flop loop
-export HOLD_SLACK_MARGIN = 20
+# last fraction of a picosecond that repair had left on a short flop loop. In
+# the whole design the route moved the clock arrival at an input's flop by
+# 25 ps after the repair, so it takes 40 ps.
+PNR_HOLD_MARGIN_ume_top = 40
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(DESIGN_NAME)),20)
 export POST_CTS_TCL = $(PNR_DIR)/hold.tcl
 
 # Put pins on every track, because units carry wide buses between them

@@ -365,11 +365,10 @@ module tb_dn_channels;
   int unsigned gate_delay_max = 0;
   int unsigned idle_run = 0;
   bit en_prev = 1'b1;
-  bit read_turn_seen[SOURCES];
-  int unsigned read_turn_last[SOURCES];
-  bit write_turn_seen[SOURCES];
-  int unsigned write_turn_last[SOURCES];
   bit got[SOURCES][CHANNELS];
+
+  // Last winner of read and of write collisions per master, -1 before the first
+  int last_winner[2][SOURCES];
 
   // Build the next request of a port
   function automatic tag_t take_tag(input int unsigned s);
@@ -513,12 +512,16 @@ module tb_dn_channels;
   endfunction
 
   // Check that a channel does not win two collisions of one kind in a row
-  task automatic check_turn(input int unsigned s, input int unsigned winner, inout bit seen,
-                            inout int unsigned last, input string kind);
-    if (seen && last == winner)
+  // The last winner is kept in one array that the reset also clears, and no
+  // task argument carries it. Verilator made a temporary of the earlier
+  // inout copy, so its value was lost between cycles.
+  task automatic check_turn(input int unsigned s, input int unsigned winner, input bit write);
+    string kind;
+    kind = "read";
+    if (write) kind = "write";
+    if (last_winner[write][s] == int'(winner))
       fail($sformatf("master %0d: channel %0d won two %s collisions in a row", s, winner, kind));
-    seen = 1'b1;
-    last = winner;
+    last_winner[write][s] = int'(winner);
   endtask
 
   // Monitor of every cycle: gate, ports, answers, then masters
@@ -717,7 +720,7 @@ module tb_dn_channels;
           collisions[s]++;
           count_held(s, 1 - winner);
           if (read[0] && read[1]) begin
-            check_turn(s, winner, read_turn_seen[s], read_turn_last[s], "read");
+            check_turn(s, winner, 1'b0);
             if (s == TRACKER) begin
               if (u_dut.arb_rsp[0][s].tag[TRK_TAG_W-1] || u_dut.arb_rsp[1][s].tag[TRK_TAG_W-1])
                 entry_collisions++;
@@ -729,7 +732,7 @@ module tb_dn_channels;
                              winner));
           end else begin
             write_collisions++;
-            check_turn(s, winner, write_turn_seen[s], write_turn_last[s], "write");
+            check_turn(s, winner, 1'b1);
           end
         end
       end
@@ -808,8 +811,8 @@ module tb_dn_channels;
       forgotten_total += pending[s].size();
       pending[s].delete();
       reserved[s].delete();
-      read_turn_seen[s] = 1'b0;
-      write_turn_seen[s] = 1'b0;
+      last_winner[0][s] = -1;
+      last_winner[1][s] = -1;
       for (int c = 0; c < CHANNELS; c++) begin
         r_order[s][c].delete();
         b_order[s][c].delete();
@@ -1008,8 +1011,8 @@ module tb_dn_channels;
     for (int s = 0; s < SOURCES; s++) begin
       next_tag[s] = '0;
       collisions[s] = 0;
-      read_turn_seen[s] = 1'b0;
-      write_turn_seen[s] = 1'b0;
+      last_winner[0][s] = -1;
+      last_winner[1][s] = -1;
     end
     for (int c = 0; c < CHANNELS; c++) lines_on[c] = 0;
     set_budget(0);

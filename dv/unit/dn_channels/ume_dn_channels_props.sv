@@ -441,6 +441,8 @@ module ume_dn_channels_props
   // Watch one answer at a time from its port, or a dropped write from its master
   // The watch decodes master and tag from the address fields that the
   // testbench sets, and looks for repeats for DUP_WINDOW cycles after delivery.
+  // It stops early when the master takes a new request with the same tag,
+  // because a busy master reuses a tag well inside that window.
   line_addr_t rd_line_r[CHANNELS][RD_IDS];
   line_addr_t wr_line_r[CHANNELS][WR_IDS];
 
@@ -539,6 +541,21 @@ module ume_dn_channels_props
     return answer.tag == tag && answer.write == write && (write || answer.beat == beat);
   endfunction
 
+  // Watched tag taken again by its master
+  logic watch_reissue;
+
+  always_comb begin
+    watch_reissue = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      watch_reissue |= (int'(watch_source_r) == TRK_SOURCE) && i_trk_req_valid[c] &&
+          o_trk_req_ready[c] && (i_trk_req[c].tag == watch_tag_r);
+    end
+    for (int s = 0; s < SOURCES; s++) begin
+      watch_reissue |= (s != TRK_SOURCE) && (int'(watch_source_r) == s) && i_req_valid[s] &&
+          o_req_ready[s] && (i_req[s].tag == watch_tag_r);
+    end
+  end
+
   always_comb begin
     watch_main = watch_r && o_rsp_valid[watch_source_r] &&
         watch_match(o_rsp[watch_source_r], watch_tag_r, watch_write_r, watch_beat_r);
@@ -573,7 +590,7 @@ module ume_dn_channels_props
         watch_age_r  <= '0;
         watch_count(watch_drop_r ? 2 : int'(watch_write_r), int'(watch_age_r));
       end
-      if (watch_done_r && watch_age_r == AGE_W'(DUP_WINDOW)) begin
+      if (watch_done_r && (watch_age_r == AGE_W'(DUP_WINDOW) || watch_reissue)) begin
         watch_r <= 1'b0;
       end
     end

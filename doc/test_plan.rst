@@ -1443,19 +1443,26 @@ Formal proofs
 -------------
 
 ``make formal`` runs every proof listed in ``formal/proofs.txt`` with
-SymbiYosys, two at a time, each under its own time limit. It prints one line
-per proof as it finishes and a closing count, and it fails on any failed,
-undecided, timed-out or missing proof. A proof whose counterexample shows a
-real fault stays in the list and is entered in ``dv/known_issues.txt`` as
-``formal_<folder>_<task>``. It then counts as a known issue, as a failing test
-does. A proof that times out or ends undecided always fails.
+SymbiYosys, ``FORMAL_JOBS`` at a time (four by default), each under its own
+time limit. It prints one line per proof as it finishes and a closing count,
+and it fails on any failed, undecided, timed-out or missing proof. A proof
+whose counterexample shows a real fault stays in the list and is entered in
+``dv/known_issues.txt`` as ``formal_<folder>_<task>``. It then counts as a
+known issue, as a failing test does. A proof that times out or ends
+undecided always fails.
 
 Each proof reads its unit at a small size, with stand-ins for the units around
 it. Inputs are left free except where a stand-in follows an interface rule,
 and those rules are listed under the gaps below with the checker, if any,
 that asserts each on the unit that must keep it. Each proved property is also
 written as a concurrent assertion in the bind checkers below, which run in
-every simulation.
+every simulation. The channel proofs are the exception. Their properties are
+written in ``ume_dn_channels_props``, which follows each request by the master
+and tag that the channel testbench writes into its address, so it is
+instantiated in that testbench and runs in ``dn_channels`` and
+``dn_channels_full`` only. The wait of a refused write (``a_drop_busy``,
+``a_drop_holds_reads``) and the quiet gated edge (``a_gate_quiet``) are
+asserted in the proofs only.
 
 Yosys' SystemVerilog reader takes immediate assertions and a clocked
 ``assert property`` of one expression only. The harnesses are written that
@@ -1463,16 +1470,16 @@ way. Where a unit carries multi-cycle assertions of its own, the proof reads
 the unit through a wrapper at proof size with its assertions ignored, and then
 reads the harness. The tracker's own assertions sit under ``ifndef
 SYNTHESIS``, which the reader defines. The units' own assertions are
-therefore not part of any proof. They run in simulation.
+therefore not part of any proof, except those of the downstream channels and
+arbiter, which the channel harness restates. They run in simulation.
 
 Results
 ~~~~~~~
 
 The time column gives the wall-clock time of each proof, model build included,
 in the last ``make formal``, run by ``.ci/run`` from a clean clone of commit
-c191dde (the RTL of commit f68a61c, release 1.1's RTL) on four jobs of the
-eight-core machine, beside the test suite, the mutants and coverage. It
-passed all 16 proofs.
+d7c87e9 with that commit's RTL, on four jobs of the eight-core machine, beside
+the test suite, the mutants and coverage. It passed all 22 proofs.
 
 .. list-table::
    :header-rows: 1
@@ -1489,25 +1496,25 @@ passed all 16 proofs.
        completions of two IDs leave in allocation order per ID, and a read
        fetches only after every write allocated before it to its line has
        landed with its tag.
-     - 21 s
+     - 17 s
      - passes
    * - ``tracker/data``
      - abc bmc3, 16
      - Reads return the data of the last write allocated before them, with
        two IDs and per-ID order asserted (three reads and two writes).
-     - 38 s
+     - 25 s
      - passes
    * - ``tracker/live``
      - abc bmc3, 36
      - With stand-ins that always answer, a read and a write each leave
        within 32 cycles of allocation.
-     - 38 s
+     - 27 s
      - passes
    * - ``tracker/reach``
      - cover, 16
      - A protected and a passthrough read return written data, and a read
        completes ahead of an older open read of the other ID (step 9).
-     - 28 s
+     - 29 s
      - passes
    * - ``tracker/chain``
      - abc bmc3, 17
@@ -1515,13 +1522,13 @@ passed all 16 proofs.
        protected read returns OKAY only after its counter came back verified
        and its hash equalled its MAC, and every pad request carries the line
        address and the counter answered for its entry.
-     - 15 s
+     - 13 s
      - passes
    * - ``tracker/chain_reach``
      - cover, 17
      - A protected read returns OKAY, and one returns SLVERR behind a
        verified counter.
-     - 15 s
+     - 14 s
      - passes
    * - ``ctr_cache/counter``
      - smtbmc bitwuzla, 28
@@ -1532,14 +1539,14 @@ passed all 16 proofs.
        the last one, an answer carries the major it started from, and a read
        returns the last counter. Re-encryption gets the next major, and the
        high-water mark covers an overflow's major before its answer leaves.
-     - 699 s
+     - 708 s
      - passes
    * - ``ctr_cache/reach``
      - cover, 30
      - An increment and an overflow of the watched line, an overflow of
        another line of its page, and a read of the watched line are
        answered.
-     - 132 s
+     - 103 s
      - passes
    * - ``hwm/rise``
      - k-induction, 2
@@ -1557,7 +1564,7 @@ passed all 16 proofs.
        an overflow clears only its own page and leaves the other page and its
        entries alone, and a watched line is never given the same minor twice
        under one major.
-     - 5 s
+     - 4 s
      - passes
    * - ``tracker/merge``
      - smtbmc yices, 20
@@ -1565,13 +1572,13 @@ passed all 16 proofs.
        stored only after its old line passed its check, as the strobed new
        bytes over the old line, and a write whose old line failed answers
        SLVERR.
-     - 69 s
+     - 60 s
      - passes
    * - ``tracker/merge_reach``
      - cover, 20
      - A partial write is stored over free old data (step 19), and one over
        a failed line answers SLVERR (step 16).
-     - 20 s
+     - 17 s
      - passes
    * - ``reenc/check``
      - abc bmc3, 18
@@ -1582,13 +1589,13 @@ passed all 16 proofs.
        with the tag of the new line. Every pad and hash uses the key slot of
        the page's key ID. Nothing is written once an error is reported, and
        only tag errors are reported.
-     - 163 s
+     - 120 s
      - passes
    * - ``reenc/reach``
      - cover, 18
      - A failed check is reported (step 13), and the watched line is written
        (step 14) and its tag stored (step 17).
-     - 25 s
+     - 21 s
      - passes
    * - ``init/check``
      - abc bmc3, 32
@@ -1597,12 +1604,82 @@ passed all 16 proofs.
        lines and counter lines of its pages, each page entry holding the new
        major and the command's key ID with base and written bits 0, and tree
        nodes wholly inside it. Data pads use the new major with minor 0.
-     - 1,728 s
+     - 1,248 s
      - passes
    * - ``init/reach``
      - cover, 31
      - The mark is raised (step 9) and a counter line is written (step 30).
-     - 33 s
+     - 26 s
+     - passes
+   * - ``tracker/two``
+     - abc bmc3, 16
+     - With two channels at a 512 B granule, the protected line on channel 0
+       and the passthrough line on channel 1, each request port carries only
+       lines of its own channel, and the checks of ``tracker/order`` and
+       ``tracker/data`` hold (three reads and two writes) while either port
+       waits on the other.
+     - 31 s
+     - passes
+   * - ``dn/steer``
+     - smtbmc bitwuzla, 20
+     - With cold resets that come and go and the straps captured in each,
+       every AR and AW leaves on the port of its address's channel, each
+       arbiter receives unchanged the tracker's request of its port and every
+       other master's request of its channel, and in one-channel mode port 1
+       and its clock enable stay low. A request chosen freely goes down once,
+       on its channel's port, and never when the lock refuses it, and only
+       the tracker can be taken by both arbiters in one cycle.
+     - 43 s
+     - passes
+   * - ``dn/merge``
+     - smtbmc bitwuzla, 20
+     - A master takes at most one answer per cycle, except the tracker's pair
+       of read beats for read entries and different beats, whose channel 1
+       beat arrives on the second read port, and exactly one answer is held
+       on every other collision. RREADY is low exactly while a read beat of
+       its port is held, a held beat goes in the next cycle, a read beat goes
+       before a write answer, and the channels take turns per kind. Every
+       answer of a request chosen freely reaches its master once, in beat
+       order and unchanged, a read beat within 2 cycles and a write response
+       within 12 cycles of its handshake on the port. A write refused under
+       the lock waits only while its master takes other answers, and from its
+       second cycle its channel grants that master no new read.
+     - 449 s
+     - passes
+   * - ``dn/gate``
+     - abc bmc3, 24
+     - With cold resets that come and go, the clock enable of channel 1 is
+       high in reset, low in one-channel mode, high while the channel is
+       wanted or busy and in the cycle before it takes a request, and low
+       after 16 idle cycles. While it is low the channel holds no request or
+       answer, and an edge that the gate would block changes none of its
+       control registers, queue counts or pointers.
+     - 8 s
+     - passes
+   * - ``dn/arbiter``
+     - abc bmc3, 20
+     - The arbiter's own assertions hold in both channels: AR, AW and W hold
+       until taken, R and B name only IDs in flight whose owner is already
+       written, there is at most one grant per direction, the free counts
+       match the free IDs, data reads leave the metadata credits, the B queue
+       has room for every response, a held R beat and a waiting write answer
+       stay, no write is granted that the lock must drop, and no master is
+       granted without a request. Its four queues never overflow or
+       underflow.
+     - 28 s
+     - passes
+   * - ``dn/reach``
+     - cover, 20
+     - A tracker pair, also one for the followed read, collisions of the
+       tracker's answers for the same beat and with a write entry, a read
+       beat ahead of a write answer, turns of reads and of writes, a held R
+       beat and a held write answer, both tracker ports granted together, and
+       a gated channel 1 that wakes for a request. The followed write's
+       response reaches its master more than three cycles after its
+       handshake on the port, the refusal of a followed write reaches its
+       master, also after more than two cycles, and the followed read's first
+       beat arrives a cycle late and its last beat arrives.
+     - 100 s
      - passes
 
 Depths
@@ -1638,12 +1715,12 @@ depths were chosen as follows.
   overflow) hold for that first hand-off. With abc bmc3 the proof ran to 26
   cycles only, and depths 28 and 32 did not finish. With smtbmc and bitwuzla
   depth 28 takes about 11 minutes of processor time, so it is the longest
-  proof of ``make formal``, which CI runs beside the test suite. Eviction, write-back and a second fetch of the
-  watched counter line take longer and are checked only in simulation, by
-  ``ume_ctr_cache_props``. A copy of the counter cache with its increment
-  forward path removed, so that two close increments read the same stale
-  block, failed this proof at step 25 when it ran to 26 cycles with abc bmc3.
-  That copy has not been run against the proof at depth 28.
+  proof of ``make formal`` after ``init/check``. Eviction, write-back and a
+  second fetch of the watched counter line take longer and are checked only
+  in simulation, by ``ume_ctr_cache_props``. A copy of the counter cache
+  with its increment forward path removed, so that two close increments read
+  the same stale block, failed this proof at step 25 when it ran to 26 cycles
+  with abc bmc3. That copy has not been run against the proof at depth 28.
 * ``hwm/rise`` is an unbounded proof by induction.
 * ``rebase/prove`` is an unbounded proof by induction over the counter
   update alone. Its harness applies one increment of a free page and line per
@@ -1675,6 +1752,27 @@ depths were chosen as follows.
   ``make formal`` and has a limit of 3,600 s. Data lines, MAC lines and nodes are first written
   after about 55 cycles and are checked in simulation only
   (``a_data_in_region``, ``a_mac_in_region``, ``a_node_in_region``).
+* ``tracker/two`` runs to 16 cycles (steps 0 to 15), the depth of
+  ``tracker/data``. It has no cover task of its own, so it has not been
+  shown that a read returns written data by step 15 with two channels. The
+  proof covers every exchange that completes by step 15, with either port
+  waiting while the other moves, and none that takes longer.
+* ``dn/steer``, ``dn/merge`` and ``dn/arbiter`` run to 20 cycles (steps 0 to
+  19), the depth of ``dn/reach``, which reaches every one of its covers
+  within it. The memory stand-ins stall freely, so no exchange has a longest
+  time and the depth is not derived from one. It covers every run of 20
+  cycles from reset. A write response of the followed request fails the
+  bound of 12 cycles only after 12 cycles of waiting, so that bound is
+  checked only for a response taken from its port by step 6. Longer runs
+  are checked in simulation only, by ``ume_dn_channels_props`` in
+  ``dn_channels`` and ``dn_channels_full``, where the write bound is 400
+  cycles.
+* ``dn/gate`` runs to 24 cycles (steps 0 to 23). Channel 1 closes its gate
+  after 8 idle cycles, at the earliest at step 9, so a run can close the
+  gate, stay gated and wake again within the depth. The proof's own idle
+  check allows 16 idle cycles, twice the unit's 8, and can first apply at
+  step 17, so it covers only runs in which channel 1 is last wanted or busy
+  by step 6.
 
 The re-encryption harness watches one free line of the page, and the
 initialization harness one free page and line. The tracker harness follows
@@ -1828,13 +1926,18 @@ Gaps
   initialization proof the start of a command, as their depths above
   describe. The end of a page and of a command are checked in simulation
   only.
-* The re-encryption, initialization and walker proofs read a clock gate
-  from ``formal/common`` that passes every edge, because the solver cannot
-  model the latch. They therefore assume that the clock enable covers every
-  change of state, which the idle-gating test checks only for the AES pool,
-  GHASH and walker. These proofs also tie to zero the fill bits that the
-  reader leaves undefined in indexed part-select writes, which are never
-  stored.
+* The re-encryption, initialization, walker and channel proofs read a clock
+  gate from ``formal/common`` that passes every edge, because the solver
+  cannot model the latch. They therefore assume that the clock enable covers
+  every change of state, which the idle-gating test checks only for the AES
+  pool, GHASH and walker. ``dn/gate`` proves it for channel 1 within its
+  depth. An edge that the gate would block changes none of the channel's
+  control registers, queue counts or pointers, and the channel holds no
+  request or answer while the gate is closed. The data in its queues and
+  capture registers is not compared, because it loads only with a request
+  or an answer. The re-encryption, initialization and walker proofs also tie
+  to zero the fill bits that the reader leaves undefined in indexed
+  part-select writes, which are never stored.
 * The re-encryption stand-ins answer one request at a time per channel with
   free stalls, downstream answers are always OKAY, and the new major is above
   the old one, as the counter cache gives it. AES results and read data
@@ -1864,7 +1967,13 @@ Gaps
   and MAC stand-ins answer each request once under its tag, and the MAC
   stand-in returns the MAC last written, except in the chain tasks, where
   counter answers and MACs are free, and in the merge tasks, where MACs
-  are free.
+  are free. In the ``two`` task one DRAM stand-in serves both ports, one
+  request at a time and from either port as it chooses. A port can therefore
+  wait while the other moves, but the two channels never have transactions
+  in flight together or answer out of their issue order. The tracker's
+  second read port, which takes channel 1's beat of a pair, is tied off in
+  every task, so the pair is proved only as far as the channels' second read
+  port (``dn/merge``), not into the tracker's read line buffer.
 * The counter cache proof sends a tag again only after its answer, and its
   walker stand-in answers each walk once under its tag. The tracker checker
   asserts the first (``a_ctr_tag_free``) and the walker checker the second
@@ -1877,6 +1986,29 @@ Gaps
   the counter cache around it. The full size of 64 lines and 14 entries is
   checked in simulation only, by ``ctr_update_props`` under random steps and
   by ``ctr_update_cases`` against the Python model.
+* The channel proofs hold two masters, the tracker with a port per channel
+  and one steered master, with two read and two write IDs per port and W
+  room for two lines. Each request port sends at most four requests in a
+  run. The tracker's ports send only lines of their own channel, and port 1
+  only in two-channel mode, which the tracker's own assertions and the
+  tracker proofs assert. Requests hold until taken, as the own assertions of
+  every downstream master require, and carry zero write data, so the W data
+  is checked in simulation only. Line addresses are free in the bits that
+  choose the channel at every granule and in the region bits, and the
+  harness writes the master and a tag into the bits between them. The
+  straps, the window and the metadata region are chosen freely in reset and
+  then held, and the lock can rise at any time and then stays. The arbiter
+  weights are held at 1, because they only choose which master goes first,
+  which ``dn_arbiter`` covers, and the metadata credits are held at 1 too.
+  With two read IDs a port therefore has at most one data read outstanding.
+  The memory stand-ins take requests at will, answer only IDs in flight and
+  in any order, send a read as two beats, answer a write once its address
+  and last beat are in, and hold a beat or response until taken. These are
+  the memory's own AXI rules. The arbiter's own assertions check in
+  simulation that answers name IDs in flight (``a_r_id_known``,
+  ``a_b_id_known``), and the other rules are not asserted. Read beats carry
+  eight free data bits. One request of the run, chosen freely, is followed
+  from its master to its port and back.
 
 Protocol models
 ---------------

@@ -207,6 +207,22 @@ their own, because they answer in a fixed order or check the requests.
        holds the increment, and a refetch exactly when the read came after
        the write-back. Both outcomes must be reached.
      - passes
+   * - ``ctr_sweep_fill``
+     - meta
+     - A counter cache of two sets, with a dirty region line as the least
+       recently used way of a set and a dirty line outside the region beside
+       it. The verify answer of a miss on a third line of the set is released
+       from 12 cycles before to 12 cycles after a drop of the region or a
+       flush starts, one cycle apart, in each set. A dropped line is never
+       written back once the drop has finished and is fetched again when
+       read, the flush writes each dirty line back exactly once, no other
+       line leaves the cache or loses an increment, and every sweep finishes.
+       The victim must be evicted ahead of the drop in some runs and dropped
+       in others. Two sets are used because an install can only start before
+       a drop steps its first set, so only the first two sets it steps can
+       meet the choice of a victim, and only with two sets does the drop end
+       ahead of the write-back of such a victim.
+     - passes in a run of the ``ctr_*`` and ``mac_*`` tests alone
    * - ``ctr_update_cases``
      - meta
      - The counter update module against steps written by the Python model
@@ -232,6 +248,13 @@ their own, because they answer in a fixed order or check the requests.
        lines outnumber the cache, some write-backs must carry partial strobes,
        and in the stream each carries exactly the tag that was written.
      - passes
+   * - ``mac_sweep_fill``
+     - meta
+     - The checks of ``ctr_sweep_fill`` on the tiny MAC cache, with the fill,
+       its victim and the kept line in set 0, the first set a sweep steps.
+       A read taken before the sweep holds it back, and its fetch is answered
+       from 20 cycles before to 8 cycles after the fill's, one cycle apart.
+     - passes in a run of the ``ctr_*`` and ``mac_*`` tests alone
    * - ``walker``
      - tree
      - Verify walks to the on-chip level and to a cached node, merged walks,

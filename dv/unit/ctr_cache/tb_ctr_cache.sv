@@ -34,7 +34,8 @@ module tb_ctr_env #(
     parameter bit PAGES = 1'b0,
     parameter bit FORMAT = 1'b0,
     parameter bit EDGE = 1'b0,
-    parameter int unsigned SPLIT = 0
+    parameter int unsigned SPLIT = 0,
+    parameter bit SWEEP_FILL = 1'b0
 );
   import ume_pkg::*;
 
@@ -772,6 +773,14 @@ module tb_ctr_env #(
 
   walk_job_t walk_jobs[$];
 
+  // A verify walk of one line can be held until a set time
+  int hold_verify = -1;
+  longint hold_until = 0;
+
+  function automatic bit walk_held(input walk_req_t req);
+    return req.op == WALK_VERIFY && int'(req.index) == hold_verify && $time < hold_until;
+  endfunction
+
   always @(negedge clk) walk_ready <= !chance(STALL_PCT);
 
   always @(posedge clk) begin
@@ -809,7 +818,9 @@ module tb_ctr_env #(
       walk_rsp_valid = 1'b0;
       pick = -1;
       foreach (walk_jobs[i]) begin
-        if (walk_jobs[i].due <= $time && (pick < 0 || $urandom_range(1))) pick = i;
+        if (walk_jobs[i].due <= $time && !walk_held(walk_jobs[i].req)
+            && (pick < 0 || $urandom_range(1)))
+          pick = i;
       end
       if (pick < 0) continue;
       begin
@@ -949,7 +960,7 @@ module tb_ctr_env #(
     end
   endtask
 
-  task automatic flush_and_check(input string phase);
+  task automatic flush_and_check(input string phase, input bit quiet = 1'b0);
     int guard;
     @(negedge clk);
     flush_valid = 1'b1;
@@ -976,7 +987,8 @@ module tb_ctr_env #(
       end
     end
     check_stats(phase);
-    $display("%s: %s flushed and checked at %0t, %0d increments", NAME, phase, $time, increments);
+    if (!quiet)
+      $display("%s: %s flushed and checked at %0t, %0d increments", NAME, phase, $time, increments);
   endtask
 
   task automatic dump_state();
@@ -1703,6 +1715,222 @@ module tb_ctr_env #(
     flush_and_check("split hit fill");
   endtask
 
+  // Drop and flush sweeps against the install of a fill in the same set. The fill's
+  // verify answer is held and released at a set time, and the sweep starts OFFSET
+  // cycles from that release. The cache has two sets because an install can only
+  // start before a drop steps its first set, so only the first two sets it steps can
+  // meet the choice of a victim, and only with two sets does the drop end ahead of
+  // the write-back of such a victim.
+  localparam int SWEEP_HOLD = 16;
+  localparam int OFFSET_MIN = -12;
+  localparam int OFFSET_MAX = 12;
+
+  int probe_set = -1;
+  bit meet_drop = 1'b0;
+  bit meet_flush = 1'b0;
+  bit drop_closed = 1'b0;
+  int drop_first = 0;
+  int drop_count = 0;
+
+  // Mark a run in which the installer held the fill's set while a sweep still had it ahead
+  always @(posedge clk) begin
+    if (rst_n && probe_set >= 0 && dut.u_install.inst_state_r != dut.u_install.I_IDLE
+        && !dut.inst_evict_only && int'(dut.inst_set) == probe_set) begin
+      if (dut.u_inv_sweep.active_r && dut.u_inv_sweep.sweep_r && int'(dut.inv_set) <= probe_set)
+        meet_drop = 1'b1;
+      if (dut.u_install.u_flush.flush_active_r && dut.u_install.u_flush.flush_sweep_r
+          && int'(dut.u_install.u_flush.flush_set_r) <= probe_set)
+        meet_flush = 1'b1;
+    end
+  end
+
+  // A line of a finished drop is never written back until it is written again
+  always @(posedge clk) begin
+    if (rst_n && drop_closed && dn_valid && dn_ready && dn.cls == DN_META_WR
+        && line_inside(line_index(dn.line_addr), drop_first, drop_count))
+      fail($sformatf("line %0h written back after the drop of its region finished",
+                     line_index(dn.line_addr)));
+  end
+
+  // Wait until the held verify walk of a line has been taken
+  task automatic wait_held_walk(input ctr_idx_t index);
+    int guard;
+    bit found;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      found = 1'b0;
+      foreach (walk_jobs[i]) begin
+        if (walk_jobs[i].req.op == WALK_VERIFY && walk_jobs[i].req.index == index) found = 1'b1;
+      end
+      guard++;
+    end while (!found && guard < 2000);
+    if (!found) fail($sformatf("sweep fill: no verify walk of line %0h", index));
+  endtask
+
+  task automatic start_drop(input int first, input int count);
+    inv_first = page_idx_t'(first);
+    inv_pages = WIN_PAGES_W'(count);
+    inv_valid = 1'b1;
+    do @(posedge clk); while (!inv_ready);
+    @(negedge clk);
+    inv_valid = 1'b0;
+  endtask
+
+  task automatic start_flush();
+    flush_valid = 1'b1;
+    do @(posedge clk); while (!flush_ready);
+    @(negedge clk);
+    flush_valid = 1'b0;
+  endtask
+
+  task automatic sweep_fill();
+    int runs;
+    int dropped;
+    int evicted;
+    int drop_meets;
+    int flush_meets;
+    int base;
+    runs = 0;
+    dropped = 0;
+    evicted = 0;
+    drop_meets = 0;
+    flush_meets = 0;
+
+    // One region line, one kept line and one incoming line in each set
+    base = 2 * SETS;
+    drop_first = 2 * base;
+    drop_count = 2 * SETS;
+    for (int set = 0; set < SETS; set++) begin
+      for (int drop = 1; drop >= 0; drop--) begin
+        for (int offset = OFFSET_MIN; offset <= OFFSET_MAX; offset++) begin
+          ctr_idx_t victim;
+          ctr_idx_t keeper;
+          ctr_idx_t incoming;
+          string run;
+          int errors_before;
+          int tag;
+          int guard;
+          int count;
+          int fetched[ctr_idx_t];
+          victim = ctr_idx_t'(base + set);
+          keeper = ctr_idx_t'(base + SETS + set);
+          incoming = ctr_idx_t'(base + 2 * SETS + set);
+          run = $sformatf("sweep fill, %s, set %0d, offset %0d", drop ? "drop" : "flush", set,
+                          offset);
+          errors_before = errors;
+
+          // Start from an empty cache, then dirty every region line and the kept line,
+          // so that the region line is the least recently used one of the set
+          flush_and_check(run, 1'b1);
+          invalidate('0, int'(win_pages));
+          for (int s = 0; s < SETS; s++) write_line(page_of(ctr_idx_t'(base + s), 1'b0), 3);
+          write_line(page_of(keeper, 1'b0), 5);
+          write_backs.delete();
+          foreach (model[index]) fetched[index] = fetches.exists(index) ? fetches[index] : 0;
+
+          // Miss on the incoming line and hold its verify answer
+          hold_verify = int'(incoming);
+          hold_until = NEVER;
+          send_taken(page_of(incoming, 1'b0), 9, CTR_OP_READ, tag);
+          wait_held_walk(incoming);
+          probe_set = set;
+          meet_drop = 1'b0;
+          meet_flush = 1'b0;
+
+          // Release the answer, and start the sweep OFFSET cycles from it
+          @(negedge clk);
+          hold_until = $time + 2 * SWEEP_HOLD;
+          repeat (SWEEP_HOLD + offset) @(negedge clk);
+          if (drop) begin
+            start_drop(drop_first, drop_count);
+            guard = 0;
+            while (!inv_done && guard < 10000) begin
+              @(posedge clk);
+              guard++;
+            end
+            if (!inv_done) fail($sformatf("%s: the drop never finished", run));
+            drop_closed = 1'b1;
+            for (int s = 0; s < SETS; s++) begin
+              if (wr_inflight[ctr_line(ctr_idx_t'(base + s))] != 0)
+                fail($sformatf("%s: write-back of line %0h still open as the drop finished", run,
+                               base + s));
+            end
+            reimage_inside(drop_first, drop_count);
+          end else begin
+            start_flush();
+            guard = 0;
+            while (!flush_done && guard < 10000) begin
+              @(posedge clk);
+              guard++;
+            end
+            if (!flush_done) fail($sformatf("%s: the flush never finished", run));
+          end
+          drain(run);
+          hold_verify = -1;
+          probe_set = -1;
+          runs++;
+          drop_meets += meet_drop;
+          flush_meets += meet_flush;
+
+          // Check the write-backs: a dropped line at most once and a flushed one exactly once
+          for (int s = 0; s < SETS; s++) begin
+            ctr_idx_t index;
+            index = ctr_idx_t'(base + s);
+            count = write_backs.exists(index) ? write_backs[index] : 0;
+            if (drop && index == victim && count > 1)
+              fail($sformatf("%s: dropped line %0h written back %0d times", run, index, count));
+            if (drop && index != victim && count != 0)
+              fail($sformatf("%s: dropped line %0h written back", run, index));
+            if (!drop && count != 1)
+              fail($sformatf("%s: dirty line %0h written back %0d times by the flush", run, index,
+                             count));
+          end
+          if (drop) begin
+            if (write_backs.exists(victim) && write_backs[victim] != 0) evicted++;
+            else dropped++;
+          end
+          count = write_backs.exists(keeper) ? write_backs[keeper] : 0;
+          if (count != int'(!drop))
+            fail($sformatf("%s: kept line %0h written back %0d times", run, keeper, count));
+          if (write_backs.exists(incoming) && write_backs[incoming] != 0)
+            fail($sformatf("%s: clean incoming line %0h written back", run, incoming));
+
+          // Read every line. The kept and incoming lines stay cached, and a dropped line
+          // and the fill's victim are fetched again.
+          send_line(page_of(keeper, 1'b0), 5, CTR_OP_READ, 1'b1, tag);
+          send_line(page_of(incoming, 1'b0), 9, CTR_OP_READ, 1'b1, tag);
+          if (fetches[keeper] != fetched[keeper])
+            fail($sformatf("%s: kept line %0h left the cache", run, keeper));
+          if (fetches[incoming] != fetched[incoming] + 1)
+            fail($sformatf("%s: incoming line %0h fetched %0d times", run, incoming,
+                           fetches[incoming] - fetched[incoming]));
+          for (int s = 0; s < SETS; s++) begin
+            send_line(page_of(ctr_idx_t'(base + s), 1'b0), 3, CTR_OP_READ, 1'b1, tag);
+          end
+          for (int s = 0; s < SETS; s++) begin
+            ctr_idx_t index;
+            index = ctr_idx_t'(base + s);
+            if ((drop || index == victim) && fetches[index] != fetched[index] + 1)
+              fail($sformatf("%s: line %0h fetched %0d times after it left the cache", run, index,
+                             fetches[index] - fetched[index]));
+            if (!drop && index != victim && fetches[index] != fetched[index])
+              fail($sformatf("%s: flushed line %0h left the cache", run, index));
+          end
+          drop_closed = 1'b0;
+          if (errors != errors_before) $display("%s: %s failed", NAME, run);
+        end
+      end
+      $display("%s: sweep fill, set %0d done at %0t, %0d runs", NAME, set, $time, runs);
+    end
+    $display("%s: sweep fill, region line evicted ahead of the drop %0d times and dropped %0d times, installer met by the drop %0d times and by the flush %0d times",
+             NAME, evicted, dropped, drop_meets, flush_meets);
+    if (evicted == 0 || dropped == 0) fail("sweep fill: the drop did not reach both outcomes");
+    if (drop_meets == 0) fail("sweep fill: the drop never reached the fill's set during its install");
+    if (flush_meets == 0) fail("sweep fill: the flush never reached the fill's set during its install");
+    flush_and_check("sweep fill");
+  endtask
+
   initial begin
     int max_line;
     cfg = '0;
@@ -1718,7 +1946,7 @@ module tb_ctr_env #(
     // Pick the lines, each one distinct
     for (int i = 0; i < NUM_LINES; i++) begin
       ctr_idx_t index;
-      if (STREAM || SPLIT != 0) index = ctr_idx_t'(i);
+      if (STREAM || SPLIT != 0 || SWEEP_FILL) index = ctr_idx_t'(i);
       else if (ONE_SET) index = ctr_idx_t'((i < SET_LINES) ? i * SETS + 1 : (i - SET_LINES) * SETS + 2);
       else begin
         bit taken;
@@ -1765,6 +1993,7 @@ module tb_ctr_env #(
     if (SPLIT == 1) split_join();
     if (SPLIT == 2) split_two_misses();
     if (SPLIT == 3) split_hit_fill();
+    if (SWEEP_FILL) sweep_fill();
     run_traffic("traffic");
     flush_and_check("first flush");
 
@@ -2093,6 +2322,24 @@ module tb_ctr_split_hit_fill;
       .MSHRS(4),
       .NUM_LINES(32),
       .NUM_REQS(300),
+      .STALL_PCT(0),
+      .DRAM_LAT(4),
+      .WALK_LAT(4)
+  ) env ();
+endmodule
+
+// Drop and flush sweeps passing the set of a fill while it installs
+module tb_ctr_sweep_fill;
+  tb_ctr_env #(
+      .NAME("ctr_sweep_fill"),
+      .SWEEP_FILL(1'b1),
+      .SETS(2),
+      .WAYS(2),
+      .MSHRS(4),
+      .NUM_LINES(12),
+      .NUM_REQS(300),
+      .BASE_HIGH(20),
+      .EXT_MAX(0),
       .STALL_PCT(0),
       .DRAM_LAT(4),
       .WALK_LAT(4)

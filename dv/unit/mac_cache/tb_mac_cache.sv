@@ -18,7 +18,8 @@ module tb_mac_env #(
     parameter bit FATAL_LINE = 1'b0,
     parameter bit INVALIDATE = 1'b0,
     parameter bit RESET_MID = 1'b0,
-    parameter bit STREAM = 1'b0
+    parameter bit STREAM = 1'b0,
+    parameter bit SWEEP_FILL = 1'b0
 );
   import ume_pkg::*;
 
@@ -123,6 +124,7 @@ module tb_mac_env #(
   longint err_until[mline_t];
   int fails_unanswered[mline_t];
   int line_write_backs[mline_t];
+  int line_fills[mline_t];
   bit lost[mline_t];
   int fatal_expected = 0;
   int fills = 0;
@@ -153,6 +155,9 @@ module tb_mac_env #(
 
   bit direct_pending = 1'b0;
   mline_t direct_mline;
+  bit direct_write = 1'b1;
+  int direct_word = -1;
+  int direct_tag;
   bit stream_on = 1'b0;
   mline_t stream_order[$];
   logic [2:0] stream_word[mline_t];
@@ -163,11 +168,12 @@ module tb_mac_env #(
         if (!tag_busy[0][t]) begin
           next.src = MAC_SRC_TRACKER;
           next.tag = TRK_TAG_W'(t);
-          next.write = 1'b1;
-          next.line = {direct_mline, 3'($urandom_range(7))};
+          next.write = direct_write;
+          next.line = {direct_mline, (direct_word < 0) ? 3'($urandom_range(7)) : 3'(direct_word)};
           next.mac = {$urandom, $urandom};
-          stream_word[direct_mline] = next.line[2:0];
+          if (direct_write) stream_word[direct_mline] = next.line[2:0];
           tag_busy[0][t] = 1'b1;
+          direct_tag = t;
           direct_pending = 1'b0;
           return 1'b1;
         end
@@ -333,6 +339,7 @@ module tb_mac_env #(
       end else if (dn.cls == DN_META_RD) begin
         if (dn.tag[JOB_W-1]) fail($sformatf("line %0h read for its write-back", dn.line_addr));
         else fills++;
+        line_fills[line_of(dn.line_addr)]++;
         if (wr_inflight[dn.line_addr] != 0)
           fail($sformatf("line %0h fetched before its write-back was acknowledged", dn.line_addr));
         if (!dn.tag[JOB_W-1] && err_until[line_of(dn.line_addr)] == NEVER)
@@ -485,7 +492,7 @@ module tb_mac_env #(
              checked - late, checked);
   endtask
 
-  task automatic flush_and_check(input string phase);
+  task automatic flush_and_check(input string phase, input bit quiet = 1'b0);
     int guard;
     @(negedge clk);
     flush_valid = 1'b1;
@@ -510,7 +517,259 @@ module tb_mac_env #(
         end
       end
     end
-    $display("%s: %s flushed and checked at %0t", NAME, phase, $time);
+    if (!quiet) $display("%s: %s flushed and checked at %0t", NAME, phase, $time);
+  endtask
+
+  // Drop and flush sweeps against the install of a fill in the same set. A sweep holds
+  // until the requests taken before it have left, so a read taken ahead of it (the
+  // holder) keeps it back, and the fill is a read taken after it. Both fetches are held
+  // in DRAM, the fill's is released at a set time and the holder's OFFSET cycles from
+  // it. The installer can only meet the first set that a sweep steps, so the fill, the
+  // region line it evicts and a kept line all lie in set 0.
+  localparam int SWEEP_HOLD = 24;
+  localparam int OFFSET_MIN = -20;
+  localparam int OFFSET_MAX = 8;
+
+  int probe_set = -1;
+  bit meet_drop = 1'b0;
+  bit meet_flush = 1'b0;
+  bit drop_closed = 1'b0;
+  int drop_first = 0;
+  int drop_count = 0;
+
+  function automatic bit line_dropped(input mline_t mline);
+    return int'(mline >> 3) >= drop_first && int'(mline >> 3) < drop_first + drop_count;
+  endfunction
+
+  // Mark a run in which the installer held the fill's set while a sweep still had it ahead
+  always @(posedge clk) begin
+    if (rst_n && probe_set >= 0 && dut.u_install.inst_state_r != dut.u_install.I_IDLE
+        && !dut.inst_evict_only && int'(dut.inst_set) == probe_set) begin
+      if (dut.u_inv_sweep.active_r && dut.u_inv_sweep.sweep_r && int'(dut.inv_set) <= probe_set)
+        meet_drop = 1'b1;
+      if (dut.u_install.u_flush.flush_active_r && dut.u_install.u_flush.flush_sweep_r
+          && int'(dut.u_install.u_flush.flush_set_r) <= probe_set)
+        meet_flush = 1'b1;
+    end
+  end
+
+  // A line of a finished drop is never written back until it is written again
+  always @(posedge clk) begin
+    if (rst_n && drop_closed && dn_valid && dn_ready && dn.cls == DN_META_WR
+        && line_dropped(line_of(dn.line_addr)))
+      fail($sformatf("line %0h written back after the drop of its region finished",
+                     line_of(dn.line_addr)));
+  end
+
+  // Send one request on the tracker port and return once it is taken, or answered
+  task automatic send_direct(input mline_t mline, input int word, input bit write,
+                             input bit wait_answer);
+    direct_mline = mline;
+    direct_word = word;
+    direct_write = write;
+    direct_pending = 1'b1;
+    while (direct_pending) @(posedge clk);
+    wait (!req_valid[0]);
+    if (wait_answer) while (tag_busy[0][direct_tag]) @(posedge clk);
+    direct_word = -1;
+    direct_write = 1'b1;
+  endtask
+
+  // Move the due time of a line's fetch in the DRAM stand-in
+  function automatic void set_fetch_due(input mline_t mline, input longint due);
+    foreach (u_dram.dn_jobs[i]) begin
+      if (u_dram.dn_jobs[i].req.cls == DN_META_RD && u_dram.dn_jobs[i].req.line_addr == dram_line(mline))
+        u_dram.dn_jobs[i].due = due;
+    end
+  endfunction
+
+  // Wait for the fetch of a line and hold it. The stand-in answers two cycles after
+  // the request at the earliest, so the next falling edge is in time.
+  task automatic hold_fetch(input mline_t mline);
+    int guard;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while (!(dn_valid && dn_ready && dn.cls == DN_META_RD && dn.line_addr == dram_line(mline))
+               && guard < 2000);
+    if (guard >= 2000) fail($sformatf("sweep fill: line %0h never fetched", mline));
+    @(negedge clk);
+    set_fetch_due(mline, NEVER);
+  endtask
+
+  task automatic start_drop(input int first, input int count);
+    inv_first = page_idx_t'(first);
+    inv_pages = WIN_PAGES_W'(count);
+    inv_valid = 1'b1;
+    do @(posedge clk); while (!inv_ready);
+    @(negedge clk);
+    inv_valid = 1'b0;
+  endtask
+
+  task automatic wait_drop(input string what);
+    int guard;
+    guard = 0;
+    while (!inv_done && guard < 10000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!inv_done) fail($sformatf("%s: the drop never finished", what));
+  endtask
+
+  task automatic sweep_fill();
+    mline_t victim;
+    mline_t keeper;
+    mline_t incoming;
+    mline_t holder;
+    int runs;
+    int dropped;
+    int evicted;
+    int drop_meets;
+    int flush_meets;
+    victim = mline_t'(0);
+    keeper = mline_t'(8);
+    incoming = mline_t'(16);
+    holder = mline_t'(9);
+    runs = 0;
+    dropped = 0;
+    evicted = 0;
+    drop_meets = 0;
+    flush_meets = 0;
+    probe_set = -1;
+
+    for (int drop = 1; drop >= 0; drop--) begin
+      for (int offset = OFFSET_MIN; offset <= OFFSET_MAX; offset++) begin
+        string run;
+        int errors_before;
+        longint release_time;
+        int fetched[mline_t];
+        int guard;
+        int count;
+        run = $sformatf("sweep fill, %s, offset %0d", drop ? "drop" : "flush", offset);
+        errors_before = errors;
+
+        // Start from an empty cache, then write a tag of a region line in each set and
+        // of the kept line, so that the region line is the least recently used of set 0
+        flush_and_check(run, 1'b1);
+        drop_first = 0;
+        drop_count = 32;
+        @(negedge clk);
+        start_drop(drop_first, drop_count);
+        wait_drop(run);
+        for (int s = 0; s < SETS; s++) send_direct(mline_t'(s), 3, 1'b1, 1'b1);
+        send_direct(keeper, 5, 1'b1, 1'b1);
+        line_write_backs.delete();
+        foreach (lines[i]) fetched[lines[i]] = line_fills.exists(lines[i]) ? line_fills[lines[i]] : 0;
+
+        // Hold the holder's fetch, start the sweep behind it, then miss on the incoming line
+        send_direct(holder, 0, 1'b0, 1'b0);
+        hold_fetch(holder);
+        drop_first = 0;
+        drop_count = 1;
+        if (drop) begin
+          start_drop(drop_first, drop_count);
+        end else begin
+          flush_valid = 1'b1;
+          repeat (2) @(posedge clk);
+        end
+        send_direct(incoming, 2, 1'b0, 1'b0);
+        hold_fetch(incoming);
+        probe_set = 0;
+        meet_drop = 1'b0;
+        meet_flush = 1'b0;
+
+        // Release the fill, and the holder OFFSET cycles from it
+        @(negedge clk);
+        release_time = $time + 2 * longint'(SWEEP_HOLD);
+        set_fetch_due(incoming, release_time);
+        set_fetch_due(holder, release_time + 2 * longint'(offset));
+        if (drop) begin
+          wait_drop(run);
+          drop_closed = 1'b1;
+          for (int s = 0; s < SETS; s++) begin
+            if (wr_inflight[dram_line(mline_t'(s))] != 0)
+              fail($sformatf("%s: write-back of line %0h still open as the drop finished", run, s));
+          end
+
+          // Give the region new tags in DRAM, as initialization would
+          foreach (lines[i]) begin
+            if (line_dropped(lines[i])) begin
+              line_t data;
+              for (int w = 0; w < 8; w++) begin
+                model[lines[i]][w] = {$urandom, $urandom};
+                data[64*w+:64] = mac_to_lanes(model[lines[i]][w]);
+              end
+              u_dram.dram[dram_line(lines[i])] = data;
+            end
+          end
+        end else begin
+          do @(posedge clk); while (!flush_ready);
+          @(negedge clk);
+          flush_valid = 1'b0;
+          guard = 0;
+          while (!flush_done && guard < 10000) begin
+            @(posedge clk);
+            guard++;
+          end
+          if (!flush_done) fail($sformatf("%s: the flush never finished", run));
+        end
+        drain(run);
+        probe_set = -1;
+        runs++;
+        drop_meets += meet_drop;
+        flush_meets += meet_flush;
+
+        // Check the write-backs: a dropped line at most once and a flushed one exactly once
+        for (int s = 0; s < SETS; s++) begin
+          count = line_write_backs.exists(mline_t'(s)) ? line_write_backs[mline_t'(s)] : 0;
+          if (drop && s == int'(victim) && count > 1)
+            fail($sformatf("%s: dropped line %0h written back %0d times", run, s, count));
+          if (drop && s != int'(victim) && count != 0)
+            fail($sformatf("%s: dropped line %0h written back", run, s));
+          if (!drop && count != 1)
+            fail($sformatf("%s: dirty line %0h written back %0d times by the flush", run, s, count));
+        end
+        if (drop) begin
+          if (line_write_backs.exists(victim) && line_write_backs[victim] != 0) evicted++;
+          else dropped++;
+        end
+        count = line_write_backs.exists(keeper) ? line_write_backs[keeper] : 0;
+        if (count != int'(!drop))
+          fail($sformatf("%s: kept line %0h written back %0d times", run, keeper, count));
+        if (line_write_backs.exists(incoming) || line_write_backs.exists(holder))
+          fail($sformatf("%s: a clean line was written back", run));
+
+        // Read every line. The kept, incoming and holder lines stay cached, and a dropped
+        // line and the fill's victim are fetched again.
+        send_direct(keeper, 5, 1'b0, 1'b1);
+        send_direct(incoming, 2, 1'b0, 1'b1);
+        send_direct(holder, 0, 1'b0, 1'b1);
+        if (line_fills[keeper] != fetched[keeper])
+          fail($sformatf("%s: kept line %0h left the cache", run, keeper));
+        if (line_fills[incoming] != fetched[incoming] + 1 || line_fills[holder] != fetched[holder] + 1)
+          fail($sformatf("%s: incoming or holder line fetched more than once", run));
+        for (int s = 0; s < SETS; s++) send_direct(mline_t'(s), 3, 1'b0, 1'b1);
+        for (int s = 0; s < SETS; s++) begin
+          count = line_fills.exists(mline_t'(s)) ? line_fills[mline_t'(s)] : 0;
+          if ((drop || s == int'(victim)) && count != fetched[mline_t'(s)] + 1)
+            fail($sformatf("%s: line %0h fetched %0d times after it left the cache", run, s,
+                           count - fetched[mline_t'(s)]));
+          if (!drop && s != int'(victim) && count != fetched[mline_t'(s)])
+            fail($sformatf("%s: flushed line %0h left the cache", run, s));
+        end
+        drop_closed = 1'b0;
+        if (errors != errors_before) $display("%s: %s failed", NAME, run);
+      end
+      $display("%s: sweep fill, %s done at %0t, %0d runs", NAME, drop ? "drop" : "flush", $time,
+               runs);
+    end
+    $display("%s: sweep fill, region line evicted ahead of the drop %0d times and dropped %0d times, installer met by the drop %0d times and by the flush %0d times",
+             NAME, evicted, dropped, drop_meets, flush_meets);
+    if (evicted == 0 || dropped == 0) fail("sweep fill: the drop did not reach both outcomes");
+    if (drop_meets == 0) fail("sweep fill: the drop never reached the fill's set during its install");
+    if (flush_meets == 0) fail("sweep fill: the flush never reached the fill's set during its install");
+    flush_and_check("sweep fill");
   endtask
 
   initial begin
@@ -527,7 +786,7 @@ module tb_mac_env #(
       mline_t mline;
       line_t data;
       bit taken;
-      if (STREAM) begin
+      if (STREAM || SWEEP_FILL) begin
         mline = mline_t'(i);
       end else begin
         do begin
@@ -558,6 +817,7 @@ module tb_mac_env #(
     $display("%s: reset released, %0d lines over %0d sets", NAME, NUM_LINES, SETS);
 
     if (STREAM) line_stream();
+    if (SWEEP_FILL) sweep_fill();
     run_traffic("traffic");
     flush_and_check("first flush");
 
@@ -722,5 +982,17 @@ module tb_mac_stream;
       .NUM_LINES(1024),
       .NUM_REQS(1000),
       .STREAM(1'b1)
+  ) env ();
+endmodule
+
+// Drop and flush sweeps passing the set of a fill while it installs
+module tb_mac_sweep_fill;
+  tb_mac_env #(
+      .NAME("mac_sweep_fill"),
+      .SWEEP_FILL(1'b1),
+      .NUM_LINES(24),
+      .NUM_REQS(300),
+      .STALL_PCT(0),
+      .DRAM_LAT(4)
   ) env ();
 endmodule

@@ -1734,7 +1734,7 @@ module tb_ctr_env #(
 
   // Mark a run in which the installer held the fill's set while a sweep still had it ahead
   always @(posedge clk) begin
-    if (rst_n && probe_set >= 0 && dut.u_install.inst_state_r != dut.u_install.I_IDLE
+    if (rst_n && probe_set >= 0 && dut.u_install.o_active
         && !dut.inst_evict_only && int'(dut.inst_set) == probe_set) begin
       if (dut.u_inv_sweep.active_r && dut.u_inv_sweep.sweep_r && int'(dut.inv_set) <= probe_set)
         meet_drop = 1'b1;

@@ -222,7 +222,7 @@ their own, because they answer in a fixed order or check the requests.
        a drop steps its first set, so only the first two sets it steps can
        meet the choice of a victim, and only with two sets does the drop end
        ahead of the write-back of such a victim.
-     - passes in a run of the ``ctr_*`` and ``mac_*`` tests alone
+     - passes
    * - ``ctr_update_cases``
      - meta
      - The counter update module against steps written by the Python model
@@ -254,7 +254,7 @@ their own, because they answer in a fixed order or check the requests.
        its victim and the kept line in set 0, the first set a sweep steps.
        A read taken before the sweep holds it back, and its fetch is answered
        from 20 cycles before to 8 cycles after the fill's, one cycle apart.
-     - passes in a run of the ``ctr_*`` and ``mac_*`` tests alone
+     - passes
    * - ``walker``
      - tree
      - Verify walks to the on-chip level and to a cached node, merged walks,
@@ -2366,11 +2366,10 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone of commit 1568ae1 (the RTL of commit 254c621 with two-channel
-interleaving) on 8 cores shared with the other CI targets and with other
-runs. It took 1,577 s and passed all 348 runs apart from
-``top_tc_throughput_512`` (a known issue), with 98.6% of the lines (5,876 of
-5,960) and 99.1% of the branches (2,182 of 2,202), and every cover point
+a clean clone of commit ee2df37 (the RTL of commit d7c87e9) on 8 cores shared
+with the other CI targets. It took 1,580 s and passed all 361 runs apart from
+``top_tc_throughput_512`` (a known issue), with 98.6% of the lines (5,877 of
+5,961) and 99.1% of the branches (2,182 of 2,202), and every cover point
 outside ``dv/cov/known_issues.txt`` was hit, the five of the channels
 included. The table gives that run's figures by unit.
 
@@ -2385,7 +2384,7 @@ included. The table gives that run's figures by unit.
      - 291 of 291, 100%
      - 142 of 142, 100%
    * - dn
-     - 338 of 338, 100%
+     - 339 of 339, 100%
      - 144 of 144, 100%
    * - front
      - 1200 of 1208, 99.3%
@@ -2412,7 +2411,7 @@ included. The table gives that run's figures by unit.
      - 1229 of 1288, 95.4%
      - 351 of 358, 98.0%
    * - Total
-     - 5876 of 5960, 98.6%
+     - 5877 of 5961, 98.6%
      - 2182 of 2202, 99.1%
 
 Runs outside the tests

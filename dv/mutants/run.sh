@@ -3,13 +3,16 @@
 # These are deliberate test bugs; the product RTL is never changed.
 # A mutant is killed when its test fails; one that does not build is reported
 # for removal from the table, and a survivor fails the run unless waivers.txt
-# names it with a reason. Rows run JOBS at a time, each in its own copy.
+# names it with a reason. A row that equivalent.txt names is proved equal to the
+# RTL by its script instead of being tested, and a proof that fails, cannot run
+# or ends undecided fails the run. Rows run JOBS at a time, each in its own copy.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build/mutants}
 jobs=${JOBS:-2}
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.txt
+proofs=$root/dv/mutants/equivalent.txt
 mkdir -p "$build"
 
 # Swap exactly the recorded text on the recorded line
@@ -26,6 +29,27 @@ lines[index] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
 )
+
+# Run the equivalence proof of one row from the repository root
+prove_one() {
+  local id=$1 unit=$2 file=$3 line=$4 proof=$5 copy=$6 mode=-s tree rc
+  case $proof in *.tcl) mode=-c ;; esac
+  if [ ! -f "$root/$proof" ]; then
+    echo "UNPROVED $id $unit $file:$line: $proof not found"
+    return
+  fi
+  tree=$(cd "$copy" && pwd)
+  (cd "$root" && MUTANT="$tree" timeout "${MUTANT_TIMEOUT:-900}" yosys -q -l "$tree/proof.log" $mode "$proof" \
+    > "$tree/proof.out" 2>&1)
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q '^ *Equivalence successfully proven' "$tree/proof.log"; then
+    echo "EQUIVALENT $id $unit $file:$line proved by $proof"
+  elif [ $rc -eq 124 ]; then
+    echo "UNPROVED $id $unit $file:$line: $proof ran past the wall-clock limit, so it is undecided"
+  else
+    echo "UNPROVED $id $unit $file:$line: $proof failed with exit $rc, see $tree/proof.log"
+  fi
+}
 
 mutate_one() {
   local id=$1 unit file line kind old new test
@@ -47,6 +71,14 @@ mutate_one() {
   read -r _ top flist _ < <(grep -h "^$first " $(find "$copy/dv" -name tests.txt))
   if ! (cd "$copy" && $SIM_ELAB -f "$flist" --top "$top" > "$copy/elab.log" 2>&1); then
     echo "NOBUILD $id $file:$line does not build; remove the row"
+    return
+  fi
+
+  # Prove a row listed as equivalent instead of running its tests
+  local proof=
+  [ -f "$proofs" ] && proof=$(awk -F '\t' -v id="$id" '$1 == id {print $2}' "$proofs")
+  if [ -n "$proof" ]; then
+    prove_one "$id" "$unit" "$file" "$line" "$proof" "$copy"
     return
   fi
   local verdict=survived
@@ -78,8 +110,8 @@ run_row() {
   mutate_one "$id" > "$build/$id.verdict" 2>&1
   cat "$build/$id.verdict"
 }
-export -f mutate_one run_row
-export root build table waivers swap
+export -f prove_one mutate_one run_row
+export root build table waivers proofs swap
 
 # Select the rows
 ids=()
@@ -98,6 +130,8 @@ fi
 
 # Count the verdicts
 killed=0
+equivalent=0
+unproved=0
 survived=0
 waived=0
 broken=0
@@ -105,6 +139,8 @@ missing=0
 for id in "${ids[@]}"; do
   case $(grep -v '^TIMEOUT ' "$build/$id.verdict" 2>/dev/null | tail -n 1 | cut -d ' ' -f 1) in
     KILLED) killed=$((killed + 1)) ;;
+    EQUIVALENT) equivalent=$((equivalent + 1)) ;;
+    UNPROVED) unproved=$((unproved + 1)) ;;
     SURVIVED) survived=$((survived + 1)) ;;
     WAIVED) waived=$((waived + 1)) ;;
     GONE|NOBUILD) broken=$((broken + 1)) ;;
@@ -115,5 +151,14 @@ for id in "${ids[@]}"; do
   esac
 done
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $broken to remove"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$missing" -eq 0 ]
+# Hold the whole table to two waivers
+waiver_rows=0
+[ -f "$waivers" ] && waiver_rows=$(awk -F '\t' '!/^#/ && NF' "$waivers" | wc -l)
+if [ "$waiver_rows" -gt 2 ]; then
+  echo "mutants: waivers.txt names $waiver_rows rows, over the limit of two"
+fi
+
+echo "mutants: $killed killed, $equivalent equivalent, $unproved unproved, $survived survived," \
+  "$waived waived, $broken to remove"
+[ "$survived" -eq 0 ] && [ "$unproved" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$missing" -eq 0 ] &&
+  [ "$waiver_rows" -le 2 ]

@@ -2091,9 +2091,22 @@ an operator of the fixed list fits. A first run of the 12 new rows alone
 ``i_rec_hit`` in the MAC cache, whose stage is built without the counter
 branch that reads it. ``dv/mutants/equiv_m41.ys`` proves by induction that
 the stage at the MAC cache's parameters is the same with the input tied low
-or high, so M41 is waived as equivalent. M32 is equivalent too (its cast keeps
-every bit of a register that is already that narrow). These two are the only
-waivers of the 42 rows.
+or high, so M41 is equivalent. M32 is equivalent too (its cast keeps every bit
+of a register that is already that narrow).
+
+Two-channel interleaving added 12 rows, M49 to M60, drawn by ``draw.py --since
+13fcceb`` over the lines changed since release 1.1: four in the downstream
+channels and arbiter, four in the tracker's stage, two in the MAC cache and
+two in the top-level glue, six of them in control logic. The last full
+``make mutants`` (commit 0106b0a, on the RTL of commit d7c87e9) killed 11 of
+them. M58 changes the reset value of the MAC cache's ``ex_epoch_r``, which is
+read only through ``ex_go`` and loaded in exactly the cycles that set
+``ex_valid``, so it cannot reach an output.
+
+Rows listed in ``dv/mutants/equivalent.txt`` (M32, M41 and M58) are proved
+equal to the RTL by their scripts in each ``make mutants`` instead of being
+tested, and the run fails if a proof fails or ends undecided. No row is
+waived. That run gave 51 killed and 3 equivalent of the 54 rows.
 
 .. list-table::
    :header-rows: 1
@@ -2115,7 +2128,7 @@ waivers of the 42 rows.
    * - meta (counter lines)
      - M37 to M42
      - ``ctr_update_cases``, ``ctr_basic``, ``ctr_edge``
-     - M41 waived, the others killed
+     - M41 equivalent, the others killed
    * - tree
      - M27 to M30
      - ``walker``
@@ -2143,7 +2156,7 @@ waivers of the 42 rows.
    * - regs
      - M06, M31, M32
      - ``regs``
-     - M32 waived, the others killed
+     - M32 equivalent, the others killed
    * - init
      - M07 to M09
      - ``init``
@@ -2151,6 +2164,22 @@ waivers of the 42 rows.
    * - init (counter lines)
      - M43 to M45
      - ``init_edge``, ``init``
+     - all killed
+   * - dn (channels)
+     - M49 to M52
+     - ``dn_channels``
+     - all killed
+   * - front (channels)
+     - M53 to M56
+     - ``tracker_two``
+     - all killed
+   * - meta (channels)
+     - M57, M58
+     - ``mac_basic``
+     - M58 equivalent, M57 killed
+   * - top (channels)
+     - M59, M60
+     - ``top_tc_cold_reset``, ``top_two_channel_smoke``
      - all killed
 
 Coverage and cover points

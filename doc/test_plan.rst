@@ -2450,8 +2450,8 @@ Each unit is synthesized alone at the slow corner against the 2.60 ns clock
 with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
 of each. The AES lanes run two rounds per stage (DR-14). One lane alone meets
 the clock by 99.0 ps and the pool by 29.5 ps. ``make synth`` of the whole
-design meets it by 57.9 ps on release 1.1's RTL and by 7.7 ps on the RTL of
-commit 254c621, with the AES pool as its worst pair of units both times. Each unit is laid out alone by ``make pnr
+design meets it by 57.9 ps on release 1.1's RTL and by 4.5 ps on the RTL of
+commit d7c87e9, with the AES pool as its worst pair of units both times. Each unit is laid out alone by ``make pnr
 PNR_TOP=<unit>``, and the whole design by ``make pnr``, with no negative slack
 at either corner, and every routed netlist, the whole design's included, is
 proved equal to its RTL. The synthesized netlist passes ``make gate-sim``. The

@@ -39,7 +39,7 @@ prove_one() {
     return
   fi
   tree=$(cd "$copy" && pwd)
-  (cd "$root" && MUTANT="$tree" timeout "${MUTANT_TIMEOUT:-900}" yosys -q -l "$tree/proof.log" $mode "$proof" \
+  (cd "$root" && MUTANT="$tree" timeout "${MUTANT_PROOF_TIMEOUT:-2400}" yosys -q -l "$tree/proof.log" $mode "$proof" \
     > "$tree/proof.out" 2>&1)
   rc=$?
   if [ $rc -eq 0 ] && grep -q '^ *Equivalence successfully proven' "$tree/proof.log"; then
@@ -113,15 +113,21 @@ run_row() {
 export -f prove_one mutate_one run_row
 export root build table waivers proofs swap
 
-# Select the rows
+# Select the rows, with the proved ones first because their proofs take longest
 ids=()
+tested=()
 while IFS=$'\t' read -r id _; do
   [ "$id" = id ] && continue
   [ -n "$id" ] || continue
   if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then continue; fi
   rm -f "$build/$id.verdict"
-  ids+=("$id")
+  if [ -f "$proofs" ] && awk -F '\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' "$proofs"; then
+    ids+=("$id")
+  else
+    tested+=("$id")
+  fi
 done < "$table"
+ids+=("${tested[@]}")
 echo "mutants: running ${#ids[@]} rows on $jobs jobs"
 
 if [ "${#ids[@]}" -gt 0 ]; then

@@ -963,10 +963,7 @@ module tb_ctr_env #(
   task automatic flush_and_check(input string phase, input bit quiet = 1'b0);
     int guard;
     @(negedge clk);
-    flush_valid = 1'b1;
-    do @(posedge clk); while (!flush_ready);
-    @(negedge clk);
-    flush_valid = 1'b0;
+    start_flush();
     guard = 0;
     while (!flush_done && guard < 100000) begin
       @(posedge clk);

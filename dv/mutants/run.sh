@@ -30,6 +30,11 @@ open(path, "w").write("\n".join(lines))
 PY
 )
 
+# Name the proof script of a row listed as equivalent, or nothing
+proof_of() {
+  [ -f "$proofs" ] && awk -F '\t' -v id="$1" '$1 == id {print $2}' "$proofs"
+}
+
 # Run the equivalence proof of one row from the repository root
 prove_one() {
   local id=$1 unit=$2 file=$3 line=$4 proof=$5 copy=$6 mode=-s tree rc
@@ -75,8 +80,8 @@ mutate_one() {
   fi
 
   # Prove a row listed as equivalent instead of running its tests
-  local proof=
-  [ -f "$proofs" ] && proof=$(awk -F '\t' -v id="$id" '$1 == id {print $2}' "$proofs")
+  local proof
+  proof=$(proof_of "$id")
   if [ -n "$proof" ]; then
     prove_one "$id" "$unit" "$file" "$line" "$proof" "$copy"
     return
@@ -110,7 +115,7 @@ run_row() {
   mutate_one "$id" > "$build/$id.verdict" 2>&1
   cat "$build/$id.verdict"
 }
-export -f prove_one mutate_one run_row
+export -f proof_of prove_one mutate_one run_row
 export root build table waivers proofs swap
 
 # Select the rows, with the proved ones first because their proofs take longest
@@ -121,7 +126,7 @@ while IFS=$'\t' read -r id _; do
   [ -n "$id" ] || continue
   if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then continue; fi
   rm -f "$build/$id.verdict"
-  if [ -f "$proofs" ] && awk -F '\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' "$proofs"; then
+  if [ -n "$(proof_of "$id")" ]; then
     ids+=("$id")
   else
     tested+=("$id")

@@ -960,7 +960,9 @@ its result decides the responses of the beats that fall in it.
   aligned 32-byte half of the line that holds the beat's address, so lanes
   outside a narrow transfer carry the line's current data. Every beat of a line
   carries that line's response. The beats of one burst are returned without
-  beats of another burst between them.
+  beats of another burst between them. A WRAP read that starts inside a line
+  and comes back to it reads that line again for its last beats, as a line of
+  its own with its own response, and both visits count in the statistics.
 * Writes. The bytes that the burst writes into one line, with their strobes,
   form one line write. The burst's B is SLVERR if any of its lines failed, and
   OKAY otherwise. Lines of the same burst that did not fail are written.
@@ -1269,8 +1271,8 @@ Register access rules
 ~~~~~~~~~~~~~~~~~~~~~
 
 * Every access completes with no wait state. ``o_pready`` is low while either
-  reset is asserted, and an access whose setup phase falls in reset gets one
-  wait state.
+  reset is asserted, and an access whose setup phase falls in reset or in the
+  first cycle after it gets one wait state.
 * Read data is sampled in the setup phase.
 * A write honours ``i_pstrb`` byte by byte. A byte whose strobe is low keeps
   its value and has no W1 or W1C effect.
@@ -1282,8 +1284,8 @@ Register access rules
   ``META_BASE_LO`` or ``META_BASE_HI`` while ``STATUS.TREE_VALID`` or
   ``STATUS.INIT_BUSY`` is set is ignored, because the tree is bound to the
   layout.
-* You must not write a value above 0x40_0000 to ``WIN_PAGES``. The result of
-  such a write is undefined.
+* A write to ``WIN_PAGES`` of a value above 0x40_0000, reserved bits
+  included, is ignored.
 
 STATUS (0x004)
 ~~~~~~~~~~~~~~
@@ -1330,7 +1332,8 @@ STATUS (0x004)
    * - 7
      - ``QUIESCED``
      - no
-     - A quiesce has been granted and ``i_qreq_n`` is still low.
+     - A quiesce has been granted and ``i_qreq_n`` is still low. Also set
+       during and after a reset taken with ``i_qreq_n`` low.
 
 Window and metadata base (0x008 to 0x018)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1441,7 +1444,8 @@ cycle.
    * - ``ERR_CLEAR``
      - [0]
      - Writing 1 clears ``ERR_INFO.VALID``, so the next error is logged. The
-       lock stays.
+       lock stays. ``ERR_INFO`` shows the clear from the second cycle after
+       the access phase of the write.
 
 Interrupts (0x040, 0x044)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1530,8 +1534,9 @@ Statistics (0x080 to 0x0D0)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Register ``0x080 + 4 * s`` holds the 32-bit counter for ``stat_e`` value s.
-Each counter saturates at 0xFFFF_FFFF. A write of any value clears it, and an
-event in the same cycle as the write is lost. A counter takes an event two cycles
+Each counter saturates at 0xFFFF_FFFF. A write clears the bytes whose strobes
+are set, whatever their value, and an event in the same cycle as the write is
+lost. A counter takes an event two cycles
 after it, so a read whose setup phase falls in the cycle of the event or the
 next one does not count it yet.
 
@@ -1648,10 +1653,10 @@ has drained:
   initialization uses the slot and no request accepted before the handshake
   still waits to use it.
 
-Data written under the old key cannot be read under the new one. A read of
-such a line fails its tag check and locks the engine. When you give a slot to a
-new owner, initialize the pages that the new owner will use before it reads
-them.
+Data written under the old key cannot be read under the new one. When you
+give a slot to a new owner, initialize the pages that the new owner will use
+before it accesses them. A read or partial write of a line written under the
+old key, or an overflow of its page, fails a tag check and locks the engine.
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -2319,7 +2324,8 @@ failed attempt counts in ``STAT_DN_ERRORS``.
      - no
      - no
    * - Downstream error on a counter line, MAC line or node fetched for a
-       read or a full write, with no update walk waiting on it
+       read, a full write or the counter line of a partial write, with no
+       update walk waiting on it
      - SLVERR to every waiting request, fill dropped
      - none
      - no
@@ -2495,7 +2501,10 @@ write-back that fails its retries locks the engine, so it also leaves
 ``STATUS.CLEAN`` clear.
 
 In the stopped state the engine accepts nothing on AR, AW or the key port,
-and ``o_qactive`` rises when a request is presented. APB stays usable in
+and ``o_qactive`` rises in the cycle after a request is presented, and so only
+while ``i_clk`` runs. A controller that stops ``i_clk`` in the stopped state
+must restore it on activity that it sees elsewhere, for example on the
+upstream interconnect. APB stays usable in
 every state while the clock runs, but initialization starts are refused.
 When the synchronized ``i_qreq_n`` rises, ``o_qaccept_n`` rises and
 ``STATUS.QUIESCED`` clears in the next cycle, and the engine runs again with
@@ -2887,8 +2896,9 @@ Every part of the block is built. The following limitations remain:
 * The engine does not check that the window and the metadata region are apart.
 * A major counter that reaches 2^55 - 1 is not handled. At one overflow per
   microsecond this takes more than a thousand years.
-* Data written under one key cannot be read after the slot is reloaded with
-  another key, and such a read locks the engine.
+* Data written under one key cannot be used after the slot is reloaded with
+  another key. A read or partial write of such a line, or an overflow of its
+  page, locks the engine.
 * A master that holds the W beats of an accepted AW until a response to a
   later request to the same line, or until anything else that the rule under
   `Waits for write data`_ names, deadlocks the engine.

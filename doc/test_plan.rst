@@ -305,6 +305,14 @@ their own, because they answer in a fixed order or check the requests.
        reloads, answers out of order across IDs, reset in the middle of
        traffic.
      - passes
+   * - ``front_window_off``
+     - front
+     - With ``WIN_PAGES`` and ``META_BASE`` zero, reads and writes of address
+       0, of the ends of the span that the metadata region covers while a
+       window is set, and of the window's pages pass through unrefused. A
+       window of one page then refuses the whole metadata region again and
+       passes the line after its end.
+     - passes in its own runs, not yet in a full ``make test``
    * - ``tracker``
      - front
      - Protected and passthrough reads and writes against sealed lines,

@@ -147,7 +147,8 @@ package ume_front_pkg;
     split.offset = burst.addr[OFS_W-1:0] & ~((OFS_W'(1) << burst.size) - 1'b1);
     split.size = burst.size;
     split.prot = !win_ofs[PAGE_ADDR_W] && (win_ofs[PAGE_ADDR_W-1:0] < PAGE_ADDR_W'(win_pages));
-    split.meta = !meta_ofs[PAGE_ADDR_W] && (meta_ofs[PAGE_ADDR_W-1:0] < META_PAGES);
+    split.meta = (win_pages != '0) && !meta_ofs[PAGE_ADDR_W] &&
+        (meta_ofs[PAGE_ADDR_W-1:0] < META_PAGES);
     split.bad = (burst.burst == BURST_FIXED) || (burst.burst == 2'b11) || (burst.size > SIZE_MAX);
     if (burst.burst == BURST_WRAP && (!wrap_len_ok || (burst.addr[OFS_W-1:0] != split.offset))) begin
       split.bad = 1'b1;

@@ -1,6 +1,8 @@
 // Front-end testbench
 
-module tb_front_end;
+module tb_front_end #(
+    parameter string TEST = "front_end"
+);
   import ume_pkg::*;
 
   localparam int unsigned READS = 32;
@@ -65,6 +67,8 @@ module tb_front_end;
   logic rlast;
 
   cfg_t cfg;
+  logic [WIN_PAGES_W-1:0] win_pages = WIN_PAGES;
+  logic [PAGE_ADDR_W-1:0] meta_base = META_BASE;
   logic locked = 1'b0;
   logic tree_valid = 1'b1;
   logic [NUM_KEYS-1:0] slot_valid = '1;
@@ -130,8 +134,8 @@ module tb_front_end;
 
   assign cfg = '{
           win_base: WIN_BASE,
-          win_pages: WIN_PAGES,
-          meta_base: META_BASE,
+          win_pages: win_pages,
+          meta_base: meta_base,
           arb_data_weight: 4'd0,
           arb_meta_weight: 4'd0,
           arb_meta_credits: 5'd0
@@ -300,7 +304,7 @@ module tb_front_end;
 
   function automatic bit in_window(input logic [ADDR_W-1:0] addr);
     logic [PAGE_ADDR_W-1:0] page = addr[ADDR_W-1:PAGE_OFS_W];
-    return page >= WIN_BASE && page < WIN_BASE + WIN_PAGES;
+    return page >= WIN_BASE && page < WIN_BASE + win_pages;
   endfunction
 
   function automatic bit line_in_region(input line_addr_t line_addr);
@@ -323,7 +327,7 @@ module tb_front_end;
       end
       if (is_bad(b)) return REFUSE_UNSUPPORTED;
     end else begin
-      if (page >= META_BASE && page < META_BASE + META_PAGES) return REFUSE_META;
+      if (win_pages != 0 && page >= meta_base && page < meta_base + META_PAGES) return REFUSE_META;
       if (is_bad(b)) return REFUSE_UNSUPPORTED;
     end
     return REFUSE_NONE;
@@ -951,6 +955,36 @@ module tb_front_end;
     fail_pass_writes = 1'b0;
   endtask
 
+  // With the window off, every address passes through, the lines of the
+  // metadata region included. A window of one page brings back the whole
+  // region. The layout changes only while the front end is empty.
+  task automatic phase_window_off();
+    $display("[%0d] window off, metadata base 0", cycle);
+    win_pages = '0;
+    meta_base = '0;
+    queue_burst(1'b1, 6'd11, 40'h0, 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd11, 40'h0, 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd11, {28'd5, 12'h40}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd11, {META_CTR_END - 28'd1, 12'hFC0}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd11, {META_L6_FIRST, 12'h000}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd11, {META_PAGES - 28'd1, 12'hFC0}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd11, {META_PAGES - 28'd1, 12'hFC0}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd12, prot_addr(0, 0), 8'd3, 3'd5, INCR);
+    queue_burst(1'b1, 6'd12, prot_addr(0, 0), 8'd3, 3'd5, INCR);
+    drain("window off");
+
+    $display("[%0d] window of one page", cycle);
+    win_pages = 23'd1;
+    meta_base = META_BASE;
+    queue_burst(1'b0, 6'd11, {META_BASE, 12'h000}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd11, {META_BASE + META_PAGES - 28'd1, 12'hFC0}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd11, {META_BASE + META_PAGES, 12'h000}, 8'd1, 3'd5, INCR);
+    queue_burst(1'b0, 6'd12, prot_addr(0, 0), 8'd1, 3'd5, INCR);
+    queue_burst(1'b1, 6'd12, prot_addr(1, 0), 8'd1, 3'd5, INCR);
+    drain("window of one page");
+    win_pages = WIN_PAGES;
+  endtask
+
   // Pulse an initialization start, and accept it in the next cycle or not.
   // The region moves in the check cycle, as the engine's does.
   task automatic start_init(input bit accept, input page_idx_t page = 22'd5,
@@ -1381,11 +1415,8 @@ module tb_front_end;
     drain("reset in mid-traffic");
   endtask
 
-  initial begin
-    $display("tb_front_end: window pages %0h..%0h", WIN_BASE, WIN_BASE + WIN_PAGES - 1);
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
+  // Every phase in turn, with the checks of the whole run
+  task automatic phase_all();
     phase_directed();
     phase_refusals();
     phase_init_refused();
@@ -1414,6 +1445,18 @@ module tb_front_end;
       errors++;
       $error("slot busy: no cycle had a busy slot or a held request");
     end
+  endtask
+
+  initial begin
+    $display("tb_front_end: %s, window pages %0h..%0h", TEST, WIN_BASE, WIN_BASE + WIN_PAGES - 1);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (TEST == "front_window_off") begin
+      phase_window_off();
+    end else begin
+      phase_all();
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
@@ -1426,4 +1469,10 @@ module tb_front_end;
     $fatal(1, "timeout");
   end
 
+endmodule
+
+module tb_front_window_off;
+  tb_front_end #(
+      .TEST("front_window_off")
+  ) tb ();
 endmodule

@@ -313,6 +313,14 @@ their own, because they answer in a fixed order or check the requests.
        window of one page then refuses the whole metadata region again and
        passes the line after its end.
      - passes in its own runs, not yet in a full ``make test``
+   * - ``front_tree_valid_at_accept``
+     - front
+     - Reads and writes accepted while ``STATUS.TREE_VALID`` is set wait in
+       the front end while it falls, as under a whole-window start, and are
+       served, and so is a read held for a key reload across the fall.
+       Requests accepted while it is clear stay refused when it rises before
+       they leave.
+     - passes in its own runs, not yet in a full ``make test``
    * - ``tracker``
      - front
      - Protected and passthrough reads and writes against sealed lines,

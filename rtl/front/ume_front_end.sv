@@ -174,6 +174,7 @@ module ume_front_end
           key_id: i_s_aruser,
           late: i_slot_hold[i_s_aruser] || i_slot_start[i_s_aruser],
           gen: slot_gen_r[i_s_aruser] ^ i_slot_start[i_s_aruser],
+          tree_valid: i_tree_valid,
           first_line:
           burst_lines
           (
@@ -194,6 +195,7 @@ module ume_front_end
           key_id: i_s_awuser,
           late: i_slot_hold[i_s_awuser] || i_slot_start[i_s_awuser],
           gen: slot_gen_r[i_s_awuser] ^ i_slot_start[i_s_awuser],
+          tree_valid: i_tree_valid,
           first_line:
           burst_lines
           (
@@ -480,18 +482,21 @@ module ume_front_end
   // Refuse a line of a request accepted while the region was refused, or of
   // an earlier one that reaches the region after the drain
   assign ar_init_hit = ar_refused || (i_init_active && i_init_closed && ar_early && ar_in_region);
+
+  // Refuse for no tree by TREE_VALID as it was when the request was accepted,
+  // because a whole-window start clears it under requests served ahead of the command
   assign ar_refuse = line_refusal(
       ar_sp_r.prot,
       ar_sp_r.meta,
       ar_sp_r.bad,
       i_locked,
-      i_tree_valid,
+      ar_sp_r.tree_valid,
       ar_slot_valid_r,
       ar_init_hit
   );
   // Hold a request that arrived while its slot reloads. One that arrived
   // before goes on with the old slot state, and the slot waits for it.
-  assign ar_hold = ar_sp_r.prot && !i_locked && i_tree_valid && ar_slot_waits_r;
+  assign ar_hold = ar_sp_r.prot && !i_locked && ar_sp_r.tree_valid && ar_slot_waits_r;
 
   assign o_rd_alloc_valid = ar_sp_valid_r && !ar_hold;
   assign o_rd_alloc.cls = (ar_refuse != REFUSE_NONE) ? TRK_REFUSED : (ar_sp_r.prot ? TRK_PROT : TRK_PASS);
@@ -540,11 +545,11 @@ module ume_front_end
       aw_sp_r.meta,
       aw_sp_r.bad,
       i_locked,
-      i_tree_valid,
+      aw_sp_r.tree_valid,
       aw_slot_valid_r,
       aw_init_hit
   );
-  assign aw_hold = aw_sp_r.prot && !i_locked && i_tree_valid && aw_slot_waits_r;
+  assign aw_hold = aw_sp_r.prot && !i_locked && aw_sp_r.tree_valid && aw_slot_waits_r;
 
   // Give each line its entry as the AW is split, so its counter and pads
   // are ready by the time its data arrives. A held first part takes no

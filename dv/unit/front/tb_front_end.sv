@@ -985,6 +985,70 @@ module tb_front_end #(
     win_pages = WIN_PAGES;
   endtask
 
+  // Fail unless the accepted requests still wait in the front end
+  task automatic check_waiting(input int unsigned reads_before, input int unsigned writes_before);
+    if (rd_allocs != reads_before || wr_allocs != writes_before) begin
+      errors++;
+      $error("a request left the front end while the tracker took none");
+    end
+  endtask
+
+  // A request keeps the tree state of the cycle in which it was accepted. It
+  // is served when TREE_VALID falls while it waits, as under a whole-window
+  // start, also after a hold for a key reload, and refused when it rises.
+  task automatic phase_tree_valid();
+    int unsigned reads_before;
+    int unsigned writes_before;
+    $display("[%0d] tree valid falls under waiting requests", cycle);
+    rd_alloc_block = 1'b1;
+    wr_alloc_block = 1'b1;
+    reads_before = rd_allocs;
+    writes_before = wr_allocs;
+    queue_burst(1'b0, 6'd13, prot_addr(4, 0), 8'd3, 3'd5, INCR);
+    queue_burst(1'b1, 6'd13, prot_addr(4, 256), 8'd3, 3'd5, INCR);
+    while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check_waiting(reads_before, writes_before);
+    tree_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    rd_alloc_block = 1'b0;
+    wr_alloc_block = 1'b0;
+    drain("tree valid fallen after acceptance");
+    tree_valid <= 1'b1;
+    @(posedge clk);
+
+    $display("[%0d] tree valid falls under a read held for a key reload", cycle);
+    reads_before = rd_allocs;
+    start_reload(7);
+    queue_burst(1'b0, 6'd14, prot_addr(6, 0), 8'd1, 3'd5, INCR, 6'd7);
+    while (ar_todo.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    tree_valid <= 1'b0;
+    repeat (20) @(posedge clk);
+    if (rd_allocs != reads_before) begin
+      errors++;
+      $error("a read held for a key reload left its hold when tree valid fell");
+    end
+    slot_hold[7] <= 1'b0;
+    drain("held read after tree valid fell");
+
+    $display("[%0d] tree valid rises under waiting requests", cycle);
+    rd_alloc_block = 1'b1;
+    wr_alloc_block = 1'b1;
+    reads_before = rd_allocs;
+    writes_before = wr_allocs;
+    queue_burst(1'b0, 6'd15, prot_addr(5, 0), 8'd3, 3'd5, INCR);
+    queue_burst(1'b1, 6'd15, prot_addr(5, 256), 8'd3, 3'd5, INCR);
+    while (ar_todo.size() != 0 || aw_todo.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check_waiting(reads_before, writes_before);
+    tree_valid <= 1'b1;
+    repeat (4) @(posedge clk);
+    rd_alloc_block = 1'b0;
+    wr_alloc_block = 1'b0;
+    drain("tree valid risen after acceptance");
+  endtask
+
   // Pulse an initialization start, and accept it in the next cycle or not.
   // The region moves in the check cycle, as the engine's does.
   task automatic start_init(input bit accept, input page_idx_t page = 22'd5,
@@ -1454,6 +1518,8 @@ module tb_front_end #(
     repeat (2) @(posedge clk);
     if (TEST == "front_window_off") begin
       phase_window_off();
+    end else if (TEST == "front_tree_valid_at_accept") begin
+      phase_tree_valid();
     end else begin
       phase_all();
     end
@@ -1474,5 +1540,11 @@ endmodule
 module tb_front_window_off;
   tb_front_end #(
       .TEST("front_window_off")
+  ) tb ();
+endmodule
+
+module tb_front_tree_valid_at_accept;
+  tb_front_end #(
+      .TEST("front_tree_valid_at_accept")
   ) tb ();
 endmodule

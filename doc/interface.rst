@@ -1283,7 +1283,8 @@ Register access rules
 * A write to ``WIN_BASE_LO``, ``WIN_BASE_HI``, ``WIN_PAGES``,
   ``META_BASE_LO`` or ``META_BASE_HI`` while ``STATUS.TREE_VALID`` or
   ``STATUS.INIT_BUSY`` is set is ignored, because the tree is bound to the
-  layout.
+  layout. A request that still waits in the front end when such a write takes
+  effect may be classified by the old layout or by the new one.
 * A write to ``WIN_PAGES`` of a value above 0x40_0000, reserved bits
   included, is ignored.
 
@@ -2255,7 +2256,8 @@ initialization that was accepted before the command started (see
    * - Locked (``REFUSE_LOCKED``)
      - Every protected line while ``STATUS.LOCKED`` is set.
    * - No tree (``REFUSE_NO_TREE``)
-     - Every protected line while ``STATUS.TREE_VALID`` is clear.
+     - Every protected line of a request accepted while
+       ``STATUS.TREE_VALID`` is clear.
    * - No key (``REFUSE_NO_KEY``)
      - A protected line whose key ID names a slot that is not loaded. A slot
        waiting for a reload is held instead.

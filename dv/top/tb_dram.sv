@@ -58,6 +58,7 @@ module tb_dram
     logic [2:0] size;
     logic [1:0] burst;
     logic [1:0] resp;
+    logic [1:0] resp_later;
     longint ready_cycle;
     int unsigned beat;
   endclass
@@ -319,7 +320,7 @@ module tb_dram
         req.len = i_arlen;
         req.size = i_arsize;
         req.burst = i_arburst;
-        req.resp = image.take_error(1'b0, i_araddr);
+        req.resp = image.take_error(1'b0, i_araddr, req.resp_later);
         // Count the latency from the AR handshake to the first valid beat
         req.ready_cycle = i_cycle + read_delay() - 1;
         if (image.extra_delay.exists(i_araddr[39:6])) begin
@@ -350,7 +351,7 @@ module tb_dram
         req.len = i_awlen;
         req.size = i_awsize;
         req.burst = i_awburst;
-        req.resp = image.take_error(1'b1, i_awaddr);
+        req.resp = image.take_error(1'b1, i_awaddr, req.resp_later);
         aw_pending.push_back(req);
         count(1'b1, i_awaddr, burst_bytes(i_awlen, i_awsize));
         outstanding++;
@@ -439,7 +440,7 @@ module tb_dram
           o_rvalid <= 1'b1;
           o_rid <= req.id;
           o_rdata <= data[256*addr[5]+:256];
-          o_rresp <= req.resp;
+          o_rresp <= req.beat == 0 ? req.resp : req.resp_later;
           o_rlast <= (req.beat == int'(req.len));
           rdata_addr <= addr;
         end

@@ -2032,6 +2032,15 @@ module tb_top;
           resp  = 2'(number());
           image.add_error(write, addr, resp, int'(number()));
         end
+        "dram_error_beats": begin
+          logic [39:0] addr;
+          logic [ 1:0] first;
+          logic [ 1:0] later;
+          addr  = 40'(number());
+          first = 2'(number());
+          later = 2'(number());
+          image.add_read_error(addr, first, later, int'(number()));
+        end
         "dram_delay": begin
           logic [39:0] addr;
           addr = 40'(number());

@@ -86,6 +86,7 @@ package ume_tb_top_pkg;
     bit write;
     logic [33:0] line;
     logic [1:0] resp;
+    logic [1:0] resp_later;
     int unsigned count;
   endclass
 
@@ -151,19 +152,31 @@ package ume_tb_top_pkg;
                             input int unsigned count);
       dram_error_rule rule = new();
       rule.write = write;
-      rule.line  = addr[39:6];
-      rule.resp  = resp;
+      rule.line = addr[39:6];
+      rule.resp = resp;
+      rule.resp_later = resp;
       rule.count = count;
       rules.push_back(rule);
     endfunction
 
-    function logic [1:0] take_error(input bit write, input logic [39:0] addr);
+    // Read error with one code for beat 0 and another for every later beat
+    function void add_read_error(input logic [39:0] addr, input logic [1:0] first,
+                                 input logic [1:0] later, input int unsigned count);
+      add_error(1'b0, addr, first, count);
+      rules[$].resp_later = later;
+    endfunction
+
+    // Take the next error of a line, with the code of the later beats in resp_later
+    function logic [1:0] take_error(input bit write, input logic [39:0] addr,
+                                    output logic [1:0] resp_later);
       foreach (rules[i]) begin
         if (rules[i].write == write && rules[i].line == addr[39:6] && rules[i].count > 0) begin
           rules[i].count--;
+          resp_later = rules[i].resp_later;
           return rules[i].resp;
         end
       end
+      resp_later = 2'b00;
       return 2'b00;
     endfunction
   endclass

@@ -417,6 +417,13 @@ Normal operation
      - Passthrough bursts before setup and around a configured window,
        refusal of the metadata region and of FIXED bursts, the DRAM image.
      - passes
+   * - ``top_unconfigured_passthrough``
+     - After a cold reset with nothing configured, lines at 0 and across the
+       span that ``META_BASE`` 0 would give the metadata region are written
+       and read on port 0 with OKAY, with no refusal counted or signalled.
+       The span is refused once a window is set and passes again when
+       ``WIN_PAGES`` returns to zero.
+     - fails
    * - ``top_bringup``
      - Refusals before the tree, key loads, whole-window initialization, the
        whole metadata image against the model, frozen layout registers,
@@ -682,6 +689,30 @@ traffic drains).
        metadata fills, answered without lock or retry.
      - none
      - passes
+   * - ``top_dn_read_error_beats``
+     - Passthrough and protected reads whose two DRAM beats carry different
+       codes, in both orders of every two of OKAY, SLVERR and DECERR, and a
+       two-line read whose second line fails. Both upstream beats of the line
+       carry the worse code, each line is read once, and nothing is logged or
+       locked.
+     - none
+     - fails
+   * - ``top_mac_fill_error_write``
+     - With empty caches, a full write and a read of two lines of one MAC
+       line, the write issued from 40 cycles before to 80 cycles after the
+       read. The MAC line's read fails on beat 1, so the read is answered
+       SLVERR and the write OKAY with no lock. After a flush DRAM holds the
+       written tag, and both lines read back from cold caches.
+     - none
+     - fails
+   * - ``top_mac_fill_error_partial_retry``
+     - With empty caches, four 8-byte writes to lines of one MAC line wait
+       on one fill whose first read fails, then on one whose first four
+       reads fail. The MAC line is read again, every write is answered OKAY
+       with no lock or log, and the lines read back before and after a
+       flush.
+     - none
+     - fails
    * - ``top_init_twice``
      - A second whole-window initialization uses the next major.
      - DR-08

@@ -1106,6 +1106,12 @@ class Scenario:
         self.op("dram_error", 1 if write else 0, addr, resp, count)
         self.model.dram_errors[(write, addr & ~63)] = (count, resp)
 
+    def dram_error_beats(self, addr, first, later, count):
+        """Read errors with one code on beat 0 and another on the later beats. The line takes
+        the worse of the two, DECERR over SLVERR, which the codes' values order."""
+        self.op("dram_error_beats", addr, first, later, count)
+        self.model.dram_errors[(False, addr & ~63)] = (count, max(first, later))
+
 
 def random_passthrough(s, count, base, span):
     """Passthrough bursts of every size and kind inside [base, base + span)."""
@@ -2193,6 +2199,199 @@ def scenario_partial_write_dn_error():
     s.op("idle", 8)
     s.check_status()
     s.check_error_log()
+    s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
+    s.save()
+
+
+# Statistics read by the tests below
+STAT_PASS_LINES = 2
+STAT_DN_ERRORS = 12
+REG_CH0_RD_LINES = 0x0C4
+REG_CH0_WR_LINES = 0x0C8
+
+
+def scenario_mac_fill_error_write():
+    s = Scenario("mac_fill_error_write", 1120)
+    m = s.model
+    s.quiet_timing()
+    s.bring_up(16, [5], 5)
+    rounds = []
+    for n, offset in enumerate((-40, -16, 0, 16, 40, 80)):
+        group = WIN_BASE + (2 + n) * PAGE + 8 * n * LINE
+        read_addr, write_addr = group + LINE, group + 6 * LINE
+        mac = m.mac_line_addr(m.window_line(read_addr))
+        rounds.append((read_addr, write_addr))
+        place = "with"
+        if offset:
+            place = "%d cycles %s" % (abs(offset), "before" if offset < 0 else "after")
+        s.note("empty caches, a full write of %x issued %s a read of %x, MAC line %x fails on "
+               "beat 1" % (write_addr, place, read_addr, mac))
+        s.op("quiesce", 1)
+        m.quiesce()
+        s.dram_error_beats(mac, OKAY, DECERR, 1)
+
+        # Place the write before or after the read
+        if offset < 0:
+            s.write_lines(write_addr, 1, user=5)
+            s.op("idle", -offset)
+        s.read_lines(read_addr, 1, user=5)
+        if offset >= 0:
+            s.op("idle", offset)
+            s.write_lines(write_addr, 1, user=5)
+        s.sync()
+        s.check_status()
+        s.check_error_log()
+
+    s.note("a flush writes every tag, and both lines of each round read back from cold caches")
+    s.op("quiesce", 1)
+    m.quiesce()
+    s.check_status()
+    s.expect_metadata()
+    for read_addr, write_addr in rounds:
+        s.expect_line(write_addr)
+    for read_addr, write_addr in rounds:
+        s.read_lines(write_addr, 1, user=5)
+        s.read_lines(read_addr, 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY | INT_REFUSED)
+    s.save()
+
+
+def scenario_mac_fill_error_partial_retry():
+    s = Scenario("mac_fill_error_partial_retry", 1121)
+    m = s.model
+    s.quiet_timing()
+    s.bring_up(16, [5], 5)
+    written = []
+    for n, failures in enumerate((1, DN_RETRIES)):
+        group = WIN_BASE + (4 + n) * PAGE + 8 * (3 + n) * LINE
+        mac = m.mac_line_addr(m.window_line(group))
+        s.note("empty caches, four 8-byte writes to lines of MAC line %x, whose first %d reads fail"
+               % (mac, failures))
+        s.op("quiesce", 1)
+        m.quiesce()
+        s.apb_write(REG_STAT_BASE + 4 * STAT_DN_ERRORS, 0)
+        s.op("dram_watch", 0, mac, mac + LINE)
+        s.dram_error(False, mac, SLVERR, failures)
+        lines = []
+        for k, line in enumerate((0, 2, 5, 7)):
+            addr = group + line * LINE + 8 * (k + 1)
+            s.write(addr, [s.rng.randbytes(32)], [beat_lanes(addr, 3)], size=3, user=5)
+            lines.append(addr & ~63)
+        s.sync()
+
+        s.note("every write answered OKAY with no lock, after the MAC line was read again")
+        s.check_status()
+        s.check_error_log()
+        s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
+        s.apb_read(REG_STAT_BASE + 4 * STAT_DN_ERRORS, failures)
+        s.op("dram_watch_least", 0, failures + 1, 0)
+        for line in lines:
+            s.read_lines(line, 1, user=5)
+        s.sync()
+        written += lines
+
+    s.note("after a flush the lines and their tags are in DRAM and read back from cold caches")
+    s.op("quiesce", 1)
+    m.quiesce()
+    s.expect_metadata()
+    for line in written:
+        s.expect_line(line)
+        s.read_lines(line, 1, user=5)
+    s.sync()
+    s.check_status()
+    s.check_error_log()
+    s.save()
+
+
+def scenario_unconfigured_passthrough():
+    s = Scenario("unconfigured_passthrough", 1122)
+    m = s.model
+    s.quiet_timing()
+    addrs = (0x00_0000_0000, 0x00_0000_0FC0, 0x00_4000_0000, 0x00_8000_0000, 0x00_8800_0000,
+             0x00_8DFF_FFC0, 0x00_8E00_0000)
+    inside = sum(addr < META_SPAN for addr in addrs)
+    s.note("nothing configured after the cold reset, lines where META_BASE 0 would place "
+           "metadata are written and read")
+    s.apb_read(REG_WIN_PAGES, 0)
+    s.apb_read(REG_META_BASE_LO, 0)
+    s.apb_read(REG_META_BASE_HI, 0)
+    s.apb_write(REG_INT_ENABLE, INT_REFUSED)
+    m.int_enable = INT_REFUSED
+    s.op("dram_watch", 0, 0, META_SPAN)
+    for addr in addrs:
+        s.write_lines(addr, 1)
+        s.read_lines(addr, 1)
+    s.sync()
+
+    s.note("every line went to port 0, with no refusal counted or signalled")
+    s.op("dram_watch_least", 0, inside, inside)
+    s.op("dram_watch_check", 0, inside, inside)
+    s.check_statistics({STAT_PASS_LINES: 2 * len(addrs)})
+    s.apb_read(REG_CH0_RD_LINES, len(addrs))
+    s.apb_read(REG_CH0_WR_LINES, len(addrs))
+    s.check_interrupts(0x1F)
+    s.check_error_log()
+    for addr in addrs:
+        s.expect_line(addr)
+
+    s.note("with a window set, the same span is the metadata region and is refused")
+    s.configure(16, meta_base=0)
+    s.op("dram_watch", 1, 0, META_SPAN)
+    s.read_lines(0x00_0000_0000, 1)
+    s.write_lines(0x00_8DFF_FFC0, 1)
+    s.sync()
+    s.op("dram_watch_check", 1, 0, 0)
+    s.apb_read(REG_STAT_REFUSED, 2)
+    s.check_interrupts(0x1F)
+    s.clear_interrupts()
+
+    s.note("WIN_PAGES back to zero, and the span passes through again")
+    s.apb_write(REG_WIN_PAGES, 0)
+    m.win_pages = 0
+    s.apb_read(REG_WIN_PAGES, 0)
+    s.read_lines(0x00_0000_0000, 1)
+    s.write_lines(0x00_8DFF_FFC0, 1)
+    s.sync()
+    s.read_lines(0x00_8DFF_FFC0, 1)
+    s.sync()
+    s.apb_read(REG_STAT_REFUSED, 2)
+    s.check_interrupts(0x1F)
+    s.expect_line(0x00_8DFF_FFC0)
+    s.save()
+
+
+def scenario_dn_read_error_beats():
+    s = attack_setup("dn_read_error_beats", 1123)
+    codes = ((DECERR, SLVERR), (SLVERR, DECERR), (OKAY, DECERR), (DECERR, OKAY), (OKAY, SLVERR),
+             (SLVERR, OKAY))
+    count = len(codes) + 2
+    protected = WIN_BASE + 5 * PAGE + 8 * LINE
+    s.write_lines(protected, count, user=5)
+    s.sync()
+    s.apb_write(REG_STAT_BASE + 4 * STAT_DN_ERRORS, 0)
+    for kind, base in (("passthrough", PASS_BASE + 0x2000), ("protected", protected)):
+        s.note("%s reads whose DRAM beats carry different codes, the worse on both beats" % kind)
+        s.op("dram_watch", 0, base, base + count * LINE)
+        for n, (first, later) in enumerate(codes):
+            s.dram_error_beats(base + n * LINE, first, later, 1)
+            s.read_lines(base + n * LINE, 1, user=5)
+
+        # Fail the second line of a two-line read only
+        s.dram_error_beats(base + (count - 1) * LINE, DECERR, SLVERR, 1)
+        s.read_lines(base + (count - 2) * LINE, 2, user=5)
+        s.sync()
+
+        s.note("%s lines read once each, no retry, no lock, and read again without errors" % kind)
+        s.op("dram_watch_check", 0, count, 0)
+        s.op("dram_watch_least", 0, count, 0)
+        s.check_status()
+        s.check_error_log()
+        s.read_lines(base, count, user=5)
+        s.sync()
+    s.apb_read(REG_STAT_BASE + 4 * STAT_DN_ERRORS, 2 * (len(codes) + 1))
     s.check_interrupts(INT_DN_FATAL | INT_INTEGRITY)
     s.save()
 
@@ -5890,6 +6089,10 @@ def main():
     scenario_partial_write()
     scenario_init_twice()
     scenario_partial_write_dn_error()
+    scenario_mac_fill_error_write()
+    scenario_mac_fill_error_partial_retry()
+    scenario_unconfigured_passthrough()
+    scenario_dn_read_error_beats()
     scenario_partial_merge()
     scenario_wrap_first_line_twice()
     scenario_partial_after_write()

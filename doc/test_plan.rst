@@ -255,6 +255,21 @@ their own, because they answer in a fixed order or check the requests.
        A read taken before the sweep holds it back, and its fetch is answered
        from 20 cycles before to 8 cycles after the fill's, one cycle apart.
      - passes
+   * - ``mac_fill_error_write_kept``
+     - meta
+     - A full write's tag joins the held fill of a read on the tiny MAC cache,
+       and the fill's read fails on beat 1. The read is answered with an
+       error and the write is not. A flush must write the line back once,
+       strobing the written tag alone, and both tags must then read back,
+       the read's own through a new fill.
+     - passes
+   * - ``mac_fill_error_retry``
+     - meta
+     - Four old-tag requests of partial writes wait on one fill whose first
+       read fails. Each is sent again on its error answer, as the tracker
+       does, up to 1 + ``DN_RETRIES`` times. The line must be read exactly
+       twice and every request answered with its tag.
+     - passes
    * - ``walker``
      - tree
      - Verify walks to the on-chip level and to a cached node, merged walks,

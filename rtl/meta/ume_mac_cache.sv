@@ -276,16 +276,20 @@ module ume_mac_cache
 
   assign lk_serve = lk_hit && (lk_entry.req.write || lk_word_ok);
 
-  // Hold a re-encryption request off a fill that failed for the tracker, so it fetches again
-  logic lk_hold_re;
+  // Hold every request but a data read off a failed fill until the fill is freed, so
+  // that a retried old tag fetches the line again and a write allocates it. The top tag
+  // bit marks the tracker's write entries. A re-encryption read still joins a fill that
+  // has spent its own retries.
+  logic lk_hold;
 
-  assign lk_hold_re = lk_entry.re && (|(lk_mshr_vec & mshr_error & ~mshr_retry));
+  assign lk_hold = (|(lk_mshr_vec & mshr_error)) && (lk_entry.req.write ||
+      (lk_entry.re ? !(|(lk_mshr_vec & mshr_retry)) : lk_entry.req.tag[TRK_TAG_W-1]));
 
   always_comb begin
     lk_go = 1'b0;
     if (lk_valid && !inst_busy) begin
       if (lk_mshr_hit) begin
-        lk_go = wait_free_any && !lk_hold_re;
+        lk_go = wait_free_any && !lk_hold;
       end else if (lk_serve) begin
         lk_go = !rp_valid_r && !wr_pending && ex_free;
       end else begin
@@ -340,11 +344,12 @@ module ume_mac_cache
     end
   end
 
+  // Load the head waiter, failing only the reads of a failed fill
   always_ff @(posedge i_clk) begin
     if (rp_load) begin
       rp_entry_r <= rp_head.entry;
       rp_epoch_r <= rp_head.epoch;
-      rp_err_r   <= mshr_error[rp_pick];
+      rp_err_r   <= mshr_error[rp_pick] && !rp_head.entry.req.write;
       rp_mshr_r  <= rp_pick;
       rp_way_r   <= mshr_way[rp_pick];
     end
@@ -506,6 +511,7 @@ module ume_mac_cache
       .o_free_any(mshr_free_any),
       .o_free_idx(mshr_free_idx),
       .i_merge_retry(lk_do_merge && lk_entry.re),
+      .i_merge_write(lk_do_merge && lk_entry.req.write),
       .i_merge_idx(lk_mshr_idx),
       .o_valid(mshr_valid),
       .o_mline(mshr_mline),

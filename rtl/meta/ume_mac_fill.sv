@@ -25,8 +25,9 @@ module ume_mac_fill
     output logic               o_free_any,
     output logic [ MSHR_W-1:0] o_free_idx,
 
-    // A re-encryption request joins an open MSHR
+    // A re-encryption request or a write joins an open MSHR
     input logic              i_merge_retry,
+    input logic              i_merge_write,
     input logic [MSHR_W-1:0] i_merge_idx,
 
     // MSHR view
@@ -94,6 +95,8 @@ module ume_mac_fill
   logic [MSHRS-1:0][RETRY_W-1:0] retries_r;
   logic [MSHRS-1:0][1:0] beats_r;
   logic [MSHRS-1:0] err_r;
+  logic [MSHRS-1:0] write_r;
+  logic [MSHRS-1:0] failed_r;
 
   always_comb begin
     o_free_any = 1'b0;
@@ -101,7 +104,7 @@ module ume_mac_fill
     for (int m = MSHRS - 1; m >= 0; m--) begin
       o_valid[m]  = (state_r[m] != M_IDLE);
       o_replay[m] = (state_r[m] == M_REPLAY) || (state_r[m] == M_ERROR);
-      o_error[m]  = (state_r[m] == M_ERROR);
+      o_error[m]  = failed_r[m] && (state_r[m] != M_IDLE);
       if (state_r[m] == M_IDLE) begin
         o_free_any = 1'b1;
         o_free_idx = MSHR_W'(m);
@@ -121,6 +124,7 @@ module ume_mac_fill
   logic fill_last;
   logic fill_bad;
   logic fill_retry;
+  logic fill_write;
   logic fill_fatal;
   logic [MSHR_W-1:0] fill_idx;
   logic [HALF_W-1:0] fb_lo_rdata;
@@ -134,6 +138,7 @@ module ume_mac_fill
 
   // Retry only a fill that re-encryption waits on, counting a request that joins in this cycle
   assign fill_retry = retry_r[fill_idx] || (i_merge_retry && i_merge_idx == fill_idx);
+  assign fill_write = write_r[fill_idx] || (i_merge_write && i_merge_idx == fill_idx);
   assign fill_fatal = fill_last && fill_bad && fill_retry
                       && (retries_r[fill_idx] == RETRY_W'(RETRIES));
   assign o_inst_read_gnt = i_inst_read && !fill_rsp;
@@ -246,7 +251,9 @@ module ume_mac_fill
 
   // MSHR state machines. A failed fill for the tracker alone ends in error answers at once,
   // while one that re-encryption waits on is retried, because the page already owns its new
-  // major and a lost tag would read as tampering later.
+  // major and a lost tag would read as tampering later. A failed fill that a write waits on
+  // still installs its line, without fetched tags, because the write was answered when its
+  // tag was taken and the tag must reach DRAM.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= '{default: M_IDLE};
@@ -255,6 +262,8 @@ module ume_mac_fill
       fetched_r <= '0;
       pin_r <= '0;
       retry_r <= '0;
+      write_r <= '0;
+      failed_r <= '0;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         case (state_r[m])
@@ -279,7 +288,8 @@ module ume_mac_fill
                   state_r[m]   <= M_INSTALL;
                   fetched_r[m] <= 1'b1;
                 end else if (!fill_retry || fill_fatal) begin
-                  state_r[m] <= M_ERROR;
+                  state_r[m]  <= fill_write ? M_INSTALL : M_ERROR;
+                  failed_r[m] <= 1'b1;
                 end else begin
                   state_r[m] <= M_FETCH;
                 end
@@ -305,6 +315,9 @@ module ume_mac_fill
         if (i_merge_retry && i_merge_idx == MSHR_W'(m)) begin
           retry_r[m] <= 1'b1;
         end
+        if (i_merge_write && i_merge_idx == MSHR_W'(m)) begin
+          write_r[m] <= 1'b1;
+        end
         if (i_release && i_replay_idx == MSHR_W'(m)) begin
           state_r[m] <= M_IDLE;
         end
@@ -313,6 +326,8 @@ module ume_mac_fill
           fetched_r[m] <= 1'b0;
           pin_r[m] <= i_alloc_pin;
           retry_r[m] <= i_alloc_retry;
+          write_r[m] <= i_alloc_no_fetch;
+          failed_r[m] <= 1'b0;
         end
       end
     end
@@ -381,5 +396,11 @@ module ume_mac_fill
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_retry |-> o_valid[i_merge_idx] && !(o_error[i_merge_idx] && !retry_r[i_merge_idx]))
   else $error("mac_fill: re-encryption joined a fill that failed without retries");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_write |-> o_valid[i_merge_idx] && !o_error[i_merge_idx])
+  else $error("mac_fill: write joined a failed fill");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_refetch |-> !failed_r[i_replay_idx])
+  else $error("mac_fill: failed fill sent to fetch again");
 
 endmodule

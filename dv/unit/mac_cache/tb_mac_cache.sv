@@ -19,7 +19,10 @@ module tb_mac_env #(
     parameter bit INVALIDATE = 1'b0,
     parameter bit RESET_MID = 1'b0,
     parameter bit STREAM = 1'b0,
-    parameter bit SWEEP_FILL = 1'b0
+    parameter bit SWEEP_FILL = 1'b0,
+    parameter int unsigned ERR_BEAT = 0,
+    parameter bit FILL_ERROR_WRITE = 1'b0,
+    parameter bit FILL_ERROR_RETRY = 1'b0
 );
   import ume_pkg::*;
 
@@ -124,6 +127,7 @@ module tb_mac_env #(
   longint err_until[mline_t];
   int fails_unanswered[mline_t];
   int line_write_backs[mline_t];
+  logic [LINE_BYTES-1:0] line_wb_strb[mline_t];
   int line_fills[mline_t];
   bit lost[mline_t];
   int fatal_expected = 0;
@@ -153,6 +157,8 @@ module tb_mac_env #(
   bit traffic_on = 1'b0;
   int write_pct = WRITE_PCT;
 
+  bit last_error[2][TAGS];
+  mac_req_t tag_queue[$];
   bit direct_pending = 1'b0;
   mline_t direct_mline;
   bit direct_write = 1'b1;
@@ -163,6 +169,11 @@ module tb_mac_env #(
   logic [2:0] stream_word[mline_t];
 
   function automatic bit next_request(input int port, output mac_req_t next);
+    if (port == 0 && tag_queue.size() != 0) begin
+      next = tag_queue.pop_front();
+      tag_busy[0][next.tag] = 1'b1;
+      return 1'b1;
+    end
     if (port == 0 && direct_pending) begin
       for (int t = 0; t < TAGS; t++) begin
         if (!tag_busy[0][t]) begin
@@ -254,6 +265,7 @@ module tb_mac_env #(
     end
     void'(line_order[port][mline].pop_front());
     tag_busy[port][seen.tag] = 1'b0;
+    last_error[port][seen.tag] = seen.error;
     answered++;
     if (seen.error) begin
       error_answers++;
@@ -294,7 +306,7 @@ module tb_mac_env #(
       .DRAM_LAT  (DRAM_LAT),
       .RD_ERR_PCT(RD_ERR_PCT),
       .WR_ERR_PCT(WR_ERR_PCT),
-      .ERR_BEAT  (0)
+      .ERR_BEAT  (ERR_BEAT)
   ) u_dram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -335,6 +347,7 @@ module tb_mac_env #(
         wr_inflight[dn.line_addr]++;
         write_backs++;
         line_write_backs[line_of(dn.line_addr)]++;
+        line_wb_strb[line_of(dn.line_addr)] = dn.strb;
         check_strobes(dn);
       end else if (dn.cls == DN_META_RD) begin
         if (dn.tag[JOB_W-1]) fail($sformatf("line %0h read for its write-back", dn.line_addr));
@@ -593,7 +606,7 @@ module tb_mac_env #(
       guard++;
     end while (!(dn_valid && dn_ready && dn.cls == DN_META_RD && dn.line_addr == dram_line(mline))
                && guard < 2000);
-    if (guard >= 2000) fail($sformatf("sweep fill: line %0h never fetched", mline));
+    if (guard >= 2000) fail($sformatf("line %0h never fetched", mline));
     @(negedge clk);
     set_fetch_due(mline, NEVER);
   endtask
@@ -772,6 +785,165 @@ module tb_mac_env #(
     flush_and_check("sweep fill");
   endtask
 
+  // Tracker tags: the top bit marks a write entry, the next one an old tag
+  localparam logic [TRK_TAG_W-1:0] WRITE_TAG = TRK_TAG_W'(1) << (TRK_TAG_W - 1);
+  localparam logic [TRK_TAG_W-1:0] OLD_TAG = WRITE_TAG | (TRK_TAG_W'(1) << (TRK_TAG_W - 2));
+
+  // Queue one tracker request with a chosen tag and return once it is taken
+  task automatic send_tag(input mline_t mline, input int word, input bit write,
+                          input logic [TRK_TAG_W-1:0] tag, input mac_t mac);
+    mac_req_t next;
+    next.src = MAC_SRC_TRACKER;
+    next.tag = tag;
+    next.write = write;
+    next.line = {mline, 3'(word)};
+    next.mac = mac;
+    while (tag_busy[0][tag]) @(posedge clk);
+    tag_queue.push_back(next);
+    while (tag_queue.size() != 0) @(posedge clk);
+    wait (!req_valid[0]);
+  endtask
+
+  task automatic wait_answer(input logic [TRK_TAG_W-1:0] tag, input string what);
+    int guard;
+    guard = 0;
+    while (tag_busy[0][tag] && guard < 10000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (tag_busy[0][tag]) fail($sformatf("%s: tag %0d never answered", what, tag));
+  endtask
+
+  function automatic int waiters_of(input mline_t mline);
+    for (int m = 0; m < MSHRS; m++) begin
+      if (dut.mshr_valid[m] && dut.mshr_mline[m] == mline) return int'(dut.mshr_count[m]);
+    end
+    return 0;
+  endfunction
+
+  function automatic int fills_of(input mline_t mline);
+    return line_fills.exists(mline) ? line_fills[mline] : 0;
+  endfunction
+
+  // A full write's tag joins a fill whose read fails on beat ERR_BEAT. The read that
+  // opened the fill gets the error, and the written tag stays in the cache, is written
+  // back with its own strobes alone and reads back.
+  task automatic fill_error_write();
+    string run;
+    mline_t mline;
+    line_addr_t addr;
+    mac_t written;
+    int wb_before;
+    line_t data;
+    run = "fill error, write kept";
+    mline = lines[0];
+    addr = dram_line(mline);
+    written = {$urandom, $urandom};
+    $display("%s: %s, line %0h, read fails on beat %0d", NAME, run, mline, ERR_BEAT);
+
+    // Open the fill with a read of tag 0 and hold it, then write tag 1 behind it
+    u_dram.fail_reads[addr] = 1;
+    send_tag(mline, 0, 1'b0, TRK_TAG_W'(0), '0);
+    hold_fetch(mline);
+    send_tag(mline, 1, 1'b1, WRITE_TAG, written);
+    repeat (8) @(posedge clk);
+    if (dut.lk_valid || waiters_of(mline) != 2)
+      fail($sformatf("%s: the write did not join the open fill", run));
+    $display("%s: write joined the fill, releasing its read at %0t", NAME, $time);
+
+    // Fail the read and check both answers
+    @(negedge clk);
+    set_fetch_due(mline, $time + 2);
+    wait_answer(TRK_TAG_W'(0), run);
+    wait_answer(WRITE_TAG, run);
+    if (!last_error[0][0])
+      fail($sformatf("%s: the read of the failed fill was answered OKAY", run));
+    if (last_error[0][WRITE_TAG]) fail($sformatf("%s: the write was answered with an error", run));
+    $display("%s: read answered %s, write answered %s", NAME, last_error[0][0] ? "error" : "OKAY",
+             last_error[0][WRITE_TAG] ? "error" : "OKAY");
+
+    // Flush, and expect one write-back that strobes the written tag alone
+    wb_before = line_write_backs.exists(mline) ? line_write_backs[mline] : 0;
+    flush_and_check(run);
+    if (!line_write_backs.exists(mline) || line_write_backs[mline] != wb_before + 1) begin
+      fail($sformatf("%s: line %0h not written back once by the flush", run, mline));
+    end else if (line_wb_strb[mline] != LINE_BYTES'(8'hff) << 8) begin
+      fail($sformatf("%s: line %0h written back with strobes %h", run, mline, line_wb_strb[mline]));
+    end
+    data = u_dram.dram[addr];
+    if (lanes_to_mac(data[64+:64]) !== written)
+      fail($sformatf("%s: DRAM holds tag %h, expected the written %h", run,
+                     lanes_to_mac(data[64+:64]), written));
+
+    // Read both tags back, the read's own through a new fill
+    send_tag(mline, 1, 1'b0, TRK_TAG_W'(2), '0);
+    wait_answer(TRK_TAG_W'(2), run);
+    send_tag(mline, 0, 1'b0, TRK_TAG_W'(3), '0);
+    wait_answer(TRK_TAG_W'(3), run);
+    if (last_error[0][2] || last_error[0][3]) fail($sformatf("%s: a read back failed", run));
+    $display("%s: %s done at %0t", NAME, run, $time);
+  endtask
+
+  // Old tags of partial writes wait on one fill whose first read fails. Each is sent
+  // again on its error answer, as the tracker does, up to 1 + DN_RETRIES times. The
+  // line must be read again and every old tag answered.
+  localparam int RETRY_WRITERS = 4;
+
+  task automatic fill_error_retry();
+    string run;
+    mline_t mline;
+    line_addr_t addr;
+    int fills_before;
+    int tries[RETRY_WRITERS];
+    run = "fill error, old tags retried";
+    mline = lines[1];
+    addr = dram_line(mline);
+    fills_before = fills_of(mline);
+    $display("%s: %s, line %0h, %0d writers", NAME, run, mline, RETRY_WRITERS);
+
+    // Send the first tries back to back behind one held fill
+    u_dram.fail_reads[addr] = 1;
+    foreach (tries[i]) tries[i] = 1;
+    fork
+      hold_fetch(mline);
+      for (int i = 0; i < RETRY_WRITERS; i++) begin
+        send_tag(mline, 2 * i, 1'b0, OLD_TAG | TRK_TAG_W'(i), '0);
+      end
+    join
+    repeat (8) @(posedge clk);
+    if (dut.lk_valid || fills_of(mline) != fills_before + 1 || waiters_of(mline) != RETRY_WRITERS)
+      fail($sformatf("%s: the old tags do not wait on one fill", run));
+    $display("%s: %0d old tags wait on the fill, releasing its read at %0t", NAME, RETRY_WRITERS,
+             $time);
+    @(negedge clk);
+    set_fetch_due(mline, $time + 2);
+
+    // Retry each old tag on its error answer
+    for (int i = 0; i < RETRY_WRITERS; i++) begin
+      fork
+        automatic int k = i;
+        begin
+          logic [TRK_TAG_W-1:0] tag;
+          tag = OLD_TAG | TRK_TAG_W'(k);
+          wait_answer(tag, run);
+          while (last_error[0][tag] && tries[k] < 1 + DN_RETRIES) begin
+            tries[k]++;
+            send_tag(mline, 2 * k, 1'b0, tag, '0);
+            wait_answer(tag, run);
+          end
+          if (last_error[0][tag])
+            fail($sformatf("%s: old tag %0d failed all %0d tries", run, k, tries[k]));
+        end
+      join_none
+    end
+    wait fork;
+    foreach (tries[i]) $display("%s: old tag %0d sent %0d times", NAME, i, tries[i]);
+    if (fills_of(mline) != fills_before + 2)
+      fail($sformatf("%s: line %0h read %0d times, expected 2", run, mline,
+                     fills_of(mline) - fills_before));
+    $display("%s: %s done at %0t", NAME, run, $time);
+  endtask
+
   initial begin
     cfg = '0;
     cfg.meta_base = META_BASE;
@@ -818,6 +990,8 @@ module tb_mac_env #(
 
     if (STREAM) line_stream();
     if (SWEEP_FILL) sweep_fill();
+    if (FILL_ERROR_WRITE) fill_error_write();
+    if (FILL_ERROR_RETRY) fill_error_retry();
     run_traffic("traffic");
     flush_and_check("first flush");
 
@@ -982,6 +1156,29 @@ module tb_mac_stream;
       .NUM_LINES(1024),
       .NUM_REQS(1000),
       .STREAM(1'b1)
+  ) env ();
+endmodule
+
+// A full write's tag joins a fill whose read fails on its second beat
+module tb_mac_fill_error_write_kept;
+  tb_mac_env #(
+      .NAME("mac_fill_error_write_kept"),
+      .FILL_ERROR_WRITE(1'b1),
+      .ERR_BEAT(1),
+      .NUM_LINES(24),
+      .NUM_REQS(300),
+      .STALL_PCT(0)
+  ) env ();
+endmodule
+
+// Old tags of partial writes retried against a fill whose first read fails
+module tb_mac_fill_error_retry;
+  tb_mac_env #(
+      .NAME("mac_fill_error_retry"),
+      .FILL_ERROR_RETRY(1'b1),
+      .NUM_LINES(24),
+      .NUM_REQS(300),
+      .STALL_PCT(0)
   ) env ();
 endmodule
 

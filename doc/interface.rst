@@ -2328,7 +2328,9 @@ failed attempt counts in ``STAT_DN_ERRORS``.
    * - Downstream error on a counter line, MAC line or node fetched for a
        read, a full write or the counter line of a partial write, with no
        update walk waiting on it
-     - SLVERR to every waiting request, fill dropped
+     - SLVERR to every waiting request that needs the fetched line, fill
+       dropped. A full write's tag that waits on a failed MAC line fill is
+       kept.
      - none
      - no
      - no
@@ -2342,6 +2344,13 @@ failed attempt counts in ``STAT_DN_ERRORS``.
        retries are spent
      - yes
      - yes
+
+A read or full write that reaches the counter cache while a failed fill still
+answers its waiters joins it and is answered SLVERR too, and so does a
+protected read that reaches the MAC cache. Every other MAC cache request waits
+until the failed fill has answered its last waiter and then fetches the line
+again, or allocates it without a fetch for a tag write, so each retry of a
+partial write's MAC fill reads the MAC line again.
 
 A downstream error is handled the same way on either port, and the channel of
 a logged address follows from `Channel of a line`_. A downstream read error is

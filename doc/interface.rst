@@ -2345,7 +2345,7 @@ failed attempt counts in ``STAT_DN_ERRORS``.
      - yes
      - yes
 
-A read or full write that reaches the counter cache while a failed fill still
+A tracker request that reaches the counter cache while a failed fill still
 answers its waiters joins it and is answered SLVERR too, and so does a
 protected read that reaches the MAC cache. Every other MAC cache request waits
 until the failed fill has answered its last waiter and then fetches the line

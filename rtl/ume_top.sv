@@ -421,6 +421,8 @@ module ume_top
   logic mac_flush_ready;
   logic mac_flush_done;
   logic ctr_changed;
+  logic ctr_owed;
+  logic mac_owed;
 
   // Q-channel controller
   logic qreq_n_sync;
@@ -719,6 +721,7 @@ module ume_top
       .i_inv_first_page (ctr_inv_first_page),
       .i_inv_pages      (ctr_inv_pages),
       .o_inv_done       (ctr_inv_done),
+      .o_owed           (ctr_owed),
       .i_edge_valid     (edge_valid),
       .o_edge_ready     (edge_ready),
       .i_edge           (edge_req),
@@ -765,6 +768,7 @@ module ume_top
       .i_inv_first_page(mac_inv_first_page),
       .i_inv_pages     (mac_inv_pages),
       .o_inv_done      (mac_inv_done),
+      .o_owed          (mac_owed),
       .o_stat_hit      (mac_stat_hit),
       .o_stat_miss     (mac_stat_miss),
       .o_err_valid     (err_valid[ERR_MAC]),
@@ -1530,6 +1534,8 @@ module ume_top
       .i_key_load_busy      (key_load_busy),
       .i_walker_busy        (walker_clk_en),
       .i_q_busy             (q_busy),
+      .i_ctr_owed           (ctr_owed),
+      .i_mac_owed           (mac_owed),
       .o_port_valid         (port_valid),
       .o_engine_busy        (engine_busy),
       .o_drained            (q_drained),

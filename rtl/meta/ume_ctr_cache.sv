@@ -58,6 +58,9 @@ module ume_ctr_cache
     input  logic      [WIN_PAGES_W-1:0] i_inv_pages,
     output logic                        o_inv_done,
 
+    // Write-backs still owed
+    output logic o_owed,
+
     // Edge pages of initialization
     input  logic      i_edge_valid,
     output logic      o_edge_ready,
@@ -631,6 +634,9 @@ module ume_ctr_cache
       .o_err_valid       (wb_err_valid),
       .o_err             (wb_err)
   );
+
+  // Report owed write-backs and update walks
+  assign o_owed = !wb_empty;
 
   // Errors from fills and from the write-back buffer share one report port
   logic fill_err_pending_r;

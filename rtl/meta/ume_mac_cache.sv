@@ -47,6 +47,9 @@ module ume_mac_cache
     input  logic      [WIN_PAGES_W-1:0] i_inv_pages,
     output logic                        o_inv_done,
 
+    // Write-backs and taken tags still owed
+    output logic o_owed,
+
     // Statistics and errors
     output logic     o_stat_hit,
     output logic     o_stat_miss,
@@ -669,6 +672,11 @@ module ume_mac_cache
       end
     end
   end
+
+  // Report owed work
+  // A write is answered once this cache has taken its tag, so the tag can still
+  // wait for its install and eviction with nothing left at the ports.
+  assign o_owed = !wb_empty || (held_r != '0);
 
   // Installer and flush write-back own the data RAM once the pipeline drains
   // A line is dirty when any of its tags is

@@ -175,6 +175,8 @@ module ume_top_glue
     input  logic i_key_load_busy,
     input  logic i_walker_busy,
     input  logic i_q_busy,
+    input  logic i_ctr_owed,
+    input  logic i_mac_owed,
     output logic o_port_valid,
     output logic o_engine_busy,
     output logic o_drained,
@@ -386,10 +388,14 @@ module ume_top_glue
   assign o_reenc_pending = i_reenc_busy || i_reenc_valid;
 
   // Collect activity for QACTIVE
+  // An overflow that waits for the re-encryption engine and the work that the
+  // caches still owe, such as a write-back that waits for its retry, keep the
+  // engine busy, because the ports can show nothing of them.
   assign o_port_valid = i_s_arvalid || i_s_awvalid || i_s_wvalid || i_key_valid ||
       (|o_m_arvalid) || (|o_m_awvalid) || (|o_m_wvalid);
   assign o_engine_busy = i_front_busy || i_tracker_busy || i_key_load_busy || i_init_busy ||
-      i_init_cmd_valid || i_walker_busy || i_reenc_busy || i_q_busy;
+      i_init_cmd_valid || i_walker_busy || o_reenc_pending || i_q_busy || i_ctr_owed ||
+      i_mac_owed;
 
   // Drained means every accepted request, key load and re-encryption is done
   assign o_drained = !i_front_busy && !i_tracker_busy && !i_key_load_busy && !i_reenc_busy &&

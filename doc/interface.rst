@@ -2587,8 +2587,10 @@ A cycle is idle when all of the following hold:
 * every accepted AR has returned its last R beat and every accepted AW its B,
 * no key load is in progress,
 * no background work is in progress. Background work is any update walk,
-  write-back, flush, re-encryption or initialization, and any downstream
-  transaction outstanding on either port.
+  write-back (including one that waits to be retried), flush, re-encryption
+  (including an overflow that waits for the re-encryption engine) or
+  initialization, any tag that the MAC cache has taken and not yet written
+  into its line, and any downstream transaction outstanding on either port.
 
 ``o_qactive`` is low in the cycle after an idle cycle and high in the cycle
 after any other cycle.

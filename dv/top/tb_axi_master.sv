@@ -64,6 +64,8 @@ module tb_axi_master
   longint read_beats = 0;
   longint first_read_beat = -1;
   longint last_read_beat = -1;
+  int unsigned lock_race_okay = 0;
+  int unsigned lock_race_failed = 0;
 
   // Bursts kept for the ordering and write-latency reports
   bit history_on = 1'b0;
@@ -200,6 +202,14 @@ module tb_axi_master
 
   function automatic bit gap(input int unsigned pct);
     return $urandom_range(99) < pct;
+  endfunction
+
+  // Take SLVERR for a burst that the lock may end, and count the expected answers of such bursts
+  function automatic bit lock_failed(input axi_txn txn, input logic [1:0] resp);
+    if (!txn.lock_race) return 1'b0;
+    if (resp === 2'b10) return 1'b1;
+    lock_race_okay++;
+    return 1'b0;
   endfunction
 
   // Present a burst only once its planned cycle has been set and reached
@@ -344,7 +354,10 @@ module tb_axi_master
             end
           end
           txn.seen_resp = i_rresp;
-          if ((i_rdata & mask) !== (txn.data[beat] & mask) || i_rresp !== txn.resp[beat]) begin
+          if (lock_failed(txn, i_rresp) && i_rdata === '0) begin
+            lock_race_failed++;
+          end else if ((i_rdata & mask) !== (txn.data[beat] & mask) ||
+                       i_rresp !== txn.resp[beat]) begin
             txn.mismatch = 1'b1;
             errors++;
             if (errors <= REPORT_LIMIT)
@@ -408,7 +421,9 @@ module tb_axi_master
               );
           end
           txn.seen_resp = i_bresp;
-          if (i_bresp !== txn.resp[0]) begin
+          if (lock_failed(txn, i_bresp)) begin
+            lock_race_failed++;
+          end else if (i_bresp !== txn.resp[0]) begin
             txn.mismatch = 1'b1;
             errors++;
             if (errors <= REPORT_LIMIT)

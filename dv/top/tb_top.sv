@@ -845,6 +845,45 @@ module tb_top;
   );
 `endif
 
+  // Once QACTIVE has shown an idle cycle, no work may start until an input arrives: a request,
+  // write data, a key load, an APB access, a quiesce request or a reset. Inputs count for a few
+  // cycles more, because APB and the Q-channel act later than the AXI ports.
+  localparam longint WAKE_INPUT_CYCLES = 4;
+
+  bit wake_check_on = 1'b0;
+  bit wake_calm = 1'b0;
+  bit wake_irq_past = 1'b0;
+  longint wake_input_last = 0;
+  longint wake_calm_since = -1;
+  int unsigned wake_falls = 0;
+  int unsigned wake_errors = 0;
+
+  initial wake_check_on = $test$plusargs("qactive_wake_check");
+
+  always @(posedge clk) begin
+    if (!dut_rst_n || s_arvalid || s_awvalid || s_wvalid || key_valid || psel || !qreq_n) begin
+      wake_input_last = cycle;
+      wake_calm = 1'b0;
+    end else if (wake_calm) begin
+      if (qactive || (|m_arvalid) || (|m_awvalid) || (|m_wvalid) || (irq && !wake_irq_past)) begin
+        wake_calm = 1'b0;
+        if (wake_check_on) begin
+          tb_errors++;
+          wake_errors++;
+          if (wake_errors <= REPORT_LIMIT)
+            $error(
+                "work started with no input: QACTIVE %b, downstream ARVALID %b AWVALID %b WVALID %b, IRQ %b, idle since cycle %0d, last input in cycle %0d",
+                qactive, m_arvalid, m_awvalid, m_wvalid, irq, wake_calm_since, wake_input_last);
+        end
+      end
+    end else if (!qactive && cycle > wake_input_last + WAKE_INPUT_CYCLES) begin
+      wake_calm = 1'b1;
+      wake_calm_since = cycle;
+      wake_falls++;
+    end
+    wake_irq_past = irq;
+  end
+
   // Finish with the verdict
   function automatic int unsigned assertion_failures();
     return u_check_s_ar.failures + u_check_s_aw.failures + u_check_s_w.failures +
@@ -864,6 +903,9 @@ module tb_top;
     end
     total = tb_errors + u_master.errors + u_dram0.errors + u_dram1.errors + assertion_failures() +
         (aborted ? 1 : 0);
+    if (wake_check_on)
+      $display("[%0d] wake check: QACTIVE fell %0d times with no input after it, %0d starts of work",
+               cycle, wake_falls, wake_errors);
     $display("[%0d] %0d transactions issued, %0d completed, %0d errors", cycle, u_master.issued,
              u_master.completed, total);
     if (total == 0) $display("TEST PASSED");
@@ -940,6 +982,7 @@ module tb_top;
   axi_txn last_txn;
   axi_txn last_write;
   bit ordered_next = 1'b0;
+  bit lock_race_on = 1'b0;
   axi_txn window_reads[$];
 
   function automatic string token();
@@ -977,6 +1020,7 @@ module tb_top;
     if (ordered_next) wait_accept(last_txn);
     ordered_next = 1'b0;
     race_mark(txn);
+    txn.lock_race = lock_race_on;
     u_master.send(txn);
     last_txn = txn;
     if (txn.write) last_write = txn;
@@ -1835,6 +1879,106 @@ module tb_top;
     endcase
   endtask
 
+  // Take the lock from the first interrupt, which rises a cycle after it, and fail on window and
+  // metadata writes first presented more than eight cycles after the lock
+  localparam longint LOCK_WRITE_CYCLES = 8;
+
+  bit lock_watch_on = 1'b0;
+  logic [39:0] lock_window_lo;
+  logic [39:0] lock_window_hi;
+  longint lock_cycle = -1;
+  int unsigned lock_late_writes = 0;
+  logic [PORTS-1:0] lock_aw_stalled = '0;
+
+  always @(posedge clk) begin
+    if (lock_watch_on && dut_rst_n) begin
+      if (lock_cycle < 0 && irq === 1'b1) lock_cycle = cycle - 1;
+      for (int c = 0; c < PORTS; c++) begin
+        if (lock_cycle >= 0 && cycle > lock_cycle + LOCK_WRITE_CYCLES && m_awvalid[c] &&
+            !lock_aw_stalled[c] &&
+            (m_awaddr[c] >= lock_window_lo && m_awaddr[c] < lock_window_hi ||
+             m_awaddr[c] >= image.meta_lo && m_awaddr[c] < image.meta_hi)) begin
+          tb_errors++;
+          lock_late_writes++;
+          if (lock_late_writes <= REPORT_LIMIT)
+            $error("downstream %0d write of %h presented %0d cycles after the lock", c,
+                   m_awaddr[c], cycle - lock_cycle);
+        end
+      end
+    end
+    lock_aw_stalled = m_awvalid & ~m_awready;
+  end
+
+  // Bursts that the lock may end, and timed starts
+  task automatic owed_op(input string op);
+    case (op)
+      "lock_race": lock_race_on = 1'(number());
+      "lock_race_report": begin
+        wait_all();
+        $display("[%0d] lock race: %0d answers as the model expects and %0d SLVERR", cycle,
+                 u_master.lock_race_okay, u_master.lock_race_failed);
+      end
+      "init_start_timed": init_start_timed(APB_DATA_W'(number()));
+      "lock_write_watch": begin
+        lock_window_lo = 40'(number());
+        lock_window_hi = 40'(number());
+        lock_cycle = -1;
+        lock_late_writes = 0;
+        lock_watch_on = 1'b1;
+      end
+      "lock_write_check": begin
+        lock_watch_on = 1'b0;
+        $display("[%0d] lock in cycle %0d, %0d writes to the window or the metadata region presented more than %0d cycles later",
+                 cycle, lock_cycle, lock_late_writes, LOCK_WRITE_CYCLES);
+        if (lock_cycle < 0) begin
+          tb_errors++;
+          $error("lock write check: no interrupt showed the lock");
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Write INIT_CMD so that the held-back bursts, all outside the region, meet their offsets from
+  // the first cycle of INIT_BUSY, and print where each one was accepted
+  task automatic init_start_timed(input logic [APB_DATA_W-1:0] command);
+    localparam int unsigned LEAD = 8;
+    longint rise;
+    int unsigned slips;
+    logic [APB_DATA_W-1:0] status;
+
+    // The write's setup phase follows the LEAD-th edge from here, so INIT_BUSY rises two later
+    @(posedge clk);
+    rise = cycle + LEAD + 3;
+    foreach (race_txns[i]) begin
+      race_txns[i].not_before = rise + race_txns[i].race_offset - 1;
+      race_txns[i].deferred = 1'b0;
+    end
+    $display("[%0d] timed start: INIT_CMD written so that INIT_BUSY rises in cycle %0d", cycle,
+             rise);
+    repeat (LEAD - 1) @(posedge clk);
+    apb_write(REG_INIT_CMD, command, 4'hF, 1'b0);
+    apb_read(REG_STATUS, status, 1'b0);
+    if (status[ST_INIT_BUSY] !== 1'b1) begin
+      tb_errors++;
+      $error("timed start: STATUS read right after the start has INIT_BUSY %b",
+             status[ST_INIT_BUSY]);
+    end
+    while (u_master.unaccepted != 0) @(posedge clk);
+    slips = 0;
+    foreach (race_txns[i]) begin
+      axi_txn txn;
+      txn = race_txns[i];
+      $display("[%0d] timed start: %s %0d at %h accepted at offset %0d, planned %0d", cycle,
+               txn.write ? "write" : "read", txn.number, txn.addr,
+               int'(txn.accept_cycle - rise), txn.race_offset);
+      if (txn.accept_cycle - rise != longint'(txn.race_offset)) slips++;
+    end
+    $display("[%0d] timed start: %0d bursts, %0d off their planned cycle", cycle,
+             race_txns.size(), slips);
+    race_txns.delete();
+  endtask
+
   // Scenario interpreter
   initial begin
     string op;
@@ -2180,6 +2324,8 @@ module tb_top;
             "dram_watch_refetch":
         race_op(op);
         "dram_chan", "dram_rate", "straps", "chan_traffic", "chan_check": channel_op(op);
+        "lock_race", "lock_race_report", "init_start_timed", "lock_write_watch", "lock_write_check":
+        owed_op(op);
         "w_unsent": begin
           int unsigned expected, unsent;
           expected = int'(number());

@@ -38,6 +38,8 @@ package ume_tb_top_pkg;
     longint not_before;
     logic [1:0] seen_resp;
     bit mismatch;
+    // Burst in flight when the engine may lock: each line may instead end with SLVERR
+    bit lock_race;
   endclass
 
   // Background and stream data, one 32-bit word per aligned address

@@ -54,6 +54,12 @@ specification fixes it, after a whole-window initialization and after a
 granted quiesce. In every test without an attack or an injected downstream
 error, any logged error, lock or unexpected SLVERR fails the test.
 
+Most tests of the engine's background work also run the testbench's wake
+check, which their file lists turn on. Once ``o_qactive`` has shown an idle
+cycle, the check fails the run when work starts before any input arrives, so
+it catches an idle indication while a re-encryption, write-back or retry is
+still owed.
+
 Each test prints its progress as it runs and ends with ``TEST PASSED`` or a
 failure message. Random tests run on the fixed seeds listed in ``tests.txt``.
 

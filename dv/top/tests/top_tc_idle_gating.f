@@ -3,3 +3,4 @@
 +channels=2
 +granule=1
 +scenario=dv/tests/cases/top_tc_idle_gating.txt
++qactive_wake_check

@@ -3,3 +3,4 @@
 +channels=1
 +granule=1
 +scenario=dv/tests/cases/top_tc_idle_gating_one.txt
++qactive_wake_check

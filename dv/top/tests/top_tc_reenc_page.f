@@ -2,3 +2,4 @@
 +channels=2
 +granule=2
 +scenario=dv/tests/cases/top_tc_reenc_page.txt
++qactive_wake_check

@@ -1,2 +1,3 @@
 -f dv/top/tb_top.f
 +scenario=dv/tests/cases/top_warm_reset_traffic.txt
++qactive_wake_check

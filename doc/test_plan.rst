@@ -720,6 +720,18 @@ traffic drains).
        attempt is counted, the interrupt rises and the engine locks.
      - DR-07
      - passes
+   * - ``top_lock_ctr_in_flight``
+     - Counter line 3 is put back to an older copy while the engine is
+       quiesced. After the wake a read of page 6 fails at level 1 and locks
+       the engine while twenty full and partial writes and five reads of
+       other pages wait for counter fetches slowed by 400 cycles, and
+       passthrough writes take the entries that the lock frees. Every burst
+       in flight at the lock may end with SLVERR or its expected answer. The
+       lock, the log and the interrupt are checked, passthrough lines are
+       served, no window or metadata write is presented more than eight
+       cycles after the lock, and no assertion of the design fires.
+     - none
+     - fails, ``a_ctr_rsp_expected`` fires
    * - ``top_wdata_held_overflow``
      - One ID holds the data of a write for 6000 cycles while another ID
        overflows the same page and reads of the page go on. Re-encryption
@@ -897,6 +909,18 @@ Q-channel, initialization and key reload
        rolled back while quiesced, then a warm reset. The read fails with
        ``TREE_MAC`` at level 6.
      - passes
+   * - ``top_qactive_owed_work``
+     - Runs with the wake check, which fails when work starts with no input
+       once ``o_qactive`` has shown an idle cycle. Line 7 of page 2 and
+       line 9 of page 4 are written 128 times, so both pages overflow and the
+       second waits for the re-encryption of the first, and then no input
+       comes for 6,000 cycles. Both pages must be stored under their new
+       majors. Then, in 28 rounds, a write evicts a dirty MAC line whose
+       write-back fails once, at write latencies from 4 to 40 cycles, and no
+       input comes for 400 cycles. Every failure must be retried in that
+       time, and a quiesce then writes every MAC line of the set with its
+       tags.
+     - fails, work starts after ``o_qactive`` falls in both parts
    * - ``top_init_one_page``
      - One page initialized for another key ID while it is re-encrypted, with
        requests to it before and during the command and traffic to the pages
@@ -977,6 +1001,17 @@ Q-channel, initialization and key reload
        Two more starts put reads and writes on alternate cycles, both ways
        round.
      - passes
+   * - ``top_init_drop_overflow``
+     - A window of four pages. Page 2 overflows by the entries-full cause
+       and its re-encryption ends, then a command over pages 2 and 3 starts
+       while two 8-line reads of page 1 are accepted 2 and 17 cycles after
+       ``INIT_BUSY`` rises. A write accepted 12 to 60 cycles after the rise,
+       one offset in each of 13 rounds, overflows page 1 by the
+       entries-full cause while the command drops the region's metadata, and
+       three more reads of page 1 follow it. Every read returns its data with
+       OKAY, nothing is logged, the command ends with ``DONE`` and every
+       overflow counts in ``OVF_FULL``.
+     - fails, ``DATA_TAG`` on page 1 in the first round
    * - ``top_init_skips_held_w``
      - Every write entry is taken by writes outside the region whose data is
        held. A write to the region is accepted at the port without an entry,
@@ -1000,6 +1035,16 @@ Q-channel, initialization and key reload
        region read, which reaches the region only after the command, returns
        zeros with OKAY. No line is refused.
      - passes
+   * - ``top_init_start_front_read``
+     - After a quiesce the caches are empty and metadata reads take 200
+       cycles more. Sixteen writes take every write entry and four 8-line
+       reads every read entry on cold walks, and one more read and one more
+       write are accepted at the port and wait in the front end. A command
+       over the whole window then starts. The waiting read is served ahead
+       of it with the old data, and the waiting write, whose data cannot
+       have arrived, is refused. The ``REFUSED`` counter reads 1, and every
+       line reads zeros after the command.
+     - fails, the waiting read is refused
    * - ``top_init_aw_front_after_end``
      - Every write entry is taken by writes outside the region whose DRAM
        responses take 12,000 cycles. A write to the region is accepted at

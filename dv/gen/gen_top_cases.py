@@ -4728,6 +4728,283 @@ def scenario_other_page_overtakes():
     s.save()
 
 
+# Background work and the lock at the ports
+def entries_full(s, side_page, lines):
+    """Write each line of the page twice, one line at a time, so that every line holds an
+    extension entry of its counter line."""
+    for line in lines:
+        s.write_lines(page_line(side_page, line), 1, user=5)
+        s.write_lines(page_line(side_page, line), 1, user=5)
+        s.sync()
+
+
+def scenario_init_drop_overflow():
+    s = Scenario("init_drop_overflow", 1120)
+    s.model = RegionEngine()
+    m = s.model
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(4, [5], 5)
+    region, first, count = 1, 2, 2
+    overflow_line, reread = 5, 40
+
+    s.note("data in lines 40 to 47 of page 1, and every extension entry of its counter line taken by page 0")
+    s.write_lines(page_line(region, reread), 8, user=5)
+    s.sync()
+    entries_full(s, 0, range(EXT_ENTRIES))
+
+    # Sweep the overflow of page 1 across the drop of pages 2 and 3, which visits one counter
+    # cache set a cycle after the start
+    for offset in (12, 16, 20, 24, 28, 30, 32, 34, 36, 40, 44, 52, 60):
+        s.note("page 2 overflows and its re-encryption ends, which frees its busy record")
+        entries_full(s, 3, range(EXT_ENTRIES))
+        s.write_lines(page_line(first, 20), 1, user=5)
+        s.sync()
+        s.write_lines(page_line(first, 20), 1, user=5)
+        s.sync()
+        wait_reencryption(s)
+        s.write_lines(page_line(region, overflow_line), 1, user=5)
+        s.sync()
+        s.clear_interrupts()
+
+        s.note("pages 2 and 3 initialized, the write that overflows page 1 accepted %d cycles after "
+               "INIT_BUSY rises" % offset)
+        m.init_page, m.init_pages, m.init_key = first, count, 5
+        m.init_done, m.init_refused = True, False
+        s.apb_write(REG_INIT_PAGE, first)
+        s.apb_write(REG_INIT_PAGES, count)
+        plan = [(2, False, 1), (17, False, 2), (offset, True, 3), (offset + 3, False, 4),
+                (offset + 15, False, 5), (offset + 31, False, 6)]
+        for at, write, ident in sorted(plan):
+            s.op("race", at + RACE_BIAS)
+            if write:
+                s.write_lines(page_line(region, overflow_line), 1, user=5, ident=ident)
+            else:
+                s.read_lines(page_line(region, reread), 8, user=5, ident=ident)
+        m.init_running = (first, first + count)
+        s.op("init_start_timed", 5 << 8 | 1)
+        s.sync()
+        finish_region(s, first, count, 5)
+        wait_reencryption(s)
+        s.check_status()
+        s.check_error_log()
+        s.check_interrupts(0x1F)
+        s.clear_interrupts()
+
+        s.note("page 1 reads back under its new major")
+        for line in (0, overflow_line, 33, reread, reread + 7, 63):
+            s.read_lines(page_line(region, line), 1, user=5)
+        s.sync()
+    s.note("every overflow of the test had the entries-full cause")
+    for index in (STAT_FIRST_COUNTER, STAT_FIRST_COUNTER + 1):
+        s.apb_read(REG_STAT_BASE + 4 * index, s.expected_stat(index, {}))
+    s.expect_window(sample=None)
+    s.save()
+
+
+def scenario_init_start_front_read():
+    s = Scenario("init_start_front_read", 1121)
+    s.model = RegionEngine()
+    m = s.model
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    pages = 16
+    s.bring_up(pages, [5], 5)
+    read_pages, front_read, write_page, front_write = (1, 3, 5, 7), page_line(9, 10), 11, page_line(13, 3)
+
+    s.note("data in the lines read later, then a quiesce empties the caches")
+    for page in read_pages:
+        s.write_lines(page_line(page), 8, user=5)
+    s.write_lines(front_read, 1, user=5)
+    s.write_lines(front_write, 1, user=5)
+    s.sync()
+    quiesce_grant(s)
+    s.op("q_release")
+
+    s.note("metadata reads slow, and the DRAM answers of page 11 writes slower still")
+    slow = {m.ctr_addr(page >> 1) for page in read_pages + (9, write_page, 13)}
+    slow |= {m.node_addr(level, 0) for level in range(1, DRAM_LEVELS + 1)}
+    for page in read_pages:
+        slow.add(m.mac_line_addr(m.window_line(page_line(page))))
+    slow.add(m.mac_line_addr(m.window_line(front_read)))
+    slow.add(m.mac_line_addr(m.window_line(front_write)))
+    for addr in sorted(slow):
+        s.op("dram_delay", addr, 200)
+    slow_writes = [page_line(write_page, line) for line in range(16)]
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 400)
+    s.apb_write(REG_INIT_PAGE, 0)
+    s.apb_write(REG_INIT_PAGES, pages)
+
+    # Let the front end give every line of these bursts its entry and take the write data
+    s.note("16 writes take every write entry and four 8-line reads every read entry on cold walks")
+    for n, addr in enumerate(slow_writes):
+        s.write_lines(addr, 1, user=5, ident=8 + n % 4)
+    for n, page in enumerate(read_pages):
+        s.read_lines(page_line(page), 8, user=5, ident=n)
+    s.op("accepted")
+    s.op("w_sent")
+    s.op("idle", 20)
+    s.note("one more read and one more write accepted at the port, which wait in the front end")
+    s.read_lines(front_read, 1, user=5, ident=20)
+    m.init_running = (0, pages)
+    s.write_lines(front_write, 1, user=5, ident=21)
+    m.init_running = None
+    s.op("accepted")
+    s.op("idle", 20)
+
+    s.note("whole-window initialization: the waiting read is served ahead of it, the waiting write refused")
+    start_region(s, 0, pages, 5)
+    for addr in sorted(slow):
+        s.op("dram_delay", addr, 0)
+    for addr in slow_writes:
+        s.op("dram_write_delay", addr, 0)
+    s.sync()
+    finish_region(s, 0, pages, 5)
+    s.apb_read(REG_STAT_REFUSED, 1)
+    s.check_registers()
+    s.check_interrupts(0x1F)
+    s.clear_interrupts()
+
+    s.note("every line reads zeros after the command")
+    for addr in (page_line(1), page_line(7, 7), front_read, front_write, slow_writes[0]):
+        s.read_lines(addr, 1, user=5)
+    s.sync()
+    s.expect_window(sample=None)
+    s.expect_metadata()
+    s.save()
+
+
+def scenario_lock_ctr_in_flight():
+    s = Scenario("lock_ctr_in_flight", 1122)
+    s.model = BurstLockEngine()
+    m = s.model
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(16, [5], 5)
+    s.apb_write(REG_INT_ENABLE, INT_INTEGRITY)
+    m.int_enable = INT_INTEGRITY
+    target = page_line(6, 12)
+    counter = m.ctr_addr(6 >> 1)
+    others = [page for page in range(16) if page >> 1 != 6 >> 1]
+
+    s.note("data in every page, then a quiesce leaves counter line 3 in DRAM")
+    for page in range(16):
+        s.write_lines(page_line(page, 12), 2, user=5)
+    s.sync()
+    quiesce_grant(s)
+    s.op("q_release")
+    s.op("dram_snap", "old", counter)
+    old = m.dram_line(counter)
+
+    s.note("a write moves counter line 3 on, and the older copy is put back while the engine is quiesced")
+    s.write_lines(target, 1, user=5)
+    s.sync()
+    s.op("q_request", 1)
+    m.quiesce()
+    s.op("dram_restore", "old", counter)
+    m.dram_put(counter, old)
+    m.stale_pages[6] = m.stale_pages[7] = (1, counter)
+    s.op("q_release")
+
+    s.note("counter lines of the other pages slow, so that their fetches are in flight at the lock")
+    for page in others:
+        s.op("dram_delay", m.ctr_addr(page >> 1), 400)
+    s.note("a read of page 6 with full and partial writes and reads of the other pages")
+    s.op("lock_write_watch", WIN_BASE, WIN_BASE + 16 * PAGE)
+    s.read_lines(target, 1, user=5, ident=1)
+    s.op("lock_race", 1)
+    m.accepted_lock = False
+    for n in range(20):
+        page = others[n % len(others)]
+        if n % 3 == 2:
+            s.write(page_line(page, 12) + 32, [s.rng.randbytes(32)], [0xF0F0_0FF0], user=5, ident=8 + n % 4)
+        else:
+            s.write_lines(page_line(page, 20 + n), 1, user=5, ident=8 + n % 4)
+        if n % 4 == 0:
+            s.read_lines(page_line(page, 13), 1, user=5, ident=2 + n % 3)
+    m.accepted_lock = None
+    s.op("lock_race", 0)
+
+    s.note("passthrough writes and reads take the entries that the lock frees")
+    for n in range(48):
+        s.write_lines(PASS_BASE + n * LINE, 1, ident=16 + n % 8)
+        if n % 2:
+            s.read_lines(PASS_BASE + 0x8000 + n * LINE, 1, ident=24 + n % 8)
+    s.op("lock_race_report")
+    s.sync()
+    s.op("lock_write_check")
+    for page in others:
+        s.op("dram_delay", m.ctr_addr(page >> 1), 0)
+    s.op("dram_quiet", 200)
+
+    s.note("locked with TREE_MAC at level 1 on counter line 3, passthrough served")
+    s.apb_read(REG_STATUS, s.status(), 0xFFFF_FFFF & ~(ST_CLEAN | ST_REENC_BUSY))
+    s.check_error_log()
+    s.check_interrupts(INT_INTEGRITY | INT_DN_FATAL)
+    s.read_lines(PASS_BASE, 4)
+    s.read_lines(target, 1, user=5)
+    s.sync()
+    for n in range(48):
+        s.expect_line(PASS_BASE + n * LINE)
+    s.save()
+
+
+def scenario_qactive_owed_work():
+    s = Scenario("qactive_owed_work", 1123)
+    m = s.model
+    s.quiet_timing()
+    s.op("watchdog", 100000)
+    s.bring_up(160, [5], 5)
+    first, second = page_line(2, 7), page_line(4, 9)
+
+    s.note("data in pages 2 and 4, then line 7 of page 2 and line 9 of page 4 to minor 127")
+    for page in (2, 4):
+        s.write_lines(page_line(page, 32), 8, user=5)
+    preload_minor(s, [first, second], 127)
+    s.note("both lines written once more, so both pages overflow, then no input")
+    s.write_lines(first, 1, user=5, ident=1)
+    s.write_lines(second, 1, user=5, ident=2)
+    s.sync()
+    s.op("idle", 6000)
+    s.note("both re-encryptions must have ended with no input")
+    s.op("qactive", 0)
+    s.apb_read(REG_STATUS, s.status(), 0xFFFF_FFFF)
+    s.check_error_log()
+    for page in (2, 4):
+        for line in range(64):
+            s.expect_line(page_line(page, line))
+
+    # Window lines 64p + 32 of pages p = 3 mod 4 share MAC cache set 28
+    s.note("caches emptied, then line 32 of eight pages fills MAC cache set 28 with dirty lines")
+    quiesce_grant(s)
+    s.op("q_release")
+    set_pages = [3 + 4 * k for k in range(36)]
+    for page in set_pages[:8]:
+        s.write_lines(page_line(page, 32), 1, user=5)
+        s.sync()
+    for n, page in enumerate(set_pages[8:]):
+        victim = m.mac_line_addr(m.window_line(page_line(set_pages[n], 32)))
+        s.note("a write of page %d evicts the MAC line of page %d, whose write-back fails once, then no input"
+               % (page, set_pages[n]))
+        s.dram_timing(40, 4 + 5 * n % 37)
+        s.op("dram_error", 1, victim, SLVERR, 1)
+        s.write_lines(page_line(page, 32), 1, user=5)
+        s.sync()
+        s.op("idle", 400)
+    s.quiet_timing()
+    s.apb_read(REG_STAT_BASE + 4 * 12, len(set_pages) - 8)
+
+    s.note("a quiesce writes every MAC line back, the retried ones with their tags")
+    quiesce_grant(s)
+    s.op("q_release")
+    s.check_status()
+    s.check_error_log()
+    for page in set_pages:
+        s.expect_line(m.mac_line_addr(m.window_line(page_line(page, 32))))
+    s.save()
+
+
 # Write data held by the master
 def held_w_setup(name, seed, pages=32, watchdog=60000):
     s = Scenario(name, seed)
@@ -5949,6 +6226,12 @@ def main():
     scenario_init_refused_held()
     scenario_id_order_across_pages()
     scenario_other_page_overtakes()
+
+    # Background work and the lock
+    scenario_init_drop_overflow()
+    scenario_init_start_front_read()
+    scenario_lock_ctr_in_flight()
+    scenario_qactive_owed_work()
 
     # Write data held by the master
     overflow_sequence("held_w_reenc_minor10", 1105, False)

@@ -223,6 +223,13 @@ their own, because they answer in a fixed order or check the requests.
        meet the choice of a victim, and only with two sets does the drop end
        ahead of the write-back of such a victim.
      - passes
+   * - ``ctr_busy_open_clear``
+     - meta
+     - A page outside a drop overflows early in the sweep and takes the free
+       busy record that still names a region page from an earlier overflow.
+       The page is answered busy during the sweep and after it, until its
+       re-encryption ends, and its owed retries are served then.
+     - passes
    * - ``ctr_update_cases``
      - meta
      - The counter update module against steps written by the Python model

@@ -113,9 +113,15 @@ module ume_ctr_busy
       for (int r = 0; r < RECS; r++) begin
         logic rec_push;
         logic rec_pop;
+        logic rec_open;
+        logic rec_reopen;
+        logic rec_cleared;
         logic [CNT_W-1:0] count;
         rec_push = push && idx == REC_W'(r);
         rec_pop = pop && idx == REC_W'(r);
+        rec_open = open && free_idx == REC_W'(r);
+        rec_reopen = rec_pop && i_overflow;
+        rec_cleared = i_clear && in_range(page_r[r], i_clear_first, i_clear_end);
         count = count_r[r] + CNT_W'(rec_push) - CNT_W'(rec_pop);
         if (rec_push) begin
           member_r[r][i_tag] <= 1'b1;
@@ -138,11 +144,11 @@ module ume_ctr_busy
         end
 
         // An owed retry that overflows again reopens its record
-        if (rec_pop && i_overflow) begin
+        if (rec_reopen) begin
           valid_r[r] <= 1'b1;
           busy_r[r]  <= 1'b1;
         end
-        if (open && free_idx == REC_W'(r)) begin
+        if (rec_open) begin
           valid_r[r]  <= 1'b1;
           busy_r[r]   <= 1'b1;
           member_r[r] <= '0;
@@ -150,7 +156,10 @@ module ume_ctr_busy
           tail_r[r]   <= '0;
           count_r[r]  <= '0;
         end
-        if (i_clear && in_range(page_r[r], i_clear_first, i_clear_end)) begin
+
+        // Drop the records of a cleared range. A record opened or reopened in this
+        // cycle still shows the page it held before, so the clear leaves it alone.
+        if (rec_cleared && !rec_open && !rec_reopen) begin
           valid_r[r] <= 1'b0;
         end
       end
@@ -186,5 +195,14 @@ module ume_ctr_busy
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r[idx] != CNT_W'(TAGS))
   else $error("ctr_busy: retry queue overflow");
+
+  // No page of a cleared range overflows, because initialization waits for the
+  // region's writes before it drops the region
+  logic page_cleared;
+
+  assign page_cleared = in_range(i_page, i_clear_first, i_clear_end);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear && i_go && i_overflow |-> !page_cleared)
+  else $error("ctr_busy: overflow of a page in a cleared range");
 
 endmodule

@@ -35,7 +35,8 @@ module tb_ctr_env #(
     parameter bit FORMAT = 1'b0,
     parameter bit EDGE = 1'b0,
     parameter int unsigned SPLIT = 0,
-    parameter bit SWEEP_FILL = 1'b0
+    parameter bit SWEEP_FILL = 1'b0,
+    parameter bit OPEN_CLEAR = 1'b0
 );
   import ume_pkg::*;
 
@@ -1928,6 +1929,107 @@ module tb_ctr_env #(
     flush_and_check("sweep fill");
   endtask
 
+  // Load a line whose page p overflows at its next write
+  task automatic load_full_page(input ctr_idx_t index, input bit p);
+    ctr_line_t c;
+    c = model[index];
+    c.entry[p].base = 7'd127;
+    c.entry[p].written = '0;
+    for (int j = 0; j < CTR_EXT_ENTRIES; j++) if (c.ext[j].page == p) c.ext[j] = '0;
+    load_line(index, c);
+  endtask
+
+  // Count overflows that open a busy record while the drop sweep clears records
+  localparam int OPEN_DELAY = 6;
+  int open_meets = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_busy.open && dut.inv_step) open_meets++;
+  end
+
+  // Wait for the answer to a tag, busy or not
+  task automatic wait_answer(input int tag, input string what);
+    int guard;
+    guard = 0;
+    while (tag_busy[tag] && !tag_retry[tag] && guard < 1000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (tag_busy[tag] && !tag_retry[tag]) fail($sformatf("%s: tag %0d never answered", what, tag));
+  endtask
+
+  // A page outside a drop overflows early in the sweep and takes the free record that
+  // still names a region page from an earlier overflow. It must answer busy until its
+  // re-encryption ends.
+  task automatic open_clear();
+    page_idx_t region_page;
+    page_idx_t outside_page;
+    int tag;
+    int guard;
+    int errors_before;
+    region_page = page_of(lines[1], 1'b0);
+    outside_page = page_of(lines[0], 1'b0);
+    load_full_page(lines[0], 1'b0);
+    load_full_page(lines[1], 1'b0);
+
+    // Cache the outside line, so that its write hits during the sweep
+    send(outside_page, CTR_OP_READ, 1'b1);
+
+    // Overflow the region page and let its re-encryption end, which frees its record
+    write_line(region_page, 9);
+    if (!busy_now(region_page)) fail("open clear: no overflow of the region page");
+    guard = 0;
+    while (busy_now(region_page) && guard < 10000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (4) @(posedge clk);
+    if (dut.u_busy.valid_r[0] || dut.u_busy.page_r[0] != region_page)
+      fail("open clear: the free record does not name the region page");
+    $display("%s: open clear, page %0h re-encrypted, its record free at %0t", NAME, region_page,
+             $time);
+
+    // Drop the region, and overflow the outside page early in the sweep with its
+    // re-encryption held
+    reenc_hold = 1'b1;
+    open_meets = 0;
+    @(negedge clk);
+    start_drop(int'(region_page), 2);
+    repeat (OPEN_DELAY) @(posedge clk);
+    write_line(outside_page, 9);
+    if (!busy_now(outside_page)) fail("open clear: no overflow of the outside page");
+    if (open_meets == 0) fail("open clear: the overflow missed the drop sweep");
+    $display("%s: open clear, page %0h overflowed during the drop of pages %0h to %0h", NAME,
+             outside_page, region_page, region_page + 1);
+
+    // Read the outside page during the sweep and after it, and expect busy both times
+    errors_before = errors;
+    send_line(outside_page, 3, CTR_OP_READ, 1'b0, tag);
+    wait_answer(tag, "open clear");
+    if (last_rsp[tag].status != CTR_ST_BUSY)
+      fail("open clear: the outside page was served during the sweep");
+    guard = 0;
+    while (!inv_done && guard < 10000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!inv_done) fail("open clear: the drop never finished");
+    reimage_inside(int'(region_page), 2);
+    send_line(outside_page, 4, CTR_OP_READ, 1'b0, tag);
+    wait_answer(tag, "open clear");
+    if (last_rsp[tag].status != CTR_ST_BUSY)
+      fail("open clear: the outside page was served after the sweep");
+    if (errors == errors_before)
+      $display("%s: open clear, page %0h answered busy through the drop", NAME, outside_page);
+
+    // Let the re-encryption end, and the owed retries are served
+    reenc_hold = 1'b0;
+    drain("open clear");
+    read_page(outside_page);
+    read_page(region_page);
+    flush_and_check("open clear");
+  endtask
+
   initial begin
     int max_line;
     cfg = '0;
@@ -1943,7 +2045,7 @@ module tb_ctr_env #(
     // Pick the lines, each one distinct
     for (int i = 0; i < NUM_LINES; i++) begin
       ctr_idx_t index;
-      if (STREAM || SPLIT != 0 || SWEEP_FILL) index = ctr_idx_t'(i);
+      if (STREAM || SPLIT != 0 || SWEEP_FILL || OPEN_CLEAR) index = ctr_idx_t'(i);
       else if (ONE_SET) index = ctr_idx_t'((i < SET_LINES) ? i * SETS + 1 : (i - SET_LINES) * SETS + 2);
       else begin
         bit taken;
@@ -1991,6 +2093,7 @@ module tb_ctr_env #(
     if (SPLIT == 2) split_two_misses();
     if (SPLIT == 3) split_hit_fill();
     if (SWEEP_FILL) sweep_fill();
+    if (OPEN_CLEAR) open_clear();
     run_traffic("traffic");
     flush_and_check("first flush");
 
@@ -2342,3 +2445,18 @@ module tb_ctr_sweep_fill;
       .WALK_LAT(4)
   ) env ();
 endmodule
+
+// A page outside a drop overflows during the sweep into a record that names a region page
+module tb_ctr_busy_open_clear;
+  tb_ctr_env #(
+      .NAME("ctr_busy_open_clear"),
+      .OPEN_CLEAR(1'b1),
+      .SETS(64),
+      .WAYS(2),
+      .MSHRS(4),
+      .NUM_LINES(4),
+      .NUM_REQS(600),
+      .STALL_PCT(0)
+  ) env ();
+endmodule
+

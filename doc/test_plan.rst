@@ -230,6 +230,13 @@ their own, because they answer in a fixed order or check the requests.
        The page is answered busy during the sweep and after it, until its
        re-encryption ends, and its owed retries are served then.
      - passes
+   * - ``ctr_update_powerup``
+     - meta
+     - The update stage starts from a power-up line whose step would leave a
+       free extension entry that is not all zeros, held until reset has begun,
+       then light traffic. No check of the update step fires before the first
+       operation.
+     - passes
    * - ``ctr_update_cases``
      - meta
      - The counter update module against steps written by the Python model

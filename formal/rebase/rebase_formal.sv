@@ -58,6 +58,7 @@ module rebase_formal
       .i_ext_page (ext_page_r),
       .i_ext_line (ext_line_r),
       .i_ext_high (ext_high_r),
+      .i_valid    (1'b1),
       .i_page     (any_page),
       .i_line     (any_line),
       .o_minor    (minor),

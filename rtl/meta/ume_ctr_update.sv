@@ -14,7 +14,8 @@ module ume_ctr_update
     input logic      [ENTRIES-1:0][LINE_W-1:0] i_ext_line,
     input ctr_high_t [ENTRIES-1:0]             i_ext_high,
 
-    // Line and step
+    // Line and step, and whether an operation holds the stage
+    input logic              i_valid,
     input logic              i_page,
     input logic [LINE_W-1:0] i_line,
 
@@ -233,19 +234,14 @@ module ume_ctr_update
   assign zero_in    = free_zero(i_ext_page, i_ext_line, i_ext_high);
   assign zero_out   = free_zero(o_ext_page, o_ext_line, o_ext_high);
 
-  // Skip the checks while the stage registers hold no value yet, before the
-  // first operation. The reduction stands in for $isunknown, which the proof
-  // reader does not take, and is always known there.
-  logic known;
-
-  assign known = ((^{i_written, i_base, i_ext_page, i_ext_line, i_ext_high, i_page, i_line}) !== 1'bx);
-
+  // Check only a line that an operation holds. Before the first operation the
+  // stage holds power-up values, which a two-state start makes known.
   always_comb begin
-    assert final (!known || !(o_ovf_limit && o_ovf_full))
+    assert final (!i_valid || !(o_ovf_limit && o_ovf_full))
     else $error("ctr_update: both overflow causes");
-    assert final (!known || !single_in || single_out)
+    assert final (!i_valid || !single_in || single_out)
     else $error("ctr_update: two entries name one line");
-    assert final (!known || !zero_in || zero_out)
+    assert final (!i_valid || !zero_in || zero_out)
     else $error("ctr_update: free entry not all zeros");
   end
 

@@ -262,6 +262,7 @@ module ume_meta_exec
         .i_ext_page (ext_page_in),
         .i_ext_line (ext_line_in),
         .i_ext_high (ext_high_in),
+        .i_valid    (i_rst_n && up_valid_r && !up_err_r),
         .i_page     (sel),
         .i_line     (req.line),
         .o_minor    (minor_old),

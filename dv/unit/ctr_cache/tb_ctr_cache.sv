@@ -36,7 +36,8 @@ module tb_ctr_env #(
     parameter bit EDGE = 1'b0,
     parameter int unsigned SPLIT = 0,
     parameter bit SWEEP_FILL = 1'b0,
-    parameter bit OPEN_CLEAR = 1'b0
+    parameter bit OPEN_CLEAR = 1'b0,
+    parameter bit POWERUP = 1'b0
 );
   import ume_pkg::*;
 
@@ -2030,6 +2031,37 @@ module tb_ctr_env #(
     flush_and_check("open clear");
   endtask
 
+  // Put a line in the update stage whose step leaves a free entry that is not all
+  // zeros, as a random power-up state can, and let go of it while reset is asserted
+  if (POWERUP) begin : g_powerup
+    ctr_line_t powerup_line;
+    ctr_req_t powerup_req;
+
+    initial begin
+      powerup_line = '0;
+      powerup_line.entry[1].base = 7'd1;
+      powerup_line.entry[1].written = LINES_PER_PAGE'(1) << 5;
+      powerup_line.ext[0].page = 1'b1;
+      powerup_line.ext[0].line = LINE_IN_PAGE_W'(5);
+      powerup_line.ext[0].high = '1;
+      powerup_req = '0;
+      powerup_req.op = CTR_OP_READ;
+      powerup_req.page = page_idx_t'(1);
+      powerup_req.line = LINE_IN_PAGE_W'(5);
+      force dut.u_exec.g_counter.up_line_r = powerup_line;
+      force dut.u_exec.g_counter.up_op_r = {1'b0, powerup_req};
+      force dut.u_exec.g_counter.up_err_r = 1'b0;
+      force dut.u_exec.g_counter.up_valid_r = 1'b1;
+      $display("%s: update stage starts with a line whose step breaks its checks", NAME);
+      repeat (2) @(posedge clk);
+      release dut.u_exec.g_counter.up_line_r;
+      release dut.u_exec.g_counter.up_op_r;
+      release dut.u_exec.g_counter.up_err_r;
+      release dut.u_exec.g_counter.up_valid_r;
+      $display("%s: update stage released in reset at %0t", NAME, $time);
+    end
+  end
+
   initial begin
     int max_line;
     cfg = '0;
@@ -2460,3 +2492,12 @@ module tb_ctr_busy_open_clear;
   ) env ();
 endmodule
 
+// The update stage starts from power-up contents that its step checks reject
+module tb_ctr_update_powerup;
+  tb_ctr_env #(
+      .NAME("ctr_update_powerup"),
+      .POWERUP(1'b1),
+      .NUM_LINES(8),
+      .NUM_REQS(600)
+  ) env ();
+endmodule

@@ -19,6 +19,7 @@ module tb_ctr_update;
   logic [CTR_EXT_ENTRIES-1:0] in_ext_page;
   logic [CTR_EXT_ENTRIES-1:0][LINE_W-1:0] in_ext_line;
   ctr_high_t [CTR_EXT_ENTRIES-1:0] in_ext_high;
+  logic in_valid = 1'b0;
   logic in_page;
   logic [LINE_W-1:0] in_line;
 
@@ -41,6 +42,7 @@ module tb_ctr_update;
       .i_ext_page (in_ext_page),
       .i_ext_line (in_ext_line),
       .i_ext_high (in_ext_high),
+      .i_valid    (in_valid),
       .i_page     (in_page),
       .i_line     (in_line),
       .o_minor    (out_minor),
@@ -62,6 +64,7 @@ module tb_ctr_update;
 
   // Drive the state inputs
   task automatic apply(input state_t state);
+    in_valid = 1'b1;
     in_written = state.written;
     in_base = state.base;
     for (int j = 0; j < CTR_EXT_ENTRIES; j++) begin

@@ -322,6 +322,13 @@ their own, because they answer in a fixed order or check the requests.
        Every failure is reported in the cycle after it reaches the report
        register, and failures that meet form one report.
      - passes
+   * - ``tracker_worse_beat``
+     - front
+     - Reads of protected and passthrough lines whose two downstream beats
+       answer different codes, in either order, with two channels, so that
+       some lines bring one beat on each read port of the tracker. Each line
+       must answer the worse code, with DECERR above SLVERR.
+     - passes, in a run of the tracker tests only
    * - ``dn_arbiter``, ``dn_arbiter_full``
      - dn
      - Random traffic, metadata credits under slow reads, write shares, the

@@ -124,6 +124,11 @@ module ume_tracker_reads
     endcase
   endfunction
 
+  // Rank the codes by value, which puts DECERR above SLVERR
+  function automatic axi_resp_e worse_resp(input axi_resp_e held, input axi_resp_e beat);
+    return (beat > held) ? beat : held;
+  endfunction
+
   assign ctr_rsp_idx = IDX_W'(i_ctr_rsp.tag);
   assign dn_rsp_idx  = IDX_W'(i_dn_rsp.tag);
   assign dn_rd_idx   = IDX_W'(i_dn_rd.tag);
@@ -186,11 +191,27 @@ module ume_tracker_reads
   for (genvar e = 0; e < READ_ENTRIES; e++) begin : g_entry
     logic alloc;
     logic ctr_rsp;
+    logic dn_rsp;
+    logic dn_rd;
+    axi_resp_e dn_resp;
     logic [AES_BITS-1:0] aes_got;
     mac_t aes_mask;
 
     assign alloc   = i_alloc && (i_alloc_idx == IDX_W'(e));
     assign ctr_rsp = i_ctr_rsp_valid && (ctr_rsp_idx == IDX_W'(e));
+    assign dn_rsp  = i_dn_rsp_valid && (dn_rsp_idx == IDX_W'(e));
+    assign dn_rd   = i_dn_rd_valid && (dn_rd_idx == IDX_W'(e));
+
+    // Keep the worse code of the line's beats, from either port
+    always_comb begin
+      dn_resp = dn_resp_r[e];
+      if (dn_rsp) begin
+        dn_resp = worse_resp(dn_resp, i_dn_rsp.resp);
+      end
+      if (dn_rd) begin
+        dn_resp = worse_resp(dn_resp, i_dn_rd.resp);
+      end
+    end
 
     // Collect the AES results of this entry
     always_comb begin
@@ -280,17 +301,14 @@ module ume_tracker_reads
         if (aes_got != '0) begin
           aes_got_r[e] <= aes_got_r[e] | aes_got;
         end
-        if (i_dn_rsp_valid && (dn_rsp_idx == IDX_W'(e))) begin
+        if (dn_rsp) begin
           beats_r[e][i_dn_rsp.beat] <= 1'b1;
-          if (i_dn_rsp.resp != RESP_OKAY) begin
-            dn_resp_r[e] <= i_dn_rsp.resp;
-          end
         end
-        if (i_dn_rd_valid && (dn_rd_idx == IDX_W'(e))) begin
+        if (dn_rd) begin
           beats_r[e][i_dn_rd.beat] <= 1'b1;
-          if (i_dn_rd.resp != RESP_OKAY) begin
-            dn_resp_r[e] <= i_dn_rd.resp;
-          end
+        end
+        if (dn_rsp || dn_rd) begin
+          dn_resp_r[e] <= dn_resp;
         end
         if (i_mac_rsp_valid && (mac_rsp_idx == IDX_W'(e))) begin
           mac_got_r[e] <= 1'b1;

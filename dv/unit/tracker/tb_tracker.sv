@@ -80,6 +80,8 @@ module tb_tracker;
   dn_req_t [CHANNELS-1:0] dn_req;
   logic dn_rsp_valid = 1'b0;
   dn_rsp_t dn_rsp;
+  logic dn_rd_valid = 1'b0;
+  dn_rsp_t dn_rd;
   logic err_valid;
   err_evt_t err;
   logic refuse_valid;
@@ -156,8 +158,8 @@ module tb_tracker;
       .o_dn_req        (dn_req),
       .i_dn_rsp_valid  (dn_rsp_valid),
       .i_dn_rsp        (dn_rsp),
-      .i_dn_rd_valid   (1'b0),
-      .i_dn_rd         ('0),
+      .i_dn_rd_valid   (dn_rd_valid),
+      .i_dn_rd         (dn_rd),
       .o_err_valid     (err_valid),
       .o_err           (err),
       .o_refuse_valid  (refuse_valid),
@@ -953,11 +955,22 @@ module tb_tracker;
 
   typedef struct {
     dn_rsp_t rsp;
+    line_addr_t line_addr;
     int unsigned due;
   } dn_job_t;
   dn_job_t dn_jobs[$];
   int unsigned dn_reads = 0;
   int unsigned dn_writes = 0;
+
+  // Codes for the beats of the next read of a line, beat 0 in the low bits
+  logic [BEATS_PER_LINE-1:0][1:0] dn_beat_codes[line_addr_t];
+
+  // With two channels, a read beat of one channel may come with one of the
+  // other on the second read port, as the merge pairs them
+  bit dn_pair = 1'b0;
+  int unsigned dn_pairs = 0;
+  int unsigned dn_split_lines = 0;
+  int dn_beat0_port[logic [JOB_W-1:0]];
   int unsigned last_beat_cycle[READS];
   bit dn_hold[CHANNELS];
   int unsigned dn_port_count[CHANNELS];
@@ -996,6 +1009,7 @@ module tb_tracker;
     end
 
     if (fail) dn_fail[req.line_addr]--;
+    job.line_addr = req.line_addr;
     job.rsp.tag = req.tag;
     job.rsp.resp = fail ? RESP_SLVERR : RESP_OKAY;
     job.due = cycle + dn_lat_min + $urandom_range(dn_lat_max - dn_lat_min);
@@ -1021,15 +1035,53 @@ module tb_tracker;
       for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
         job.rsp.beat = 1'(beat);
         job.rsp.data = value[DATA_W*beat+:DATA_W];
+        if (dn_beat_codes.exists(req.line_addr)) begin
+          job.rsp.resp = axi_resp_e'(dn_beat_codes[req.line_addr][beat]);
+        end
         dn_jobs.push_back(job);
         job.due++;
       end
+      dn_beat_codes.delete(req.line_addr);
     end
+  endtask
+
+  // A due answer whose line has no earlier beat waiting
+  function automatic bit dn_ready_at(input int i);
+    if (dn_jobs[i].due > cycle) return 1'b0;
+    for (int k = 0; k < i; k++) begin
+      if (dn_jobs[k].rsp.tag == dn_jobs[i].rsp.tag && !dn_jobs[k].rsp.write) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A read beat for a read entry, which the second read port may carry
+  function automatic bit dn_pairable(input dn_job_t job);
+    return !job.rsp.write && !job.rsp.tag[TRK_TAG_W-1];
+  endfunction
+
+  // Two beats for other entries, other beats and other channels
+  function automatic bit dn_mates(input dn_job_t job, input dn_job_t first);
+    if (!dn_pairable(job) || job.rsp.tag == first.rsp.tag) return 1'b0;
+    return job.rsp.beat != first.rsp.beat && chan_of(job.line_addr) != chan_of(first.line_addr);
+  endfunction
+
+  // Note the port of each beat, and retire the line on its last
+  task automatic dn_answered(input dn_job_t job, input int port);
+    if (!job.rsp.write && !job.rsp.beat) dn_beat0_port[job.rsp.tag] = port;
+    if (!job.rsp.write && job.rsp.beat) begin
+      last_beat_cycle[job.rsp.tag[$clog2(READS)-1:0]] = cycle + 1;
+      if (dn_beat0_port.exists(job.rsp.tag) && dn_beat0_port[job.rsp.tag] != port) begin
+        dn_split_lines++;
+      end
+      dn_beat0_port.delete(job.rsp.tag);
+    end
+    if (job.rsp.write || job.rsp.beat) dn_out.delete(job.rsp.tag);
   endtask
 
   // Both ports feed one answer queue, as the merge gives the tracker
   always @(posedge clk) begin
     dn_rsp_valid <= 1'b0;
+    dn_rd_valid  <= 1'b0;
     if (rst_n) begin
       for (int c = 0; c < CHANNELS; c++) begin
         if (dn_req_valid[c] && dn_req_ready[c]) dn_take(c, dn_req[c]);
@@ -1043,26 +1095,37 @@ module tb_tracker;
       begin
         automatic int pick = -1;
         for (int i = 0; i < dn_jobs.size(); i++) begin
-          if (dn_jobs[i].due <= cycle) begin
-            automatic bit earlier_beat = 1'b0;
-            for (int k = 0; k < i; k++) begin
-              if (dn_jobs[k].rsp.tag == dn_jobs[i].rsp.tag && !dn_jobs[k].rsp.write) begin
-                earlier_beat = 1'b1;
-              end
-            end
-            if (!earlier_beat && (pick < 0 || (!dn_in_order && $urandom_range(1)))) pick = i;
-          end
+          if (dn_ready_at(i) && (pick < 0 || (!dn_in_order && $urandom_range(1)))) pick = i;
         end
         if (pick >= 0) begin
-          dn_rsp_valid <= 1'b1;
-          dn_rsp <= dn_jobs[pick].rsp;
-          if (!dn_jobs[pick].rsp.write && dn_jobs[pick].rsp.beat) begin
-            last_beat_cycle[dn_jobs[pick].rsp.tag[$clog2(READS)-1:0]] = cycle + 1;
-          end
-          if (dn_jobs[pick].rsp.write || dn_jobs[pick].rsp.beat) begin
-            dn_out.delete(dn_jobs[pick].rsp.tag);
-          end
+          automatic dn_job_t first = dn_jobs[pick];
+          automatic int mate = -1;
           dn_jobs.delete(pick);
+
+          // Pair it with a beat of another channel's line for another beat
+          // of the read line buffer, channel 1's beat on the second port
+          if (dn_pair && dn_pairable(first)) begin
+            for (int i = 0; i < dn_jobs.size() && mate < 0; i++) begin
+              if (dn_ready_at(i) && dn_mates(dn_jobs[i], first)) mate = i;
+            end
+          end
+          if (mate >= 0) begin
+            automatic dn_job_t second = dn_jobs[mate];
+            automatic dn_job_t main_job = (chan_of(first.line_addr) == 0) ? first : second;
+            automatic dn_job_t pair_job = (chan_of(first.line_addr) == 0) ? second : first;
+            dn_jobs.delete(mate);
+            dn_rsp_valid <= 1'b1;
+            dn_rsp <= main_job.rsp;
+            dn_rd_valid <= 1'b1;
+            dn_rd <= pair_job.rsp;
+            dn_answered(main_job, 0);
+            dn_answered(pair_job, 1);
+            dn_pairs++;
+          end else begin
+            dn_rsp_valid <= 1'b1;
+            dn_rsp <= first.rsp;
+            dn_answered(first, 0);
+          end
         end
       end
       // Port 1 draws no stall in one-channel mode, so the stimulus is as with one port
@@ -1597,6 +1660,58 @@ module tb_tracker;
     locked = 1'b0;
   endtask
 
+  // A line's two beats fail with different codes. The answer carries the
+  // worse code, DECERR above SLVERR, whichever beat brings it.
+  function automatic axi_resp_e worse_of(input axi_resp_e first, input axi_resp_e second);
+    if (first == RESP_DECERR || second == RESP_DECERR) return RESP_DECERR;
+    if (first == RESP_SLVERR || second == RESP_SLVERR) return RESP_SLVERR;
+    return RESP_OKAY;
+  endfunction
+
+  task automatic phase_worse_beat();
+    localparam int unsigned KINDS = 8;
+    axi_resp_e codes[KINDS][BEATS_PER_LINE] = '{
+        '{RESP_DECERR, RESP_SLVERR},
+        '{RESP_SLVERR, RESP_DECERR},
+        '{RESP_DECERR, RESP_OKAY},
+        '{RESP_OKAY, RESP_DECERR},
+        '{RESP_SLVERR, RESP_OKAY},
+        '{RESP_OKAY, RESP_SLVERR},
+        '{RESP_DECERR, RESP_DECERR},
+        '{RESP_SLVERR, RESP_SLVERR}
+    };
+    automatic int unsigned lines = 0;
+    automatic int unsigned decerr_lines = 0;
+    automatic int unsigned pairs_before = dn_pairs;
+    automatic int unsigned split_before = dn_split_lines;
+    dn_pair = (channels == 2);
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < KINDS; k++) begin
+        automatic line_addr_t prot = image[round*KINDS+k].line_addr;
+        automatic line_addr_t pass = {PAGE_ADDR_W'(28'h0_0050 + round), LINE_IN_PAGE_W'(k)};
+        automatic axi_resp_e  expected = worse_of(codes[k][0], codes[k][1]);
+        dn_beat_codes[prot] = {2'(codes[k][1]), 2'(codes[k][0])};
+        dn_beat_codes[pass] = {2'(codes[k][1]), 2'(codes[k][0])};
+        queue_read(prot, expected, 1'b0);
+        queue_read(pass, expected, 1'b0);
+        lines += 2;
+        if (expected == RESP_DECERR) decerr_lines += 2;
+
+        // Clean lines of both kinds, for the failing beats to pair with
+        queue_read(image[32+(round*KINDS+k)%32].line_addr);
+        queue_read({PAGE_ADDR_W'(28'h0_0058 + round), LINE_IN_PAGE_W'(k)});
+      end
+    end
+    drain("lines whose beats fail with different codes");
+    dn_pair = 1'b0;
+    $display("[%0d] worse beat: %0d failing lines, %0d DECERR, %0d beat pairs, %0d lines split",
+             cycle, lines, decerr_lines, dn_pairs - pairs_before, dn_split_lines - split_before);
+    if (channels == 2 && dn_split_lines == split_before) begin
+      errors++;
+      $error("worse beat: no line had its beats on both read ports");
+    end
+  endtask
+
   // Reset in mid-traffic, then an access in the first cycle after it
   task automatic phase_reset();
     for (int i = 0; i < 24; i++) begin
@@ -1893,15 +2008,43 @@ module tb_tracker;
     dn_lat_max = 30;
   endtask
 
+  // Run the phases of one test, or the whole sequence by default
+  string test_name = "";
+
+  task automatic run_named_test();
+    case (test_name)
+      "worse_beat": begin
+        set_knobs(20);
+        phase_worse_beat();
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  endtask
+
   initial begin
     read_setting();
-    $display("tb_tracker: %0d read and %0d write entries, %0d channel(s), granule code %0d", READS,
-             WRITES, channels, granule);
+    void'($value$plusargs("test=%s", test_name));
+    $display(
+        "tb_tracker: %0d read and %0d write entries, %0d channel(s), granule code %0d, test %s",
+        READS, WRITES, channels, granule, (test_name == "") ? "all" : test_name);
     check_channel_function();
     load_image();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    if (test_name != "") begin
+      run_named_test();
+      if (slot_busy != '0 || busy) begin
+        errors++;
+        $error("tracker not idle at the end");
+      end
+      $display("tb_tracker: %0d downstream reads, %0d writes, %0d errors", dn_reads, dn_writes,
+               errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     set_knobs(0);
     phase_image_reads();

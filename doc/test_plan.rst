@@ -313,7 +313,9 @@ their own, because they answer in a fixed order or check the requests.
        requests behind retries, writes under lock, reset, single and streamed
        reads, partial protected writes, read bursts of one ID answered back
        to back while other IDs overtake, and the write latency for the
-       record.
+       record. In every run of the testbench each request must come from an
+       entry in use and carry its line, and an entry must leave with no
+       answer owed and no request waiting at a port.
      - passes
    * - ``tracker_errors``
      - front
@@ -328,6 +330,15 @@ their own, because they answer in a fixed order or check the requests.
        answer different codes, in either order, with two channels, so that
        some lines bring one beat on each read port of the tracker. Each line
        must answer the worse code, with DECERR above SLVERR.
+     - passes, in a run of the tracker tests only
+   * - ``tracker_free_after_answers``
+     - front
+     - The lock while write entries wait for held counter answers and for
+       old-line hashes that are held or not yet sent, followed by new lines.
+       The same after a write runs out of retries during a region command.
+       Reads that fail downstream while their pad and tag requests are held
+       back. An entry must leave only once every request it sent has been
+       answered.
      - passes, in a run of the tracker tests only
    * - ``dn_arbiter``, ``dn_arbiter_full``
      - dn

@@ -148,10 +148,13 @@ module ume_tracker_reads
           (!mac_sent_r[e] || mac_got_r[e]) && (!gh_sent_r[e] || gh_got_r[e]);
       o_clear[e] = !valid_r[e] || o_settled[e];
 
-      o_aes_want[e] = have_ctr[e] && !aes_sent_r[e];
+      // Send nothing more once the line has failed, so that a settled entry
+      // can leave with no request of its own still on the way
+      o_aes_want[e] = have_ctr[e] && !aes_sent_r[e] && (dn_resp_r[e] == RESP_OKAY) && !mac_err_r[e];
       o_dn_want[e] = valid_r[e] && !dn_sent_r[e] && (dep_r[e] == '0) &&
           ((cls_r[e] == TRK_PASS) || have_ctr[e]);
-      o_mac_want[e] = have_ctr[e] && !mac_sent_r[e] && (dep_r[e] == '0);
+      o_mac_want[e] = have_ctr[e] && !mac_sent_r[e] && (dep_r[e] == '0) &&
+          (dn_resp_r[e] == RESP_OKAY);
       o_gh_want[e] = have_ctr[e] && data_in[e] && (dn_resp_r[e] == RESP_OKAY) && mac_got_r[e] &&
           !mac_err_r[e] && aes_got_r[e][0] && !gh_sent_r[e];
 
@@ -372,6 +375,21 @@ module ume_tracker_reads
       i_free |-> o_done[i_free_idx] && (same_id_r[i_free_idx] == '0));
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[i_alloc_idx]);
+
+  // Nothing is sent for an entry in the cycle it leaves
+  logic free_sent;
+
+  always_comb begin
+    free_sent = (i_ctr_sent && (i_ctr_idx == i_free_idx)) ||
+        (i_aes_sent && (i_aes_idx == i_free_idx)) || (i_mac_sent && (i_mac_idx == i_free_idx)) ||
+        (i_gh_sent && (i_gh_idx == i_free_idx));
+    for (int c = 0; c < CHANNELS; c++) begin
+      free_sent |= i_dn_sent[c] && (i_dn_idx[c] == i_free_idx);
+    end
+  end
+
+  a_free_unsent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> !free_sent);
 
   // A protected line fetches nothing before it holds its counter copy, and a
   // read after a write to its line fetches only once the write is done

@@ -197,16 +197,19 @@ module ume_tracker_writes
       o_prot[e] = valid_r[e] && (cls_r[e] == TRK_PROT);
       have_ctr[e] = o_prot[e] && (cs_r[e] == TRK_CS_OK);
       o_written[e] = valid_r[e] && data_in_r[e] && ((cls_r[e] == TRK_REFUSED) || (cs_r[e] == TRK_CS_FAIL) ||
-          fatal_r[e] || dropped_r[e] || old_fail_r[e] ||
+          fatal_r[e] || (dropped_r[e] && (cs_r[e] == TRK_CS_OK)) || old_fail_r[e] ||
           (dn_acked_r[e] && ((cls_r[e] == TRK_PASS) || mac_done_r[e])));
       o_done[e] = o_written[e] && (!aes_sent_r[e] || (aes_got_r[e] == AES_ALL)) &&
-          (!gh_sent_r[e] || gh_got_r[e]) && !resend_r[e] &&
+          (!gh_sent_r[e] || gh_got_r[e]) && (!mac_sent_r[e] || mac_done_r[e]) && !resend_r[e] &&
           (!old_aes_sent_r[e] || (old_aes_got_r[e] == AES_ALL)) && !old_dn_sent_r[e] &&
           !old_mac_sent_r[e] && (!old_gh_sent_r[e] || old_gh_got_r[e]);
       o_clear[e] = !valid_r[e] || o_written[e] || (cls_r[e] == TRK_REFUSED) ||
           (cs_r[e] == TRK_CS_FAIL);
 
-      o_aes_want[e] = have_ctr[e] && !aes_sent_r[e];
+      // Send nothing more once the write has failed or been dropped, so that
+      // it can leave with no request of its own still on the way
+      o_aes_want[e] = have_ctr[e] && !aes_sent_r[e] && !fatal_r[e] && !dropped_r[e] &&
+          !old_fail_r[e];
       o_stage_want[e] = valid_r[e] && data_in_r[e] && (dep_rd_r[e] == '0) && (dep_wr_r[e] == '0) &&
           !fatal_r[e] &&
           !dropped_r[e] &&
@@ -216,13 +219,15 @@ module ume_tracker_writes
       o_mac_want[e] = have_ctr[e] && gh_got_r[e] && !mac_sent_r[e] && !fatal_r[e] && !dropped_r[e];
 
       // Fetch and check the old line once older writes to it are done
-      o_old_aes_want[e] = have_ctr[e] && part_r[e] && !old_aes_sent_r[e];
+      o_old_aes_want[e] = have_ctr[e] && part_r[e] && !old_aes_sent_r[e] && !fatal_r[e] &&
+          !dropped_r[e];
       o_old_dn_want[e] = have_ctr[e] && part_r[e] && (dep_wr_r[e] == '0) && !old_dn_sent_r[e] &&
           (old_beats_r[e] != BEATS_ALL) && !fatal_r[e] && !dropped_r[e];
       o_old_mac_want[e] = have_ctr[e] && part_r[e] && (dep_wr_r[e] == '0) && !old_mac_sent_r[e] &&
           !old_mac_got_r[e] && !fatal_r[e] && !dropped_r[e];
       o_old_gh_want[e] = have_ctr[e] && part_r[e] && (old_beats_r[e] == BEATS_ALL) &&
-          old_mac_got_r[e] && old_aes_got_r[e][0] && !old_gh_sent_r[e];
+          old_mac_got_r[e] && old_aes_got_r[e][0] && !old_gh_sent_r[e] && !fatal_r[e] &&
+          !dropped_r[e];
 
       if ((cls_r[e] == TRK_REFUSED) || (cs_r[e] == TRK_CS_FAIL) || fatal_r[e] || dropped_r[e] ||
           old_fail_r[e]) begin
@@ -372,11 +377,15 @@ module ume_tracker_writes
             !(i_staged && (i_staged_idx == IDX_W'(e)))) begin
           dropped_r[e] <= 1'b1;
         end
+        // A dropped write sends no counter request of its own, and one
+        // already sent is waited for
         if (i_ctr_sent && (i_ctr_idx == IDX_W'(e))) begin
           cs_r[e] <= i_ctr_retry ? TRK_CS_RESENT : TRK_CS_SENT;
         end else if (ctr_rsp) begin
           cs_r[e] <= ctr_answer(i_ctr_rsp.status);
         end else if (i_ctr_refuse && (i_ctr_refuse_idx == IDX_W'(e))) begin
+          cs_r[e] <= TRK_CS_FAIL;
+        end else if (dropped_r[e] && ((cs_r[e] == TRK_CS_QUEUED) || (cs_r[e] == TRK_CS_RETRY))) begin
           cs_r[e] <= TRK_CS_FAIL;
         end
         if (i_aes_sent && (i_aes_idx == IDX_W'(e))) begin
@@ -602,6 +611,25 @@ module ume_tracker_writes
       i_free |-> o_done[i_free_idx] && (same_id_r[i_free_idx] == '0));
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[i_alloc_idx]);
+
+  // Nothing is sent for an entry in the cycle it leaves
+  logic free_sent;
+
+  always_comb begin
+    free_sent = (i_ctr_sent && (i_ctr_idx == i_free_idx)) ||
+        (i_aes_sent && (i_aes_idx == i_free_idx)) ||
+        (i_staged && (i_staged_idx == i_free_idx)) ||
+        ((i_gh_sent || i_dn_sent || i_unstage) && (i_stage_idx == i_free_idx)) ||
+        (i_mac_sent && (i_mac_idx == i_free_idx)) ||
+        (i_old_mac_sent && (i_old_mac_idx == i_free_idx)) ||
+        (i_old_gh_sent && (i_old_gh_idx == i_free_idx));
+    for (int c = 0; c < CHANNELS; c++) begin
+      free_sent |= i_old_dn_sent[c] && (i_old_dn_idx[c] == i_free_idx);
+    end
+  end
+
+  a_free_unsent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> !free_sent);
 
   // Data comes once for an allocated entry
   a_data_once :

@@ -552,7 +552,7 @@ module tb_tracker;
         end
       end
       rd_rsp_ready <= !stall() && !hold_rsp;
-      wr_rsp_ready <= !stall();
+      wr_rsp_ready <= !stall() && !hold_wr_rsp;
     end
   end
 
@@ -713,7 +713,9 @@ module tb_tracker;
   int unsigned busy_answers = 0;
   bit reenc_running = 1'b0;
   bit hold_rsp = 1'b0;
+  bit hold_wr_rsp = 1'b0;
   bit ctr_block = 1'b0;
+  bit ctr_held[page_idx_t];
 
   typedef struct {
     page_idx_t page;
@@ -722,51 +724,64 @@ module tb_tracker;
   } reenc_job_t;
   reenc_job_t reenc_jobs[$];
 
+  // Answer one request as the counter cache would
+  task automatic counter_answer(input ctr_req_t req, output ctr_rsp_t rsp);
+    rsp = '0;
+    rsp.tag = req.tag;
+    if (!pages.exists(req.page) || ctr_fail_page.exists(req.page)) begin
+      rsp.status = CTR_ST_ERROR;
+    end else if (pages[req.page].busy) begin
+      rsp.status = CTR_ST_BUSY;
+      busy_answers++;
+    end else if (pages[req.page].key_id != req.key_id) begin
+      rsp.status = CTR_ST_KEY_MISMATCH;
+    end else begin
+      rsp.status = CTR_ST_OK;
+      rsp.major = pages[req.page].major;
+      rsp.major_old = rsp.major;
+      rsp.minor_old = pages[req.page].minor[req.line];
+      rsp.minor_new = rsp.minor_old;
+      if (req.op == CTR_OP_INC) begin
+        if (rsp.minor_old == '1 || entries_full(req.page, req.line)) begin
+          reenc_jobs.push_back('{req.page, pages[req.page], req.line});
+          pages[req.page].major++;
+          foreach (pages[req.page].minor[l]) pages[req.page].minor[l] = '0;
+          pages[req.page].busy = 1'b1;
+          rsp.major = pages[req.page].major;
+          rsp.minor_new = '0;
+          rsp.overflow = 1'b1;
+          if (rsp.minor_old != '1) full_overflows++;
+          $display("[%0d] counter stand-in: page %0d overflows to major %h at minor %0d", cycle,
+                   req.page, rsp.major, rsp.minor_old);
+        end else begin
+          rsp.minor_new = rsp.minor_old + 1'b1;
+          pages[req.page].minor[req.line] = rsp.minor_new;
+          check_entries(req.page);
+        end
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     ctr_rsp_valid <= 1'b0;
     if (rst_n) begin
       if (ctr_req_valid && ctr_req_ready) begin
         ctr_jobs.push_back('{ctr_req, cycle + lat(ctr_lat_max)});
       end
-      if (ctr_jobs.size() > 0 && ctr_jobs[0].due <= cycle) begin
-        automatic ctr_job_t job = ctr_jobs.pop_front();
-        ctr_rsp_t rsp;
-        rsp = '0;
-        rsp.tag = job.req.tag;
-        if (!pages.exists(job.req.page) || ctr_fail_page.exists(job.req.page)) begin
-          rsp.status = CTR_ST_ERROR;
-        end else if (pages[job.req.page].busy) begin
-          rsp.status = CTR_ST_BUSY;
-          busy_answers++;
-        end else if (pages[job.req.page].key_id != job.req.key_id) begin
-          rsp.status = CTR_ST_KEY_MISMATCH;
-        end else begin
-          rsp.status = CTR_ST_OK;
-          rsp.major = pages[job.req.page].major;
-          rsp.major_old = rsp.major;
-          rsp.minor_old = pages[job.req.page].minor[job.req.line];
-          rsp.minor_new = rsp.minor_old;
-          if (job.req.op == CTR_OP_INC) begin
-            if (rsp.minor_old == '1 || entries_full(job.req.page, job.req.line)) begin
-              reenc_jobs.push_back('{job.req.page, pages[job.req.page], job.req.line});
-              pages[job.req.page].major++;
-              foreach (pages[job.req.page].minor[l]) pages[job.req.page].minor[l] = '0;
-              pages[job.req.page].busy = 1'b1;
-              rsp.major = pages[job.req.page].major;
-              rsp.minor_new = '0;
-              rsp.overflow = 1'b1;
-              if (rsp.minor_old != '1) full_overflows++;
-              $display("[%0d] counter stand-in: page %0d overflows to major %h at minor %0d",
-                       cycle, job.req.page, rsp.major, rsp.minor_old);
-            end else begin
-              rsp.minor_new = rsp.minor_old + 1'b1;
-              pages[job.req.page].minor[job.req.line] = rsp.minor_new;
-              check_entries(job.req.page);
-            end
-          end
+
+      // Answer in order, passing the requests of held pages
+      begin
+        automatic int pick = -1;
+        for (int i = 0; i < ctr_jobs.size() && pick < 0; i++) begin
+          if (!ctr_held.exists(ctr_jobs[i].req.page)) pick = i;
         end
-        ctr_rsp_valid <= 1'b1;
-        ctr_rsp <= rsp;
+        if (pick >= 0 && ctr_jobs[pick].due <= cycle) begin
+          ctr_rsp_t rsp;
+          counter_answer(ctr_jobs[pick].req, rsp);
+          ctr_jobs.delete(pick);
+          ctr_rsp_valid <= 1'b1;
+          ctr_rsp <= rsp;
+        end
       end
       ctr_req_ready <= !stall() && !ctr_block;
     end
@@ -823,6 +838,8 @@ module tb_tracker;
     int unsigned due;
   } mac_job_t;
   mac_job_t mac_jobs[$];
+  bit mac_block = 1'b0;
+  bit mac_hold = 1'b0;
 
   always @(posedge clk) begin
     mac_rsp_valid <= 1'b0;
@@ -834,7 +851,7 @@ module tb_tracker;
           mac_jobs.push_back('{mac_req, cycle + lat(mac_lat_max)});
         end
       end
-      if (mac_jobs.size() > 0 && mac_jobs[0].due <= cycle) begin
+      if (!mac_hold && mac_jobs.size() > 0 && mac_jobs[0].due <= cycle) begin
         automatic mac_job_t job = mac_jobs.pop_front();
         mac_rsp_valid <= 1'b1;
         mac_rsp.src   <= MAC_SRC_TRACKER;
@@ -842,7 +859,7 @@ module tb_tracker;
         mac_rsp.error <= mac_fail.exists(job.req.line);
         mac_rsp.mac   <= mac_store.exists(job.req.line) ? mac_store[job.req.line] : '0;
       end
-      mac_req_ready <= !stall();
+      mac_req_ready <= !stall() && !mac_block;
     end
   end
 
@@ -856,6 +873,8 @@ module tb_tracker;
   } aes_job_t;
   aes_job_t aes_jobs[$];
   int aes_lane_job[AES_LANES];
+  bit aes_block = 1'b0;
+  bit aes_hold = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -890,7 +909,7 @@ module tb_tracker;
         automatic int lane = 0;
         aes_jobs.shuffle();
         for (int i = 0; i < aes_jobs.size() && lane < AES_LANES; i++) begin
-          if (aes_jobs[i].due <= cycle) begin
+          if (!aes_hold && aes_jobs[i].due <= cycle) begin
             aes_rsp_valid[lane] <= 1'b1;
             aes_rsp[lane] <= aes_jobs[i].rsp;
             aes_lane_job[lane] = i;
@@ -898,7 +917,7 @@ module tb_tracker;
           end
         end
       end
-      aes_req_ready <= !stall();
+      aes_req_ready <= !stall() && !aes_block;
     end
   end
 
@@ -911,6 +930,8 @@ module tb_tracker;
     int unsigned due;
   } gh_job_t;
   gh_job_t gh_jobs[$];
+  bit gh_block = 1'b0;
+  bit gh_hold = 1'b0;
 
   always @(posedge clk) begin
     gh_rsp_valid <= 1'b0;
@@ -940,12 +961,12 @@ module tb_tracker;
         job.due = cycle + 1 + lat(gh_lat_extra);
         gh_jobs.push_back(job);
       end
-      if (gh_jobs.size() > 0 && gh_jobs[0].due <= cycle) begin
+      if (!gh_hold && gh_jobs.size() > 0 && gh_jobs[0].due <= cycle) begin
         automatic gh_job_t job = gh_jobs.pop_front();
         gh_rsp_valid <= 1'b1;
         gh_rsp <= job.rsp;
       end
-      gh_req_ready <= !stall();
+      gh_req_ready <= !stall() && !gh_block;
     end
   end
 
@@ -1131,6 +1152,172 @@ module tb_tracker;
       // Port 1 draws no stall in one-channel mode, so the stimulus is as with one port
       dn_req_ready[0] <= !stall() && !dn_hold[0];
       dn_req_ready[1] <= (channels == 1) || (!stall() && !dn_hold[1]);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Entry owners
+  // -------------------------------------------------------------------------
+
+  // Every request must come from an entry in use and carry its line, and an
+  // entry must leave with no answer owed and no request waiting at a port,
+  // so that no answer reaches a later occupant. The check reads only the
+  // ports, sampled at each edge.
+  typedef struct {
+    bit valid;
+    trk_alloc_t alloc;
+    int unsigned owed;
+  } owner_t;
+  owner_t rd_owner[READS];
+  owner_t wr_owner[WRITES];
+  int unsigned owner_requests = 0;
+  int unsigned owner_errors = 0;
+
+  function automatic bit tag_is_write(input logic [TRK_TAG_W-1:0] tag);
+    return tag[TRK_TAG_W-1];
+  endfunction
+
+  function automatic int tag_index(input logic [TRK_TAG_W-1:0] tag);
+    return tag[TRK_TAG_W-1] ? int'(tag[$clog2(WRITES)-1:0]) : int'(tag[$clog2(READS)-1:0]);
+  endfunction
+
+  function automatic string tag_name(input logic [TRK_TAG_W-1:0] tag);
+    return $sformatf("%s entry %0d", tag_is_write(tag) ? "write" : "read", tag_index(tag));
+  endfunction
+
+  function automatic void owner_error(input string text);
+    errors++;
+    owner_errors++;
+    if (owner_errors <= 10) $error("[%0d] %s", cycle, text);
+  endfunction
+
+  function automatic bit owner_valid(input logic [TRK_TAG_W-1:0] tag);
+    return tag_is_write(tag) ? wr_owner[tag_index(tag)].valid : rd_owner[tag_index(tag)].valid;
+  endfunction
+
+  function automatic trk_alloc_t owner_alloc(input logic [TRK_TAG_W-1:0] tag);
+    return tag_is_write(tag) ? wr_owner[tag_index(tag)].alloc : rd_owner[tag_index(tag)].alloc;
+  endfunction
+
+  function automatic int unsigned owner_owed(input logic [TRK_TAG_W-1:0] tag);
+    return tag_is_write(tag) ? wr_owner[tag_index(tag)].owed : rd_owner[tag_index(tag)].owed;
+  endfunction
+
+  // Check a request at a port, and count the answers it is owed once taken
+  function automatic void owner_request(input string port, input logic [TRK_TAG_W-1:0] tag,
+                                        input bit own_line, input bit taken, input int answers);
+    automatic string entry = tag_name(tag);
+    automatic line_addr_t line_addr = owner_alloc(tag).line_addr;
+    if (!owner_valid(tag)) begin
+      owner_error($sformatf("%s request for %s, which is free", port, entry));
+    end else if (!own_line) begin
+      owner_error($sformatf(
+                  "%s request for %s carries the line of another: %h", port, entry, line_addr));
+    end
+    if (taken) begin
+      owner_requests++;
+      if (tag_is_write(tag)) wr_owner[tag_index(tag)].owed += answers;
+      else rd_owner[tag_index(tag)].owed += answers;
+    end
+  endfunction
+
+  function automatic void owner_answer(input string port, input logic [TRK_TAG_W-1:0] tag);
+    if (!owner_valid(tag) || owner_owed(tag) == 0) begin
+      owner_error($sformatf("%s answer for %s, which asked for none", port, tag_name(tag)));
+    end else if (tag_is_write(tag)) begin
+      wr_owner[tag_index(tag)].owed--;
+    end else begin
+      rd_owner[tag_index(tag)].owed--;
+    end
+  endfunction
+
+  function automatic bit same_entry(input logic [TRK_TAG_W-1:0] a, input logic [TRK_TAG_W-1:0] b);
+    return tag_is_write(a) == tag_is_write(b) && tag_index(a) == tag_index(b);
+  endfunction
+
+  // A request of the entry waits at one of the ports
+  function automatic bit owner_waiting(input logic [TRK_TAG_W-1:0] tag);
+    if (ctr_req_valid && same_entry(ctr_req.tag, tag)) return 1'b1;
+    if (aes_req_valid && same_entry(aes_req.job[TRK_TAG_W-1:0], tag)) return 1'b1;
+    if (gh_req_valid && same_entry(gh_req.job[TRK_TAG_W-1:0], tag)) return 1'b1;
+    if (mac_req_valid && same_entry(mac_req.tag, tag)) return 1'b1;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (dn_req_valid[c] && same_entry(dn_req[c].tag[TRK_TAG_W-1:0], tag)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void owner_free(input logic [TRK_TAG_W-1:0] tag);
+    if (!owner_valid(tag)) begin
+      owner_error($sformatf("%s answered while free", tag_name(tag)));
+    end else if (owner_owed(tag) != 0) begin
+      owner_error($sformatf("%s left with %0d answers owed", tag_name(tag), owner_owed(tag)));
+    end else if (owner_waiting(tag)) begin
+      owner_error($sformatf("%s left with a request waiting at a port", tag_name(tag)));
+    end
+    if (tag_is_write(tag)) wr_owner[tag_index(tag)] = '{1'b0, '0, 0};
+    else rd_owner[tag_index(tag)] = '{1'b0, '0, 0};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (rd_owner[e]) rd_owner[e] = '{1'b0, '0, 0};
+      foreach (wr_owner[e]) wr_owner[e] = '{1'b0, '0, 0};
+    end else begin
+      // Entries leaving at this edge
+      if (rd_rsp_valid && rd_rsp_ready) owner_free(TRK_TAG_W'(rd_rsp_idx));
+      if (wr_rsp_valid && wr_rsp_ready) owner_free({1'b1, (TRK_TAG_W - 1)'(wr_rsp_idx)});
+
+      // Requests at the ports
+      if (ctr_req_valid) begin
+        trk_alloc_t own;
+        own = owner_alloc(ctr_req.tag);
+        owner_request("counter", ctr_req.tag, ctr_req.page == own.page && ctr_req.line == own.line,
+                      ctr_req_ready, 1);
+      end
+      if (aes_req_valid) begin
+        logic [TRK_TAG_W-1:0] tag;
+        line_addr_t line_addr;
+        tag = aes_req.job[TRK_TAG_W-1:0];
+        line_addr = aes_req.data[BLOCK_W-1-:LINE_ADDR_W];
+        owner_request("AES", tag, line_addr == owner_alloc(tag).line_addr, aes_req_ready,
+                      $countones(aes_req.mask));
+      end
+      if (gh_req_valid) begin
+        owner_request("GHASH", gh_req.job[TRK_TAG_W-1:0], 1'b1, gh_req_ready, 1);
+      end
+      if (mac_req_valid) begin
+        trk_alloc_t own;
+        own = owner_alloc(mac_req.tag);
+        owner_request("MAC", mac_req.tag, mac_req.line == {own.page, own.line},
+                      mac_req_ready && !mac_req.write, 1);
+      end
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (dn_req_valid[c]) begin
+          logic [TRK_TAG_W-1:0] tag;
+          int answers;
+          tag = dn_req[c].tag[TRK_TAG_W-1:0];
+          answers = (dn_req[c].cls == DN_DATA_WR) ? 1 : BEATS_PER_LINE;
+          owner_request("downstream", tag, dn_req[c].line_addr == owner_alloc(tag).line_addr,
+                        dn_req_ready[c], answers);
+        end
+      end
+
+      // Answers taken at this edge
+      if (ctr_rsp_valid) owner_answer("counter", ctr_rsp.tag);
+      for (int l = 0; l < AES_LANES; l++) begin
+        if (aes_rsp_valid[l] && aes_rsp_ready[l]) begin
+          owner_answer("AES", aes_rsp[l].job[TRK_TAG_W-1:0]);
+        end
+      end
+      if (gh_rsp_valid) owner_answer("GHASH", gh_rsp.job[TRK_TAG_W-1:0]);
+      if (mac_rsp_valid) owner_answer("MAC", mac_rsp.tag);
+      if (dn_rsp_valid) owner_answer("downstream", dn_rsp.tag[TRK_TAG_W-1:0]);
+      if (dn_rd_valid) owner_answer("downstream", dn_rd.tag[TRK_TAG_W-1:0]);
+
+      // Entries taken at this edge
+      if (rd_alloc_valid && rd_alloc_ready) rd_owner[rd_alloc_idx] = '{1'b1, rd_alloc, 0};
+      if (wr_alloc_valid && wr_alloc_ready) wr_owner[wr_alloc_idx] = '{1'b1, wr_alloc, 0};
     end
   end
 
@@ -1712,6 +1899,228 @@ module tb_tracker;
     end
   endtask
 
+  // Report whether a waited-for state of the stand-ins was reached
+  task automatic reached(input string what, input bit ok);
+    if (!ok) begin
+      errors++;
+      $error("%s: not reached", what);
+    end else begin
+      $display("[%0d] %s", cycle, what);
+    end
+  endtask
+
+  // Answers held by the stand-ins
+  function automatic int unsigned old_hashes_held();
+    automatic int unsigned count = 0;
+    foreach (gh_jobs[i]) begin
+      if (gh_jobs[i].rsp.job[TRK_TAG_W-1] && gh_jobs[i].rsp.job[TRK_TAG_W-2]) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned counters_held(input page_idx_t page);
+    automatic int unsigned count = 0;
+    foreach (ctr_jobs[i]) if (ctr_jobs[i].req.page == page) count++;
+    return count;
+  endfunction
+
+  bit lock_on_fatal = 1'b0;
+
+  // Lock as the engine does once a retried transaction fails for the last time
+  always @(posedge clk) begin
+    if (rst_n && lock_on_fatal && err_valid && err.cause == CAUSE_DN_FATAL) locked <= 1'b1;
+  end
+
+  // The lock drops protected writes that wait for counter answers and for
+  // old-line hashes. Each waits for its answers before it leaves, and the
+  // lines allocated after the lock get entries of their own.
+  task automatic phase_lock_held_answers();
+    automatic int unsigned page = FRESH_PAGE + 14;
+    int unsigned start;
+    line_t kept[6];
+    for (int l = 0; l < 6; l++) queue_write(line_of(page, l), random_line());
+    drain("held-answer setup");
+    for (int l = 0; l < 6; l++) kept[l] = dram[line_of(page, l)];
+
+    // Partial writes that wait for their old-line hashes
+    gh_hold = 1'b1;
+    for (int l = 0; l < 6; l++) begin
+      queue_write(line_of(page, l), random_line(), {$urandom(), $urandom()}, RESP_SLVERR);
+    end
+    start = cycle;
+    while (old_hashes_held() < 6 && cycle - start < 3000) @(posedge clk);
+    reached("six old-line hashes held", old_hashes_held() >= 6);
+
+    // Whole writes that wait for their counters, sent or queued
+    ctr_held[page] = 1'b1;
+    for (int l = 0; l < 4; l++) queue_write(line_of(page, 10 + l), random_line(), '1, RESP_SLVERR);
+    start = cycle;
+    while (counters_held(page) < 4 && cycle - start < 3000) @(posedge clk);
+    reached("four counter requests held", counters_held(page) >= 4);
+    ctr_block = 1'b1;
+    for (int l = 0; l < 3; l++) queue_write(line_of(page, 20 + l), random_line(), '1, RESP_SLVERR);
+    repeat (30) @(posedge clk);
+
+    $display("[%0d] lock with %0d old-line hashes and %0d counter requests held", cycle,
+             old_hashes_held(), counters_held(page));
+    locked = 1'b1;
+    repeat (40) @(posedge clk);
+
+    // Lines after the lock: passthrough served, protected refused
+    for (int i = 0; i < 6; i++) queue_write({28'h0_0060, 6'(i)}, random_line());
+    for (int i = 0; i < 2; i++) begin
+      queue_write(line_of(page, 30 + i), random_line(), '1, RESP_SLVERR, 1'b1);
+    end
+    repeat (40) @(posedge clk);
+    ctr_block = 1'b0;
+    ctr_held.delete();
+    gh_hold = 1'b0;
+    drain("answers released under the lock");
+
+    for (int l = 0; l < 6; l++) begin
+      if (dram[line_of(page, l)] !== kept[l]) begin
+        errors++;
+        $error("lock: a dropped partial write changed line %h", line_of(page, l));
+      end
+    end
+    for (int l = 10; l < 23; l++) begin
+      if (dram.exists(line_of(page, l))) begin
+        errors++;
+        $error("lock: a dropped write reached line %h", line_of(page, l));
+      end
+    end
+    locked = 1'b0;
+  endtask
+
+  // The lock comes while partial writes have their old lines checked but
+  // their hashes not yet sent, because the GHASH port takes nothing. Their
+  // answers are held, and released in the cycle the hashes can go again.
+  task automatic phase_lock_unsent_hashes();
+    automatic int unsigned page = FRESH_PAGE + 42;
+    int unsigned start;
+    int unsigned reads_before;
+    for (int l = 0; l < 6; l++) queue_write(line_of(page, l), random_line());
+    drain("unsent-hash setup");
+    reads_before = dn_reads;
+
+    gh_block = 1'b1;
+    for (int l = 0; l < 6; l++) begin
+      queue_write(line_of(page, l), random_line(), {$urandom(), $urandom()}, RESP_SLVERR);
+    end
+    start = cycle;
+    while ((dn_reads < reads_before + 6 || dn_out.size() > 0 || mac_jobs.size() > 0 ||
+            aes_jobs.size() > 0) && cycle - start < 3000) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    reached("old lines of six partial writes in, hashes held back",
+            dn_reads == reads_before + 6 && dn_out.size() == 0 && mac_jobs.size() == 0 &&
+            aes_jobs.size() == 0);
+
+    hold_wr_rsp = 1'b1;
+    locked = 1'b1;
+    repeat (20) @(posedge clk);
+    gh_block = 1'b0;
+    hold_wr_rsp = 1'b0;
+    for (int i = 0; i < 6; i++) queue_write({28'h0_0062, 6'(i)}, random_line());
+    drain("hashes and answers released under the lock");
+    locked = 1'b0;
+  endtask
+
+  // A write runs out of retries while a region command runs and other writes
+  // wait for counter answers and old-line hashes. The lock that follows
+  // drops them, and each leaves only once its answers are in.
+  task automatic phase_fatal_held_answers();
+    automatic int unsigned page = FRESH_PAGE + 15;
+    automatic int unsigned region = FRESH_PAGE + 40;
+    automatic line_addr_t doomed = line_of(FRESH_PAGE + 44, 0);
+    automatic int err_before;
+    automatic int refuse_before;
+    int unsigned start;
+    for (int l = 1; l < 4; l++) queue_write(line_of(page, l), random_line());
+    drain("retry-out setup");
+    err_before = err_count;
+    refuse_before = refuse_count;
+
+    // Region command over another page
+    init_page = page_idx_t'(region);
+    init_pages = 1;
+    @(posedge clk);
+    init_active = 1'b1;
+
+    gh_hold = 1'b1;
+    for (int l = 1; l < 4; l++) begin
+      queue_write(line_of(page, l), random_line(), {$urandom(), $urandom()}, RESP_SLVERR);
+    end
+    start = cycle;
+    while (old_hashes_held() < 3 && cycle - start < 3000) @(posedge clk);
+    reached("three old-line hashes held", old_hashes_held() >= 3);
+    ctr_held[page] = 1'b1;
+    for (int l = 0; l < 4; l++) queue_write(line_of(page, 10 + l), random_line(), '1, RESP_SLVERR);
+    queue_write(line_of(region, 0), random_line(), '1, RESP_SLVERR);
+    start = cycle;
+    while (counters_held(page) < 4 && cycle - start < 3000) @(posedge clk);
+    reached("four counter requests held", counters_held(page) >= 4);
+
+    // Reads in flight, and a write that spends its tries
+    for (int i = 0; i < 4; i++) queue_read(image[i].line_addr);
+    lock_on_fatal   = 1'b1;
+    dn_fail[doomed] = DN_RETRIES + 1;
+    queue_write(doomed, random_line(), '1, RESP_SLVERR);
+    start = cycle;
+    while (!locked && cycle - start < 3000) @(posedge clk);
+    reached("lock after the last try", locked);
+    repeat (40) @(posedge clk);
+
+    for (int i = 0; i < 6; i++) queue_write({28'h0_0061, 6'(i)}, random_line());
+    repeat (40) @(posedge clk);
+    ctr_held.delete();
+    gh_hold = 1'b0;
+    drain("answers released after the last try");
+    init_active = 1'b0;
+    lock_on_fatal = 1'b0;
+    locked = 1'b0;
+    if (err_count != err_before + 1 || err_seen[$].cause != CAUSE_DN_FATAL ||
+        err_seen[$].addr != {doomed, 6'd0}) begin
+      errors++;
+      $error("retry-out: no downstream-fatal error logged for %h", doomed);
+    end
+    if (refuse_count != refuse_before + 1) begin
+      errors++;
+      $error("retry-out: %0d refusals reported, expected 1", refuse_count - refuse_before);
+    end
+  endtask
+
+  // Reads whose downstream answer failed while their pad and tag requests
+  // could not leave. Once the requests can go, a failed read sends none, and
+  // one that sent before the failure waits for its answers.
+  task automatic phase_failed_reads_held();
+    int unsigned start;
+    aes_block = 1'b1;
+    mac_block = 1'b1;
+    hold_rsp  = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      automatic line_addr_t line_addr = image[40+i].line_addr;
+      automatic axi_resp_e  code = (i % 2) ? RESP_DECERR : RESP_SLVERR;
+      dn_beat_codes[line_addr] = {2'(code), 2'(code)};
+      queue_read(line_addr, code, 1'b0);
+    end
+    start = cycle;
+    while ((dn_beat_codes.size() > 0 || dn_out.size() > 0) && cycle - start < 3000) @(posedge clk);
+    reached("six reads failed downstream", dn_beat_codes.size() == 0 && dn_out.size() == 0);
+    repeat (10) @(posedge clk);
+    aes_hold  = 1'b1;
+    mac_hold  = 1'b1;
+    aes_block = 1'b0;
+    mac_block = 1'b0;
+    repeat (20) @(posedge clk);
+    hold_rsp = 1'b0;
+    repeat (40) @(posedge clk);
+    aes_hold = 1'b0;
+    mac_hold = 1'b0;
+    drain("failed reads with pad and tag requests released");
+  endtask
+
   // Reset in mid-traffic, then an access in the first cycle after it
   task automatic phase_reset();
     for (int i = 0; i < 24; i++) begin
@@ -2017,8 +2426,17 @@ module tb_tracker;
         set_knobs(20);
         phase_worse_beat();
       end
+      "free_after_answers": begin
+        set_knobs(10);
+        phase_lock_held_answers();
+        phase_lock_unsent_hashes();
+        phase_fatal_held_answers();
+        phase_failed_reads_held();
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+    $display("[%0d] entry owners: %0d requests taken, %0d faults", cycle, owner_requests,
+             owner_errors);
   endtask
 
   initial begin
@@ -2089,6 +2507,8 @@ module tb_tracker;
       errors++;
       $error("no read was answered ahead of an older one");
     end
+    $display("[%0d] entry owners: %0d requests taken, %0d faults", cycle, owner_requests,
+             owner_errors);
     $display("[%0d] ports took %0d and %0d requests, the stage handed back %0d writes", cycle,
              dn_port_count[0], dn_port_count[1], unstaged);
     if (channels == 2 && (dn_port_count[0] == 0 || dn_port_count[1] == 0 || unstaged == 0)) begin

@@ -1,0 +1,2 @@
+-f dv/unit/tracker/tb_tracker.f
++test=free_after_answers

@@ -124,6 +124,11 @@ module ume_tracker_reads
     endcase
   endfunction
 
+  // Rank the codes by value, which puts DECERR above SLVERR
+  function automatic axi_resp_e worse_resp(input axi_resp_e held, input axi_resp_e beat);
+    return (beat > held) ? beat : held;
+  endfunction
+
   assign ctr_rsp_idx = IDX_W'(i_ctr_rsp.tag);
   assign dn_rsp_idx  = IDX_W'(i_dn_rsp.tag);
   assign dn_rd_idx   = IDX_W'(i_dn_rd.tag);
@@ -143,10 +148,13 @@ module ume_tracker_reads
           (!mac_sent_r[e] || mac_got_r[e]) && (!gh_sent_r[e] || gh_got_r[e]);
       o_clear[e] = !valid_r[e] || o_settled[e];
 
-      o_aes_want[e] = have_ctr[e] && !aes_sent_r[e];
+      // Send nothing more once the line has failed, so that a settled entry
+      // can leave with no request of its own still on the way
+      o_aes_want[e] = have_ctr[e] && !aes_sent_r[e] && (dn_resp_r[e] == RESP_OKAY) && !mac_err_r[e];
       o_dn_want[e] = valid_r[e] && !dn_sent_r[e] && (dep_r[e] == '0) &&
           ((cls_r[e] == TRK_PASS) || have_ctr[e]);
-      o_mac_want[e] = have_ctr[e] && !mac_sent_r[e] && (dep_r[e] == '0);
+      o_mac_want[e] = have_ctr[e] && !mac_sent_r[e] && (dep_r[e] == '0) &&
+          (dn_resp_r[e] == RESP_OKAY);
       o_gh_want[e] = have_ctr[e] && data_in[e] && (dn_resp_r[e] == RESP_OKAY) && mac_got_r[e] &&
           !mac_err_r[e] && aes_got_r[e][0] && !gh_sent_r[e];
 
@@ -186,11 +194,27 @@ module ume_tracker_reads
   for (genvar e = 0; e < READ_ENTRIES; e++) begin : g_entry
     logic alloc;
     logic ctr_rsp;
+    logic dn_rsp;
+    logic dn_rd;
+    axi_resp_e dn_resp;
     logic [AES_BITS-1:0] aes_got;
     mac_t aes_mask;
 
     assign alloc   = i_alloc && (i_alloc_idx == IDX_W'(e));
     assign ctr_rsp = i_ctr_rsp_valid && (ctr_rsp_idx == IDX_W'(e));
+    assign dn_rsp  = i_dn_rsp_valid && (dn_rsp_idx == IDX_W'(e));
+    assign dn_rd   = i_dn_rd_valid && (dn_rd_idx == IDX_W'(e));
+
+    // Keep the worse code of the line's beats, from either port
+    always_comb begin
+      dn_resp = dn_resp_r[e];
+      if (dn_rsp) begin
+        dn_resp = worse_resp(dn_resp, i_dn_rsp.resp);
+      end
+      if (dn_rd) begin
+        dn_resp = worse_resp(dn_resp, i_dn_rd.resp);
+      end
+    end
 
     // Collect the AES results of this entry
     always_comb begin
@@ -280,17 +304,14 @@ module ume_tracker_reads
         if (aes_got != '0) begin
           aes_got_r[e] <= aes_got_r[e] | aes_got;
         end
-        if (i_dn_rsp_valid && (dn_rsp_idx == IDX_W'(e))) begin
+        if (dn_rsp) begin
           beats_r[e][i_dn_rsp.beat] <= 1'b1;
-          if (i_dn_rsp.resp != RESP_OKAY) begin
-            dn_resp_r[e] <= i_dn_rsp.resp;
-          end
         end
-        if (i_dn_rd_valid && (dn_rd_idx == IDX_W'(e))) begin
+        if (dn_rd) begin
           beats_r[e][i_dn_rd.beat] <= 1'b1;
-          if (i_dn_rd.resp != RESP_OKAY) begin
-            dn_resp_r[e] <= i_dn_rd.resp;
-          end
+        end
+        if (dn_rsp || dn_rd) begin
+          dn_resp_r[e] <= dn_resp;
         end
         if (i_mac_rsp_valid && (mac_rsp_idx == IDX_W'(e))) begin
           mac_got_r[e] <= 1'b1;
@@ -354,6 +375,21 @@ module ume_tracker_reads
       i_free |-> o_done[i_free_idx] && (same_id_r[i_free_idx] == '0));
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !valid_r[i_alloc_idx]);
+
+  // Nothing is sent for an entry in the cycle it leaves
+  logic free_sent;
+
+  always_comb begin
+    free_sent = (i_ctr_sent && (i_ctr_idx == i_free_idx)) ||
+        (i_aes_sent && (i_aes_idx == i_free_idx)) || (i_mac_sent && (i_mac_idx == i_free_idx)) ||
+        (i_gh_sent && (i_gh_idx == i_free_idx));
+    for (int c = 0; c < CHANNELS; c++) begin
+      free_sent |= i_dn_sent[c] && (i_dn_idx[c] == i_free_idx);
+    end
+  end
+
+  a_free_unsent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> !free_sent);
 
   // A protected line fetches nothing before it holds its counter copy, and a
   // read after a write to its line fetches only once the write is done

@@ -12,6 +12,10 @@ SIGNOFF_LINES = [
     ("macros", r"macros (\d+) area (\S+) um2"),
     ("utilization", r"utilization (\S+) %"),
     ("slack", r"corner (\S+) (setup|hold) worst slack (\S+) ps"),
+    ("arrival", r"corner (\S+) (setup|hold) port reference arrival (\S+) ps"),
+    ("reset_outputs", r"reset outputs (\d+)"),
+    ("reset_timed", r"corner (\S+) reset-to-output (setup|hold) outputs timed (\d+)"),
+    ("reset_slack", r"corner (\S+) reset-to-output (setup|hold) worst slack (\S+) ps"),
     ("unrouted", r"unrouted nets (\d+)"),
 ]
 
@@ -34,8 +38,11 @@ def number(text, what):
         fail(f"cannot read {what} from '{text}'")
 
 
+PER_CHECK = ("slack", "arrival", "reset_timed", "reset_slack")
+
+
 def read_signoff(path):
-    figures = {"slack": {}}
+    figures = {key: {} for key in PER_CHECK}
     for line in read_report(path):
         if not line.strip():
             continue
@@ -46,12 +53,12 @@ def read_signoff(path):
         else:
             fail(f"unreadable line in {path.name}: {line}")
         values = match.groups()
-        if key == "slack":
-            figures["slack"][(values[0], values[1])] = number(values[2], "slack")
+        if key in PER_CHECK:
+            figures[key][(values[0], values[1])] = number(values[2], key)
         else:
             figures[key] = [number(value, key) for value in values]
     for key, _ in SIGNOFF_LINES:
-        if key not in figures:
+        if key not in figures and key not in PER_CHECK:
             fail(f"no {key} line in {path.name}")
     return figures
 
@@ -84,6 +91,20 @@ def main():
         for check in ("setup", "hold"):
             if (corner, check) not in figures["slack"]:
                 fail(f"no {check} slack at corner {corner}")
+            if (corner, check) not in figures["arrival"]:
+                fail(f"no port reference arrival for {check} at corner {corner}")
+
+    # Require every output that a reset reaches to be timed from it
+    reset_outputs = int(figures["reset_outputs"][0])
+    if reset_outputs:
+        for corner in corners:
+            for check in ("setup", "hold"):
+                timed = figures["reset_timed"].get((corner, check))
+                if timed is None or (corner, check) not in figures["reset_slack"]:
+                    fail(f"no reset-to-output {check} slack at corner {corner}")
+                if int(timed) != reset_outputs:
+                    fail(f"{int(timed)} of the {reset_outputs} outputs reached by a reset "
+                         f"are timed for {check} at corner {corner}")
 
     # Print the figures
     cells, cell_area = figures["cells"]
@@ -98,6 +119,18 @@ def main():
         setup = figures["slack"][(corner, "setup")]
         hold = figures["slack"][(corner, "hold")]
         print(f"  {corner} setup / hold  {setup:9.1f} / {hold:.1f} ps")
+    for corner in corners:
+        setup = figures["arrival"][(corner, "setup")]
+        hold = figures["arrival"][(corner, "hold")]
+        print(f"  {corner} port reference arrival, setup / hold  {setup:.1f} / {hold:.1f} ps")
+    if reset_outputs:
+        for corner in corners:
+            setup = figures["reset_slack"][(corner, "setup")]
+            hold = figures["reset_slack"][(corner, "hold")]
+            print(f"  {corner} reset to outputs  {setup:.1f} / {hold:.1f} ps "
+                  f"({reset_outputs} outputs)")
+    else:
+        print("  reset to outputs  no path")
     print(f"  DRC violations    {drc:12d}")
     print(f"  unrouted nets     {int(figures['unrouted'][0]):12d}")
 
@@ -105,6 +138,8 @@ def main():
     faults = []
     faults += [f"negative {check} slack at {corner}"
                for (corner, check), slack in sorted(figures["slack"].items()) if slack < 0]
+    faults += [f"negative reset-to-output {check} slack at {corner}"
+               for (corner, check), slack in sorted(figures["reset_slack"].items()) if slack < 0]
     if drc:
         faults.append(f"{drc} DRC violations")
     if figures["unrouted"][0]:

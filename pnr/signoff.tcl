@@ -50,6 +50,60 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Clock arrival at the reference of the port delays, read from the capture
+# side of the worst output path of each check
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set paths [find_timing_paths -to [all_outputs] -path_delay $delay -corner $corner \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $paths] == 0} {
+      error "no $check path to an output at corner $corner"
+    }
+    set arrival [sta::time_sta_ui [[lindex $paths 0] target_clk_delay]]
+    puts $signoff [format "corner %s %s port reference arrival %.1f ps" $corner $check $arrival]
+  }
+}
+
+# Worst slack from the resets to the outputs at each corner. Count the outputs
+# that the resets reach and those timed from them, so that a cut shows.
+set resets [get_ports -quiet {i_rst_n i_warm_rst_n i_cold_rst_n}]
+set output_names {}
+foreach port [all_outputs] {
+  dict set output_names [get_full_name $port] 1
+}
+set reset_outputs {}
+if {[llength $resets] > 0} {
+  foreach pin [get_fanout -from $resets -endpoints_only] {
+    set name [get_full_name $pin]
+    if {[dict exists $output_names $name]} {
+      lappend reset_outputs $name
+    }
+  }
+}
+set reset_outputs [lsort -unique $reset_outputs]
+puts $signoff "reset outputs [llength $reset_outputs]"
+if {[llength $reset_outputs] > 0} {
+  set reset_ports [get_ports $reset_outputs]
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      set paths [find_timing_paths -from $resets -to $reset_ports -path_delay $delay \
+        -corner $corner -endpoint_path_count 1 -group_path_count [llength $reset_outputs] \
+        -sort_by_slack]
+      set timed {}
+      foreach path $paths {
+        dict set timed [get_full_name [$path pin]] 1
+      }
+      puts $signoff [format "corner %s reset-to-output %s outputs timed %d" $corner $check \
+        [dict size $timed]]
+      if {[llength $paths] > 0} {
+        set slack [sta::time_sta_ui [[lindex $paths 0] slack]]
+        puts $signoff [format "corner %s reset-to-output %s worst slack %.1f ps" $corner $check \
+          $slack]
+      }
+    }
+  }
+}
+
 # Count signal nets with pins on two or more cells and no wire
 set unrouted 0
 foreach net [$block getNets] {

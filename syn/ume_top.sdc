@@ -19,9 +19,8 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # Hold scan enable low, because functional timing has no shift mode
 set_case_analysis 0 [get_ports i_test_en]
 
-# Time the resets on register data pins only. They are not buffered before
-# placement, and their gating of the handshake outputs is held for many
-# cycles, so the paths from the reset ports to the outputs are cut.
+# Cut the paths from the resets to the outputs, because the reset nets are not
+# buffered before placement. The layout times them as single-cycle paths.
 set_false_path -from [get_ports {i_rst_n i_warm_rst_n}] -to [all_outputs]
 
 # Hold every net to the cells' 320 ps transition limit, so that synthesis

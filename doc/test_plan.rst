@@ -347,7 +347,7 @@ their own, because they answer in a fixed order or check the requests.
        window is set, and of the window's pages pass through unrefused. A
        window of one page then refuses the whole metadata region again and
        passes the line after its end.
-     - passes in its own runs, not yet in a full ``make test``
+     - passes
    * - ``front_tree_valid_at_accept``
      - front
      - Reads and writes accepted while ``STATUS.TREE_VALID`` is set wait in
@@ -355,7 +355,7 @@ their own, because they answer in a fixed order or check the requests.
        served, and so is a read held for a key reload across the fall.
        Requests accepted while it is clear stay refused when it rises before
        they leave.
-     - passes in its own runs, not yet in a full ``make test``
+     - passes
    * - ``tracker``
      - front
      - Protected and passthrough reads and writes against sealed lines,
@@ -381,7 +381,7 @@ their own, because they answer in a fixed order or check the requests.
        answer different codes, in either order, with two channels, so that
        some lines bring one beat on each read port of the tracker. Each line
        must answer the worse code, with DECERR above SLVERR.
-     - passes, in a run of the tracker tests only
+     - passes
    * - ``tracker_free_after_answers``
      - front
      - The lock while write entries wait for held counter answers and for
@@ -390,7 +390,7 @@ their own, because they answer in a fixed order or check the requests.
        Reads that fail downstream while their pad and tag requests are held
        back. An entry must leave only once every request it sent has been
        answered.
-     - passes, in a run of the tracker tests only
+     - passes
    * - ``dn_arbiter``, ``dn_arbiter_full``
      - dn
      - Random traffic, metadata credits under slow reads, write shares, the
@@ -492,7 +492,7 @@ Normal operation
        and read on port 0 with OKAY, with no refusal counted or signalled.
        The span is refused once a window is set and passes again when
        ``WIN_PAGES`` returns to zero.
-     - fails
+     - passes
    * - ``top_bringup``
      - Refusals before the tree, key loads, whole-window initialization, the
        whole metadata image against the model, frozen layout registers,
@@ -765,7 +765,7 @@ traffic drains).
        carry the worse code, each line is read once, and nothing is logged or
        locked.
      - none
-     - fails
+     - passes
    * - ``top_mac_fill_error_write``
      - With empty caches, a full write and a read of two lines of one MAC
        line, the write issued from 40 cycles before to 80 cycles after the
@@ -773,7 +773,7 @@ traffic drains).
        SLVERR and the write OKAY with no lock. After a flush DRAM holds the
        written tag, and both lines read back from cold caches.
      - none
-     - fails
+     - passes
    * - ``top_mac_fill_error_partial_retry``
      - With empty caches, four 8-byte writes to lines of one MAC line wait
        on one fill whose first read fails, then on one whose first four
@@ -781,7 +781,7 @@ traffic drains).
        with no lock or log, and the lines read back before and after a
        flush.
      - none
-     - fails
+     - passes
    * - ``top_init_twice``
      - A second whole-window initialization uses the next major.
      - DR-08
@@ -825,7 +825,7 @@ traffic drains).
        served, no window or metadata write is presented more than eight
        cycles after the lock, and no assertion of the design fires.
      - none
-     - fails, ``a_ctr_rsp_expected`` fires
+     - passes
    * - ``top_wdata_held_overflow``
      - One ID holds the data of a write for 6000 cycles while another ID
        overflows the same page and reads of the page go on. Re-encryption
@@ -1014,7 +1014,7 @@ Q-channel, initialization and key reload
        input comes for 400 cycles. Every failure must be retried in that
        time, and a quiesce then writes every MAC line of the set with its
        tags.
-     - fails, work starts after ``o_qactive`` falls in both parts
+     - passes
    * - ``top_init_one_page``
      - One page initialized for another key ID while it is re-encrypted, with
        requests to it before and during the command and traffic to the pages
@@ -1105,7 +1105,7 @@ Q-channel, initialization and key reload
        three more reads of page 1 follow it. Every read returns its data with
        OKAY, nothing is logged, the command ends with ``DONE`` and every
        overflow counts in ``OVF_FULL``.
-     - fails, ``DATA_TAG`` on page 1 in the first round
+     - passes
    * - ``top_init_skips_held_w``
      - Every write entry is taken by writes outside the region whose data is
        held. A write to the region is accepted at the port without an entry,
@@ -1138,7 +1138,7 @@ Q-channel, initialization and key reload
        of it with the old data, and the waiting write, whose data cannot
        have arrived, is refused. The ``REFUSED`` counter reads 1, and every
        line reads zeros after the command.
-     - fails, the waiting read is refused
+     - passes
    * - ``top_init_aw_front_after_end``
      - Every write entry is taken by writes outside the region whose DRAM
        responses take 12,000 cycles. A write to the region is accepted at
@@ -1469,7 +1469,7 @@ nothing.
        dirty data, counter and MAC lines on both channels and traffic runs
        outside it. The region reads zeros, its neighbours keep their data, and
        the metadata image after a flush matches the model. Seeds 1 and 2.
-     - fails, old tags kept
+     - passes
    * - ``top_tc_reenc_page``
      - A minor overflow of a page whose lines lie on both channels at 512 B,
        with reads of every line in flight. Each port carries the reads and

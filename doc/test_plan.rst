@@ -67,10 +67,11 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone of commit c191dde,
-whose RTL and tests are those of the committed design. It passed all 304 runs
-of tests and seeds, and ``dv/known_issues.txt`` lists no test. A test passes
-only when it passes on every seed. A test marked planned does not exist yet.
+committed design, run by ``.ci/run`` from a clean clone of commit 2d69dda,
+whose RTL and tests are those of the committed design. It passed all 387 runs
+of tests and seeds apart from ``top_tc_throughput_512``, which
+``dv/known_issues.txt`` lists. A test passes only when it passes on every
+seed. A test marked planned does not exist yet.
 
 Unit tests
 ----------
@@ -2540,10 +2541,11 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone of commit ee2df37 (the RTL of commit d7c87e9) on 8 cores shared
-with the other CI targets. It took 1,580 s and passed all 361 runs apart from
-``top_tc_throughput_512`` (a known issue), with 98.6% of the lines (5,877 of
-5,961) and 99.1% of the branches (2,182 of 2,202), and every cover point
+a clean clone of commit 2d69dda (the RTL of commit 967391d) on 8 cores shared
+with the other CI targets and with layouts. It ended 2,998 s into the CI run
+and passed all 387 runs apart from ``top_tc_throughput_512`` (a known issue),
+with 98.6% of the lines (5,909 of 5,992) and 99.1% of the branches (2,190 of
+2,210), and every cover point
 outside ``dv/cov/known_issues.txt`` was hit, the five of the channels
 included. The table gives that run's figures by unit.
 
@@ -2561,8 +2563,8 @@ included. The table gives that run's figures by unit.
      - 339 of 339, 100%
      - 144 of 144, 100%
    * - front
-     - 1200 of 1208, 99.3%
-     - 446 of 448, 99.6%
+     - 1218 of 1226, 99.3%
+     - 450 of 452, 99.6%
    * - init
      - 741 of 742, 99.9%
      - 330 of 332, 99.4%
@@ -2570,8 +2572,8 @@ included. The table gives that run's figures by unit.
      - 28 of 28, 100%
      - 16 of 16, 100%
    * - meta
-     - 1331 of 1345, 99.0%
-     - 475 of 480, 99.0%
+     - 1345 of 1358, 99.0%
+     - 479 of 484, 99.0%
    * - reenc
      - 339 of 340, 99.7%
      - 143 of 144, 99.3%
@@ -2585,8 +2587,8 @@ included. The table gives that run's figures by unit.
      - 1229 of 1288, 95.4%
      - 351 of 358, 98.0%
    * - Total
-     - 5877 of 5961, 98.6%
-     - 2182 of 2202, 99.1%
+     - 5909 of 5992, 98.6%
+     - 2190 of 2210, 99.1%
 
 Runs outside the tests
 ----------------------
@@ -2595,8 +2597,9 @@ Each unit is synthesized alone at the slow corner against the 2.60 ns clock
 with ``make synth-unit UNIT=<module>``, and the README lists the worst slack
 of each. The AES lanes run two rounds per stage (DR-14). One lane alone meets
 the clock by 99.0 ps and the pool by 29.5 ps. ``make synth`` of the whole
-design meets it by 57.9 ps on release 1.1's RTL and by 4.5 ps on the RTL of
-commit d7c87e9, with the AES pool as its worst pair of units both times. Each unit is laid out alone by ``make pnr
+design meets it by 57.9 ps on release 1.1's RTL, by 4.5 ps on the RTL of
+commit d7c87e9 and by 38.1 ps on that of commit 967391d, with the AES pool as
+its worst pair of units each time. Each unit is laid out alone by ``make pnr
 PNR_TOP=<unit>``, and the whole design by ``make pnr``, with no negative slack
 at either corner, and every routed netlist, the whole design's included, is
 proved equal to its RTL. The synthesized netlist passes ``make gate-sim``. The

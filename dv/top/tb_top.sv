@@ -1794,10 +1794,11 @@ module tb_top;
     race_txns.delete();
   endtask
 
-  // Start a command with the held-back bursts placed around the first cycle of INIT_BUSY
-  task automatic init_start_race(input logic [APB_DATA_W-1:0] command);
+  // Write INIT_CMD so that INIT_BUSY rises in a known cycle, returned as rise, and place the
+  // held-back bursts at their offsets from it; label starts each printed line
+  task automatic init_start_at(input logic [APB_DATA_W-1:0] command, input string label,
+                               output longint rise);
     localparam int unsigned LEAD = 8;
-    longint rise;
     logic [APB_DATA_W-1:0] status;
 
     // The write's setup phase follows the LEAD-th edge from here, so INIT_BUSY rises two later
@@ -1807,14 +1808,22 @@ module tb_top;
       race_txns[i].not_before = rise + race_txns[i].race_offset - 1;
       race_txns[i].deferred = 1'b0;
     end
-    $display("[%0d] race: INIT_CMD written so that INIT_BUSY rises in cycle %0d", cycle, rise);
+    $display("[%0d] %s: INIT_CMD written so that INIT_BUSY rises in cycle %0d", cycle, label,
+             rise);
     repeat (LEAD - 1) @(posedge clk);
     apb_write(REG_INIT_CMD, command, 4'hF, 1'b0);
     apb_read(REG_STATUS, status, 1'b0);
     if (status[ST_INIT_BUSY] !== 1'b1) begin
       tb_errors++;
-      $error("race: STATUS read right after the start has INIT_BUSY %b", status[ST_INIT_BUSY]);
+      $error("%s: STATUS read right after the start has INIT_BUSY %b", label,
+             status[ST_INIT_BUSY]);
     end
+  endtask
+
+  // Start a command with the held-back bursts placed around the first cycle of INIT_BUSY
+  task automatic init_start_race(input logic [APB_DATA_W-1:0] command);
+    longint rise;
+    init_start_at(command, "race", rise);
     race_check(rise, 1'b0);
   endtask
 
@@ -1942,28 +1951,10 @@ module tb_top;
   // Write INIT_CMD so that the held-back bursts, all outside the region, meet their offsets from
   // the first cycle of INIT_BUSY, and print where each one was accepted
   task automatic init_start_timed(input logic [APB_DATA_W-1:0] command);
-    localparam int unsigned LEAD = 8;
     longint rise;
     int unsigned slips;
-    logic [APB_DATA_W-1:0] status;
 
-    // The write's setup phase follows the LEAD-th edge from here, so INIT_BUSY rises two later
-    @(posedge clk);
-    rise = cycle + LEAD + 3;
-    foreach (race_txns[i]) begin
-      race_txns[i].not_before = rise + race_txns[i].race_offset - 1;
-      race_txns[i].deferred = 1'b0;
-    end
-    $display("[%0d] timed start: INIT_CMD written so that INIT_BUSY rises in cycle %0d", cycle,
-             rise);
-    repeat (LEAD - 1) @(posedge clk);
-    apb_write(REG_INIT_CMD, command, 4'hF, 1'b0);
-    apb_read(REG_STATUS, status, 1'b0);
-    if (status[ST_INIT_BUSY] !== 1'b1) begin
-      tb_errors++;
-      $error("timed start: STATUS read right after the start has INIT_BUSY %b",
-             status[ST_INIT_BUSY]);
-    end
+    init_start_at(command, "timed start", rise);
     while (u_master.unaccepted != 0) @(posedge clk);
     slips = 0;
     foreach (race_txns[i]) begin

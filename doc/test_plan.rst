@@ -964,6 +964,20 @@ Resets
        then each reset while idle with an AXI read and write, an APB access
        and a key load presented in the first cycle after it.
      - passes
+   * - ``top_apb_reset_waits``
+     - After traffic, each reset (warm, cold, both) ends against an APB read
+       of ``ID`` or ``ARB_SHARE`` whose setup phase falls in the last cycle of
+       the reset or in one of the three cycles after it: two, one, zero and
+       zero wait states, the kept or reset value, then every register and
+       passthrough reads. With the reset of the APB port's active flag in
+       ``ume_regs`` taken out on a copy of the RTL (a deliberate test bug, not
+       in the product), it fails with one wait state too few after every
+       reset, and the APB check's completion timing fails
+       ``top_reset_first_cycle``, ``top_warm_reset_first_access``,
+       ``top_cold_reset_first_access``, ``top_tc_warm_reset`` and
+       ``top_tc_cold_reset``, whose reads of ``ID`` in the first cycle after a
+       reset complete a cycle early.
+     - passes
    * - ``top_cold_reset_idle``, ``top_warm_reset_idle``, ``top_both_resets``
      - Each reset alone with no traffic, and both resets together.
      - planned

@@ -2115,6 +2115,36 @@ def scenario_reset_first_cycle():
     s.save()
 
 
+def scenario_apb_reset_waits():
+    """APB reads whose setup phase falls in the last cycle of a reset or in one of the three cycles
+    after it, for each reset taken while the engine runs. PREADY is low in reset and in the first
+    two cycles after it, so a read set up in cycle `at` (0 the last reset cycle) waits
+    max(0, 2 - at) cycles."""
+    s = Scenario("apb_reset_waits", 1124)
+    m = s.model
+    s.bring_up(16, [5], 5)
+    s.apb_write(REG_ARB_SHARE, 0x0F21)
+    m.arb_share = 0x0F21
+    s.apb_write(REG_INT_ENABLE, INT_REFUSED)
+    m.int_enable = INT_REFUSED
+    for which, name in ((2, "warm"), (1, "cold"), (3, "both")):
+        for at in range(4):
+            s.note("%s reset with an APB read set up in cycle %d from its last cycle" % (name, at))
+            s.write_lines(PASS_BASE + 0x2000 + 0x40 * at, 1, ident=at)
+            s.read_lines(PASS_BASE + 0x40 * at, 1, ident=4 + at)
+            s.sync()
+            if which & 1:
+                m.cold_reset()
+            else:
+                m.warm_reset()
+            addr, value = (REG_ID, ID_VALUE) if at % 2 == 0 else (REG_ARB_SHARE, m.arb_share)
+            s.op("apb_reset_timed", which, at, addr, value, max(0, 2 - at))
+        s.check_registers()
+        s.read_lines(PASS_BASE + 0x2000, 4)
+        s.sync()
+    s.save()
+
+
 def scenario_same_cycle_ar_aw():
     s = Scenario("same_cycle_ar_aw", 1041)
     s.bring_up(16, [5], 5)
@@ -6397,6 +6427,7 @@ def main():
     scenario_fill_evicts_draining_block()
     scenario_read_behind_write()
     scenario_reset_first_cycle()
+    scenario_apb_reset_waits()
     scenario_same_cycle_ar_aw()
     scenario_dma_read_then_write()
     scenario_read_after_aw_full()

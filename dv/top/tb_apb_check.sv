@@ -54,4 +54,21 @@ module tb_apb_check (
     if (failures <= REPORT_LIMIT) $error("APB: PSLVERR or PRDATA unknown at completion");
   end
 
+  // Completion cycle
+  // PREADY stays low in reset and in the two cycles after it. Any other access phase ends in its
+  // first cycle.
+  logic [1:0] rst_n_past = 2'b00;
+  logic done_past = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (i_psel && i_penable && !done_past && i_pready !== (i_rst_n && (&rst_n_past))) begin
+      failures++;
+      if (failures <= REPORT_LIMIT)
+        $error("APB: PREADY %b in an access phase, expected %b, reset seen %b over three cycles",
+               i_pready, i_rst_n && (&rst_n_past), ~{rst_n_past, i_rst_n});
+    end
+    rst_n_past <= {rst_n_past[0], i_rst_n};
+    done_past  <= i_psel && i_penable && i_pready;
+  end
+
 endmodule

@@ -1150,6 +1150,58 @@ module tb_top;
     tb_progress = cycle;
   endtask
 
+  // An APB read placed against the end of a reset. Cycles are counted from the last cycle of the
+  // reset (0); the setup phase falls in cycle `at`, and the read must take `waits` wait states and
+  // return `expected`. The resets and the APB pins change on the falling edge.
+  task automatic apb_reset_timed(input logic [1:0] which, input int unsigned at,
+                                 input logic [APB_ADDR_W-1:0] addr,
+                                 input logic [APB_DATA_W-1:0] expected, input int unsigned waits);
+    int unsigned seen = 0;
+    logic [APB_DATA_W-1:0] data;
+    logic slverr;
+    reset_assert(which[0], which[1]);
+    repeat (2) @(posedge clk);
+    for (int unsigned c = 0;; c++) begin
+      @(negedge clk);
+      if (c == 1) begin
+        rst_n = 1'b1;
+        warm_rst_n = 1'b1;
+        master_rst_n = 1'b1;
+      end
+      if (c == at) begin
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b0;
+        paddr = addr;
+        pwdata = '0;
+        pstrb = 4'h0;
+      end else if (c > at) begin
+        penable = 1'b1;
+      end
+      @(posedge clk);
+      if (c > at) begin
+        if (pready === 1'b1) begin
+          data   = prdata;
+          slverr = pslverr;
+          break;
+        end
+        seen++;
+      end
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    $display("[%0d] APB read %h set up in cycle %0d of the reset end: %0d wait states", cycle,
+             addr, at, seen);
+    if (seen != waits || data !== expected || slverr !== 1'b0) begin
+      tb_errors++;
+      if (tb_errors <= REPORT_LIMIT * 5)
+        $error("APB read %h set up in cycle %0d: %0d waits, %h, PSLVERR %b, expected %0d waits, %h",
+               addr, at, seen, data, slverr, waits, expected);
+    end
+    tb_progress = cycle;
+  endtask
+
   task automatic quiesce(input bit expect_grant);
     @(posedge clk);
     qreq_n <= 1'b0;
@@ -2255,6 +2307,17 @@ module tb_top;
           side_ports = 1'(number());
           slot = KEY_ID_W'(number());
           reset_release(side_ports, slot, KEY_W'(number()));
+        end
+        "apb_reset_timed": begin
+          logic [1:0] which;
+          int unsigned at;
+          logic [APB_ADDR_W-1:0] addr;
+          logic [APB_DATA_W-1:0] expected;
+          which = 2'(number());
+          at = int'(number());
+          addr = APB_ADDR_W'(number());
+          expected = APB_DATA_W'(number());
+          apb_reset_timed(which, at, addr, expected, int'(number()));
         end
         "quiesce": quiesce(1'(number()));
         "q_request", "q_release", "q_pins", "qactive", "key_ready", "unaccepted",

@@ -333,8 +333,8 @@ APB4 registers
    * - ``o_pready``
      - out
      - 1
-     - High in every access phase outside reset, so every transfer takes two
-       cycles.
+     - High in every access phase outside reset and the first two cycles
+       after it, so a transfer takes two cycles. See `Register access rules`_.
    * - ``o_prdata``, ``o_pslverr``
      - out
      - 32, 1
@@ -1270,9 +1270,11 @@ their value through a warm reset, and the others take their reset value then.
 Register access rules
 ~~~~~~~~~~~~~~~~~~~~~
 
-* Every access completes with no wait state. ``o_pready`` is low while either
-  reset is asserted, and an access whose setup phase falls in reset or in the
-  first cycle after it gets one wait state.
+* An access completes in its first access-phase cycle, with no wait state,
+  except next to a reset: ``o_pready`` is low while either reset is asserted
+  and in the first two cycles after it. An access whose setup phase falls in
+  the first cycle after a reset gets one wait state, and one whose setup phase
+  falls in the last cycle of a reset gets two.
 * Read data is sampled in the setup phase.
 * A write honours ``i_pstrb`` byte by byte. A byte whose strobe is low keeps
   its value and has no W1 or W1C effect.

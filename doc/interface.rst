@@ -1271,7 +1271,7 @@ Register access rules
 ~~~~~~~~~~~~~~~~~~~~~
 
 * An access completes in its first access-phase cycle, with no wait state,
-  except next to a reset: ``o_pready`` is low while either reset is asserted
+  except next to a reset. ``o_pready`` is low while either reset is asserted
   and in the first two cycles after it. An access whose setup phase falls in
   the first cycle after a reset gets one wait state, and one whose setup phase
   falls in the last cycle of a reset gets two.

@@ -67,8 +67,8 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone of commit 2d69dda,
-whose RTL and tests are those of the committed design. It passed all 387 runs
+committed design, run by ``.ci/run`` from a clean clone of commit 1445f39,
+whose RTL and tests are those of the committed design. It passed all 388 runs
 of tests and seeds apart from ``top_tc_throughput_512``, which
 ``dv/known_issues.txt`` lists. A test passes only when it passes on every
 seed. A test marked planned does not exist yet.
@@ -2555,9 +2555,9 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone of commit 2d69dda (the RTL of commit 967391d) on 8 cores shared
-with the other CI targets and with layouts. It ended 2,998 s into the CI run
-and passed all 387 runs apart from ``top_tc_throughput_512`` (a known issue),
+a clean clone of commit 1445f39 (the RTL of commit 967391d) on 8 cores shared
+with the other CI targets. It ended 2,283 s into the CI run and passed all 388
+runs apart from ``top_tc_throughput_512`` (a known issue),
 with 98.6% of the lines (5,909 of 5,992) and 99.1% of the branches (2,190 of
 2,210), and every cover point
 outside ``dv/cov/known_issues.txt`` was hit, the five of the channels

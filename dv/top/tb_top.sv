@@ -1150,9 +1150,9 @@ module tb_top;
     tb_progress = cycle;
   endtask
 
-  // An APB read placed against the end of a reset. Cycles are counted from the last cycle of the
-  // reset (0); the setup phase falls in cycle `at`, and the read must take `waits` wait states and
-  // return `expected`. The resets and the APB pins change on the falling edge.
+  // Place an APB read against the end of a reset
+  // Cycles count from the last cycle of the reset (0), and the setup phase falls in cycle `at`. The
+  // resets and the APB pins change on the falling edge.
   task automatic apb_reset_timed(input logic [1:0] which, input int unsigned at,
                                  input logic [APB_ADDR_W-1:0] addr,
                                  input logic [APB_DATA_W-1:0] expected, input int unsigned waits);

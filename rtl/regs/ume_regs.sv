@@ -153,8 +153,12 @@ module ume_regs
   end
 
   // Transfer phases
-  // Decode and write permission are taken in the setup phase and the write
-  // lands in the access phase. A setup phase in reset costs one wait state.
+  // An access is taken in its setup phase, where the decode, the write
+  // permission and the read data are sampled, and its write lands in the
+  // access phase. An access set up in reset or in the first cycle after it is
+  // taken in the second cycle after the reset instead, which gives it two
+  // wait states when set up in the last reset cycle and one when set up in
+  // the first cycle after.
   logic capture;
   logic taken_r;
   decode_e decode_r;
@@ -422,7 +426,7 @@ module ume_regs
     end
   end
 
-  // Read data, sampled in the setup phase
+  // Read data
   logic [APB_DATA_W-1:0] read_word;
   logic [APB_DATA_W-1:0] status_word;
   logic err_logged;

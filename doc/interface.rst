@@ -1275,7 +1275,8 @@ Register access rules
   and in the first two cycles after it. An access whose setup phase falls in
   the first cycle after a reset gets one wait state, and one whose setup phase
   falls in the last cycle of a reset gets two.
-* Read data is sampled in the setup phase.
+* Read data is sampled in the setup phase, or, for an access set up in reset
+  or in the first cycle after it, in the second cycle after the reset.
 * A write honours ``i_pstrb`` byte by byte. A byte whose strobe is low keeps
   its value and has no W1 or W1C effect.
 * Reserved bits read 0 and ignore writes. Writes to read-only registers are
@@ -2430,9 +2431,14 @@ later.
        in the reset.
      - The same, with the channel setting kept.
    * - APB
-     - Served. Every register reads its reset value.
-     - Served. Retained registers read their kept values, the others their
-       reset values.
+     - Served, with the wait states of `Register access rules`_. Every
+       register reads its reset value, apart from what an input taken in that
+       cycle has changed by the next one (``STATUS.KEY_LOAD_BUSY`` after a
+       key load, for example).
+     - Served, with the wait states of `Register access rules`_. Retained
+       registers read their kept values and the others their reset values,
+       apart from what an input taken in that cycle has changed by the next
+       one (``STATUS.KEY_LOAD_BUSY`` after a key load, for example).
    * - Key port
      - Loads are accepted.
      - Loads are accepted.

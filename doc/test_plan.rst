@@ -67,7 +67,7 @@ Results
 -------
 
 The result columns below give the outcome of the last ``make test`` on the
-committed design, run by ``.ci/run`` from a clean clone of commit 1445f39,
+committed design, run by ``.ci/run`` from a clean clone of commit fde491d,
 whose RTL and tests are those of the committed design. It passed all 388 runs
 of tests and seeds apart from ``top_tc_throughput_512``, which
 ``dv/known_issues.txt`` lists. A test passes only when it passes on every
@@ -2555,8 +2555,8 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
-a clean clone of commit 1445f39 (the RTL of commit 967391d) on 8 cores shared
-with the other CI targets. It ended 2,283 s into the CI run and passed all 388
+a clean clone of commit fde491d (the logic of commit 967391d) on 8 cores
+shared with the other CI targets. It ended 2,547 s into the CI run and passed all 388
 runs apart from ``top_tc_throughput_512`` (a known issue),
 with 98.6% of the lines (5,909 of 5,992) and 99.1% of the branches (2,190 of
 2,210), and every cover point

@@ -2556,8 +2556,8 @@ Coverage results
 
 The figures below come from the last ``make coverage``, run by ``.ci/run`` from
 a clean clone of commit fde491d (the logic of commit 967391d) on 8 cores
-shared with the other CI targets. It ended 2,547 s into the CI run and passed all 388
-runs apart from ``top_tc_throughput_512`` (a known issue),
+shared with the other CI targets. It ended 2,547 s into the CI run and passed
+all 388 runs apart from ``top_tc_throughput_512`` (a known issue),
 with 98.6% of the lines (5,909 of 5,992) and 99.1% of the branches (2,190 of
 2,210), and every cover point
 outside ``dv/cov/known_issues.txt`` was hit, the five of the channels
